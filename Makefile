@@ -1,0 +1,54 @@
+# Murdo-COE build, lint and test targets
+
+SHELL := /bin/bash
+PYTHON ?= python3
+TOP := mdo_coe_top
+BUILD := build
+# file list suffix and VARIANT value of each shipped build
+VARIANTS := a:0 h:1
+JOBS ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+.PHONY: all lint lint-verilator lint-slang test elab model regs clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+# Verilator -Wall, waivers in rtl/lint.vlt
+lint-verilator:
+	@for pair in $(VARIANTS); do v=$${pair%:*}; n=$${pair#*:}; \
+	  echo "lint: verilator -Wall, variant $$v"; \
+	  verilator --lint-only -Wall -Irtl/include --top-module $(TOP) -GVARIANT=$$n \
+	    rtl/lint.vlt -F rtl/coe_$$v.f || exit 1; \
+	done
+
+# slang, every warning enabled except unused include localparams
+lint-slang:
+	@for pair in $(VARIANTS); do v=$${pair%:*}; n=$${pair#*:}; \
+	  echo "lint: slang -Weverything, variant $$v"; \
+	  slang --std 1364-2005 -Weverything -Wno-unused-parameter -Werror -q \
+	    -Irtl/include --top $(TOP) -G VARIANT=$$n -F rtl/coe_$$v.f || exit 1; \
+	done
+
+test:
+	$(PYTHON) -m pytest -n $(JOBS) -v -rA dv/tests
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for pair in $(VARIANTS); do v=$${pair%:*}; n=$${pair#*:}; \
+	  echo "elab: yosys read_slang, variant $$v"; \
+	  MDO_VARIANT=$$n MDO_FILELIST=rtl/coe_$$v.f MDO_REPORT=$(BUILD)/elab/check_$$v.txt \
+	    yosys -q -c syn/elab.tcl > $(BUILD)/elab/yosys_$$v.txt 2>&1 \
+	    || { tail -40 $(BUILD)/elab/yosys_$$v.txt; exit 1; }; \
+	  tail -1 $(BUILD)/elab/yosys_$$v.txt; \
+	done
+
+model:
+	bash dv/protocol/run.sh
+
+regs:
+	$(PYTHON) sw/gen_regs.py
+
+clean:
+	rm -rf $(BUILD)
