@@ -23,11 +23,21 @@ lint-verilator:
 	    rtl/lint.vlt -F rtl/coe_$$v.f || exit 1; \
 	done
 
-# slang, every warning enabled except unused include localparams
+# slang, every warning enabled, with these waivers:
+#  unused-parameter: every unit includes the shared localparam files.
+#  unused-net, unused-but-set-net, unused-port: Verilator's UNUSEDSIGNAL already reports unused
+#    logic and accepts the unused_* sinks that document deliberately unused bits.
+#  arith-op-mismatch, sign-compare: these fire on any sized vector combined with
+#    an unsized literal or localparam (32-bit signed in Verilog-2005); widths
+#    are checked by Verilator's WIDTH rules instead.
+#  unused-def: shared blocks are listed in the file lists before a unit uses them.
+SLANG_WAIVERS := -Wno-unused-parameter -Wno-unused-net -Wno-unused-but-set-net -Wno-unused-port \
+  -Wno-arith-op-mismatch -Wno-sign-compare -Wno-unused-def
+
 lint-slang:
 	@for pair in $(VARIANTS); do v=$${pair%:*}; n=$${pair#*:}; \
 	  echo "lint: slang -Weverything, variant $$v"; \
-	  slang --std 1364-2005 -Weverything -Wno-unused-parameter -Werror -q \
+	  slang --std 1364-2005 -Weverything $(SLANG_WAIVERS) -Werror -q \
 	    -Irtl/include --top $(TOP) -G VARIANT=$$n -F rtl/coe_$$v.f || exit 1; \
 	done
 

@@ -1,4 +1,4 @@
-// mdo_resolver, placeholder
+// Dependency resolver
 
 module mdo_resolver (
     clk,
@@ -64,9 +64,9 @@ module mdo_resolver (
     rsv_busy
 );
 
-`include "mdo_limits.vh"
-`include "mdo_formats.vh"
-`include "mdo_msg.vh"
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
 
   input wire clk;
   input wire rst_n;
@@ -130,25 +130,435 @@ module mdo_resolver (
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   output wire [MDO_SCHED_COUNT-1:0] rsv_busy;
 
-  // Not built yet: every output is tied off and no request is accepted.
-  assign rsv_ldr_ready = 0;
-  assign rsv_indeg_ack_valid = 0;
-  assign rsv_indeg_ack_first = 0;
-  assign rsv_rewrite_valid = 0;
-  assign rsv_rewrite_sched = 0;
-  assign rsv_run_ready = 0;
-  assign rsv_run_done_valid = 0;
-  assign rsv_run_done_handle = 0;
-  assign rsv_dsp_cpl_ready = 0;
-  assign rsv_snd_cpl_ready = 0;
-  assign rsv_rcv_cpl_ready = 0;
-  assign rsv_xp_cpl_ready = 0;
-  assign rsv_mov_cpl_ready = 0;
-  assign rsv_release_valid = 0;
-  assign rsv_release_sched = 0;
-  assign rsv_release_vertex = 0;
-  assign rsv_cpl_taken_valid = 0;
-  assign rsv_cpl_taken_sched = 0;
-  assign rsv_busy = 0;
+  localparam OP_DEC = 2'd0;
+  localparam OP_INC = 2'd1;
+  localparam OP_SET = 2'd2;
+  localparam OP_REWRITE = 2'd3;
+
+  localparam PORT_COUNT = 5;
+  localparam PORT_W = 3;
+  localparam SPAN_FIFO_DEPTH = 4;
+  localparam SPAN_FIFO_W = 3;
+  localparam VTX_W = MDO_SCHED_W + MDO_EDGE_W + MDO_ECOUNT_W;
+  localparam VTX_COUNT_LSB = 0;
+  localparam VTX_START_LSB = MDO_ECOUNT_W;
+  localparam VTX_SCHED_LSB = MDO_ECOUNT_W + MDO_EDGE_W;
+  localparam [MDO_EPOCH_W-1:0] EPOCH_LAST = {MDO_EPOCH_W{1'b1}};
+
+  localparam RUN_IDLE = 2'd0;
+  localparam RUN_REWRITE_REQ = 2'd1;
+  localparam RUN_REWRITE_WAIT = 2'd2;
+  localparam RUN_ROOT = 2'd3;
+
+  function [MDO_SCHED_COUNT-1:0] sched_bit;
+    input [MDO_SCHED_W-1:0] sched_id;
+    begin
+      sched_bit = {{(MDO_SCHED_COUNT - 1) {1'b0}}, 1'b1} << sched_id;
+    end
+  endfunction
+
+  // schedule table
+  reg [MDO_VCOUNT_W-1:0] sched_last_q[0:MDO_SCHED_COUNT-1];
+  reg [MDO_EDGE_W-1:0] sched_root_start_q[0:MDO_SCHED_COUNT-1];
+  reg [MDO_ECOUNT_W-1:0] sched_root_count_q[0:MDO_SCHED_COUNT-1];
+  reg [MDO_EPOCH_W-1:0] sched_epoch_q[0:MDO_SCHED_COUNT-1];
+  reg [MDO_VCOUNT_W-1:0] sched_done_q[0:MDO_SCHED_COUNT-1];
+  reg [MDO_SCHED_COUNT-1:0] sched_running_q;
+
+  // run start
+  reg [1:0] rsv_run_state_q;
+  reg [MDO_SCHED_W-1:0] rsv_run_handle_q;
+
+  // loader share of the tables
+  reg rsv_ldr_used_q;
+  reg rsv_run_work_q;
+  reg rsv_ldr_op_valid_q;
+  reg [1:0] rsv_ldr_op_type_q;
+  reg [MDO_VERTEX_W-1:0] rsv_ldr_op_vertex_q;
+
+  // dequeue stage
+  reg rsv_valid_v;
+  reg rsv_root_v;
+  reg [MDO_SCHED_W-1:0] rsv_sched_v;
+  reg [MDO_EPOCH_W-1:0] rsv_epoch_v;
+
+  // outputs
+  reg rsv_run_done_valid_q;
+  reg [MDO_SCHED_W-1:0] rsv_run_done_handle_q;
+  reg rsv_cpl_taken_valid_q;
+  reg [MDO_SCHED_W-1:0] rsv_cpl_taken_sched_q;
+
+  wire cplq_in_ready;
+  wire cplq_dq_valid;
+  wire [MDO_VERTEX_W-1:0] cplq_dq_vertex;
+  wire [MDO_SCHED_W-1:0] cplq_dq_sched;
+  wire [MDO_EPOCH_W-1:0] cplq_dq_epoch;
+  wire [SPAN_FIFO_W-1:0] walk_fifo_count;
+  wire walk_edge_valid;
+  wire [MDO_VERTEX_W-1:0] walk_edge_vertex;
+  wire [MDO_SCHED_W-1:0] walk_edge_sched;
+  wire [MDO_EPOCH_W-1:0] walk_edge_epoch;
+  wire [MDO_SCHED_COUNT-1:0] walk_busy;
+  wire [MDO_SCHED_COUNT-1:0] cnt_busy;
+  wire [VTX_W-1:0] vtx_rdata;
+
+  // Loader writes take whole cycles in which dequeue and walk hold. While
+  // run work is pending the loader gets every other cycle.
+  wire ldr_table_valid = ldr_vtx_wr_valid | ldr_edge_wr_valid | ldr_link_wr_valid |
+                         ldr_indeg_valid | ldr_cnt_wr_valid;
+  wire ldr_cycle = rsv_ldr_ready & ldr_table_valid;
+  wire run_go = ~ldr_cycle;
+  wire sched_wr_go = rsv_ldr_ready & ldr_sched_wr_valid;
+  wire vtx_wr_go = rsv_ldr_ready & ldr_vtx_wr_valid;
+
+  assign rsv_ldr_ready = ~(rsv_ldr_used_q & rsv_run_work_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_ldr_used_q <= 1'b0;
+      rsv_ldr_op_valid_q <= 1'b0;
+    end else begin
+      rsv_ldr_used_q <= ldr_cycle;
+      rsv_ldr_op_valid_q <= rsv_ldr_ready & (ldr_vtx_wr_valid | ldr_indeg_valid | ldr_cnt_wr_valid);
+    end
+  end
+
+  // queue loader counter writes behind the edge stage
+  always @(posedge clk) begin
+    if (ldr_vtx_wr_valid) begin
+      rsv_ldr_op_type_q   <= OP_SET;
+      rsv_ldr_op_vertex_q <= ldr_vtx_wr_vertex;
+    end else if (ldr_cnt_wr_valid) begin
+      rsv_ldr_op_type_q   <= OP_REWRITE;
+      rsv_ldr_op_vertex_q <= ldr_cnt_wr_vertex;
+    end else begin
+      rsv_ldr_op_type_q   <= OP_INC;
+      rsv_ldr_op_vertex_q <= ldr_indeg_vertex;
+    end
+  end
+
+  // completion ports
+  wire [PORT_COUNT-1:0] port_valid = {
+    mov_cpl_valid, xp_cpl_valid, rcv_cpl_valid, snd_cpl_valid, dsp_cpl_valid
+  };
+  wire [PORT_COUNT-1:0] port_grant;
+  wire [PORT_W-1:0] port_index;
+  wire port_any;
+  reg [MDO_SCHED_W-1:0] port_sched;
+  reg [MDO_VERTEX_W-1:0] port_vertex;
+
+  // round-robin over the ports, starting after the last one taken
+  reg [PORT_W-1:0] rsv_port_last_q;
+  reg [PORT_COUNT-1:0] port_grant_r;
+  reg [PORT_W-1:0] port_index_r;
+  reg port_found;
+  reg [PORT_W:0] port_candidate;
+  integer port_offset;
+  always @(*) begin
+    port_grant_r = {PORT_COUNT{1'b0}};
+    port_index_r = {PORT_W{1'b0}};
+    port_found   = 1'b0;
+    for (port_offset = 1; port_offset <= PORT_COUNT; port_offset = port_offset + 1) begin
+      port_candidate = {1'b0, rsv_port_last_q} + port_offset[PORT_W:0];
+      if (port_candidate >= PORT_COUNT[PORT_W:0]) begin
+        port_candidate = port_candidate - PORT_COUNT[PORT_W:0];
+      end
+      if (!port_found && port_valid[port_candidate[PORT_W-1:0]]) begin
+        port_found   = 1'b1;
+        port_index_r = port_candidate[PORT_W-1:0];
+      end
+    end
+    port_grant_r[port_index_r] = port_found;
+  end
+
+  assign port_grant = port_grant_r;
+  assign port_index = port_index_r;
+  assign port_any   = port_found;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_port_last_q <= PORT_COUNT[PORT_W-1:0] - 1'b1;
+    end else if (port_any & cplq_in_ready) begin
+      rsv_port_last_q <= port_index;
+    end
+  end
+
+  always @(*) begin
+    case (port_index)
+      3'd1: begin
+        port_sched  = snd_cpl_sched;
+        port_vertex = snd_cpl_vertex;
+      end
+      3'd2: begin
+        port_sched  = rcv_cpl_sched;
+        port_vertex = rcv_cpl_vertex;
+      end
+      3'd3: begin
+        port_sched  = xp_cpl_sched;
+        port_vertex = xp_cpl_vertex;
+      end
+      3'd4: begin
+        port_sched  = mov_cpl_sched;
+        port_vertex = mov_cpl_vertex;
+      end
+      default: begin
+        port_sched  = dsp_cpl_sched;
+        port_vertex = dsp_cpl_vertex;
+      end
+    endcase
+  end
+
+  wire port_take = port_any & cplq_in_ready;
+  assign rsv_dsp_cpl_ready = port_grant[0] & cplq_in_ready;
+  assign rsv_snd_cpl_ready = port_grant[1] & cplq_in_ready;
+  assign rsv_rcv_cpl_ready = port_grant[2] & cplq_in_ready;
+  assign rsv_xp_cpl_ready  = port_grant[3] & cplq_in_ready;
+  assign rsv_mov_cpl_ready = port_grant[4] & cplq_in_ready;
+
+  // report transfers taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_cpl_taken_valid_q <= 1'b0;
+    end else begin
+      rsv_cpl_taken_valid_q <= port_take & ~port_grant[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    rsv_cpl_taken_sched_q <= port_sched;
+  end
+
+  assign rsv_cpl_taken_valid = rsv_cpl_taken_valid_q;
+  assign rsv_cpl_taken_sched = rsv_cpl_taken_sched_q;
+
+  // dequeue slots: the root walk of a starting run goes first
+  wire span_room = ({1'b0, walk_fifo_count} + {{SPAN_FIFO_W{1'b0}}, rsv_valid_v}) <
+                   SPAN_FIFO_DEPTH[SPAN_FIFO_W:0];
+  wire root_take = (rsv_run_state_q == RUN_ROOT) & run_go & span_room;
+  wire dq_enable = run_go & span_room & (rsv_run_state_q != RUN_ROOT);
+
+  mdo_resolver_cplq u_cplq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cplq_in_valid(port_any),
+      .cplq_in_ready(cplq_in_ready),
+      .cplq_in_vertex(port_vertex),
+      .cplq_in_sched(port_sched),
+      .cplq_in_epoch(sched_epoch_q[port_sched]),
+      .cplq_dq_enable(dq_enable),
+      .cplq_dq_valid(cplq_dq_valid),
+      .cplq_dq_vertex(cplq_dq_vertex),
+      .cplq_dq_sched(cplq_dq_sched),
+      .cplq_dq_epoch(cplq_dq_epoch)
+  );
+
+  // completions accepted and not yet dequeued, per schedule
+  wire [MDO_SCHED_COUNT-1:0] pend_busy;
+  genvar sched;
+  generate
+    for (sched = 0; sched < MDO_SCHED_COUNT; sched = sched + 1) begin : g_pend
+      localparam [MDO_SCHED_W-1:0] SCHED_ID = sched;
+      reg [MDO_VERTEX_W:0] pend_q;
+      wire inc = port_take & (port_sched == SCHED_ID);
+      wire dec = cplq_dq_valid & (cplq_dq_sched == SCHED_ID);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pend_q <= {(MDO_VERTEX_W + 1) {1'b0}};
+        end else if (inc & ~dec) begin
+          pend_q <= pend_q + 1'b1;
+        end else if (dec & ~inc) begin
+          pend_q <= pend_q - 1'b1;
+        end
+      end
+      assign pend_busy[sched] = (pend_q != {(MDO_VERTEX_W + 1) {1'b0}});
+    end
+  endgenerate
+
+  // vertex table
+  mdo_ram_sp #(
+      .WIDTH (VTX_W),
+      .DEPTH (MDO_VERTEX_PHYS),
+      .ADDR_W(MDO_VERTEX_W)
+  ) u_vtx_ram (
+      .clk(clk),
+      .ram_en(cplq_dq_valid | vtx_wr_go),
+      .ram_we(vtx_wr_go),
+      .ram_addr(vtx_wr_go ? ldr_vtx_wr_vertex : cplq_dq_vertex),
+      .ram_wdata({ldr_vtx_wr_sched, ldr_vtx_wr_edge_start, ldr_vtx_wr_edge_count}),
+      .ram_rdata(vtx_rdata)
+  );
+
+  // dequeue stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_valid_v <= 1'b0;
+    end else begin
+      rsv_valid_v <= root_take | cplq_dq_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsv_root_v  <= root_take;
+    rsv_sched_v <= root_take ? rsv_run_handle_q : cplq_dq_sched;
+    rsv_epoch_v <= cplq_dq_epoch;
+  end
+
+  // drop stale and aborted completions, count the rest
+  wire [MDO_EPOCH_W-1:0] epoch_v = sched_epoch_q[rsv_sched_v];
+  wire abort_v = abt_aborting[rsv_sched_v];
+  wire live_v = sched_running_q[rsv_sched_v] & (rsv_epoch_v == epoch_v);
+  wire count_v = rsv_valid_v & ~rsv_root_v & ~abort_v & live_v;
+  wire last_v = (sched_done_q[rsv_sched_v] == sched_last_q[rsv_sched_v]);
+  wire keep_v = rsv_valid_v & ~abort_v & (rsv_root_v | live_v);
+
+  wire [MDO_EDGE_W-1:0] span_start_v = rsv_root_v ? sched_root_start_q[rsv_sched_v] :
+                                       vtx_rdata[VTX_START_LSB+:MDO_EDGE_W];
+  wire [MDO_ECOUNT_W-1:0] span_count_v = rsv_root_v ? sched_root_count_q[rsv_sched_v] :
+                                         vtx_rdata[VTX_COUNT_LSB+:MDO_ECOUNT_W];
+  wire [MDO_SCHED_W-1:0] span_sched_v = rsv_root_v ? rsv_sched_v : vtx_rdata[VTX_SCHED_LSB+:MDO_SCHED_W];
+  wire span_valid_v = keep_v & (span_count_v != {MDO_ECOUNT_W{1'b0}});
+
+  // run start and epoch wrap
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_run_state_q  <= RUN_IDLE;
+      rsv_run_handle_q <= {MDO_SCHED_W{1'b0}};
+    end else begin
+      case (rsv_run_state_q)
+        RUN_IDLE: begin
+          if (hq_run_valid) begin
+            rsv_run_handle_q <= hq_run_handle;
+            rsv_run_state_q  <= (sched_epoch_q[hq_run_handle] == EPOCH_LAST) ? RUN_REWRITE_REQ : RUN_ROOT;
+          end
+        end
+        RUN_REWRITE_REQ: begin
+          if (ldr_rewrite_ready) begin
+            rsv_run_state_q <= RUN_REWRITE_WAIT;
+          end
+        end
+        RUN_REWRITE_WAIT: begin
+          if (ldr_rewrite_done) begin
+            rsv_run_state_q <= RUN_ROOT;
+          end
+        end
+        default: begin
+          if (root_take) begin
+            rsv_run_state_q <= RUN_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign rsv_run_ready = (rsv_run_state_q == RUN_IDLE);
+  assign rsv_rewrite_valid = (rsv_run_state_q == RUN_REWRITE_REQ);
+  assign rsv_rewrite_sched = rsv_run_handle_q;
+
+  wire rewrite_end = (rsv_run_state_q == RUN_REWRITE_WAIT) & ldr_rewrite_done;
+
+  // schedule table writes
+  always @(posedge clk) begin
+    if (sched_wr_go) begin
+      sched_last_q[ldr_sched_wr_handle] <= ldr_sched_wr_vertex_count - 1'b1;
+      sched_root_start_q[ldr_sched_wr_handle] <= ldr_sched_wr_root_start;
+      sched_root_count_q[ldr_sched_wr_handle] <= ldr_sched_wr_root_count;
+      sched_epoch_q[ldr_sched_wr_handle] <= {MDO_EPOCH_W{1'b0}};
+    end
+    if (rewrite_end) begin
+      sched_epoch_q[rsv_run_handle_q] <= {MDO_EPOCH_W{1'b0}};
+    end
+    if (root_take) begin
+      sched_epoch_q[rsv_run_handle_q] <= sched_epoch_q[rsv_run_handle_q] + 1'b1;
+      sched_done_q[rsv_run_handle_q]  <= {MDO_VCOUNT_W{1'b0}};
+    end
+    if (count_v) begin
+      sched_done_q[rsv_sched_v] <= sched_done_q[rsv_sched_v] + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_running_q <= {MDO_SCHED_COUNT{1'b0}};
+      rsv_run_done_valid_q <= 1'b0;
+    end else begin
+      if (sched_wr_go) begin
+        sched_running_q[ldr_sched_wr_handle] <= 1'b0;
+      end
+      if (root_take) begin
+        sched_running_q[rsv_run_handle_q] <= 1'b1;
+      end
+      if (count_v & last_v) begin
+        sched_running_q[rsv_sched_v] <= 1'b0;
+      end
+      rsv_run_done_valid_q <= count_v & last_v;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsv_run_done_handle_q <= rsv_sched_v;
+  end
+
+  assign rsv_run_done_valid  = rsv_run_done_valid_q;
+  assign rsv_run_done_handle = rsv_run_done_handle_q;
+
+  // edge walker
+  mdo_resolver_walk u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk_go(run_go),
+      .walk_span_valid(span_valid_v),
+      .walk_span_start(span_start_v),
+      .walk_span_count(span_count_v),
+      .walk_span_sched(span_sched_v),
+      .walk_span_epoch(epoch_v),
+      .walk_fifo_count(walk_fifo_count),
+      .walk_edge_wr_en(rsv_ldr_ready & ldr_edge_wr_valid),
+      .walk_edge_wr_addr(ldr_edge_wr_addr),
+      .walk_edge_wr_vertex(ldr_edge_wr_vertex),
+      .walk_link_wr_en(rsv_ldr_ready & ldr_link_wr_valid),
+      .walk_link_wr_block(ldr_link_wr_block),
+      .walk_link_wr_next(ldr_link_wr_next),
+      .abt_aborting(abt_aborting),
+      .walk_edge_valid(walk_edge_valid),
+      .walk_edge_vertex(walk_edge_vertex),
+      .walk_edge_sched(walk_edge_sched),
+      .walk_edge_epoch(walk_edge_epoch),
+      .walk_busy(walk_busy)
+  );
+
+  // Walker edges and loader counter writes never share a cycle here,
+  // because the walker holds in every loader cycle.
+  mdo_resolver_count u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cnt_op_valid(walk_edge_valid | rsv_ldr_op_valid_q),
+      .cnt_op_type(walk_edge_valid ? OP_DEC : rsv_ldr_op_type_q),
+      .cnt_op_vertex(walk_edge_valid ? walk_edge_vertex : rsv_ldr_op_vertex_q),
+      .cnt_op_sched(walk_edge_sched),
+      .cnt_op_epoch(walk_edge_epoch),
+      .cnt_release_valid(rsv_release_valid),
+      .cnt_release_sched(rsv_release_sched),
+      .cnt_release_vertex(rsv_release_vertex),
+      .cnt_ack_valid(rsv_indeg_ack_valid),
+      .cnt_ack_first(rsv_indeg_ack_first),
+      .cnt_busy(cnt_busy)
+  );
+
+  // schedules with completions queued or walking
+  wire [MDO_SCHED_COUNT-1:0] stage_busy = (rsv_valid_v ? sched_bit(
+      rsv_sched_v
+  ) : {MDO_SCHED_COUNT{1'b0}}) | ((rsv_run_state_q != RUN_IDLE) ? sched_bit(
+      rsv_run_handle_q
+  ) : {MDO_SCHED_COUNT{1'b0}});
+
+  assign rsv_busy = pend_busy | stage_busy | walk_busy | cnt_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_run_work_q <= 1'b0;
+    end else begin
+      rsv_run_work_q <= |rsv_busy;
+    end
+  end
 
 endmodule

@@ -1,0 +1,384 @@
+// Dependency resolver checkers
+
+module resolver_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic rsv_ldr_ready,
+    input logic ldr_sched_wr_valid,
+    input logic ldr_vtx_wr_valid,
+    input logic ldr_edge_wr_valid,
+    input logic ldr_link_wr_valid,
+    input logic ldr_indeg_valid,
+    input logic ldr_cnt_wr_valid,
+    input logic [14:0] ldr_vtx_wr_vertex,
+    input logic [14:0] ldr_indeg_vertex,
+    input logic [14:0] ldr_cnt_wr_vertex,
+    input logic [16:0] ldr_edge_wr_addr,
+    input logic rsv_rewrite_valid,
+    input logic ldr_rewrite_ready,
+    input logic [5:0] rsv_rewrite_sched,
+    input logic ldr_rewrite_done,
+    input logic hq_run_valid,
+    input logic rsv_run_ready,
+    input logic [5:0] hq_run_handle,
+    input logic [4:0] port_valid,
+    input logic [4:0] port_ready,
+    input logic [104:0] port_payload,
+    input logic port_take,
+    input logic [5:0] port_sched,
+    input logic rsv_run_done_valid,
+    input logic [5:0] rsv_run_done_handle,
+    input logic [63:0] sched_running_q,
+    input logic [63:0] rsv_busy,
+    input logic walk_edge_valid,
+    input logic rsv_ldr_op_valid_q,
+    input logic rsv_valid_v,
+    input logic rsv_root_v,
+    input logic count_v,
+    input logic [5:0] rsv_sched_v,
+    input logic [5:0] vtx_sched_v,
+    input logic [2:0] walk_fifo_count,
+    input logic span_valid_v,
+    input logic [1:0] rsv_run_state_q
+);
+
+  // loader writes per cycle
+  a_ldr_one_table_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ldr_sched_wr_valid, ldr_vtx_wr_valid, ldr_link_wr_valid, ldr_cnt_wr_valid}
+  ));
+  a_ldr_indeg_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ldr_indeg_valid | ldr_edge_wr_valid) |-> !(ldr_sched_wr_valid | ldr_vtx_wr_valid |
+                                                  ldr_link_wr_valid | ldr_cnt_wr_valid));
+
+  // loader valid held until ready
+  a_ldr_vtx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_vtx_wr_valid && !rsv_ldr_ready |=> ldr_vtx_wr_valid && $stable(
+      ldr_vtx_wr_vertex
+  ));
+  a_ldr_indeg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_indeg_valid && !rsv_ldr_ready |=> ldr_indeg_valid && $stable(
+      ldr_indeg_vertex
+  ));
+  a_ldr_cnt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_cnt_wr_valid && !rsv_ldr_ready |=> ldr_cnt_wr_valid && $stable(
+      ldr_cnt_wr_vertex
+  ));
+  a_ldr_edge_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_edge_wr_valid && !rsv_ldr_ready |=> ldr_edge_wr_valid && $stable(
+      ldr_edge_wr_addr
+  ));
+  a_ldr_sched_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_sched_wr_valid && !rsv_ldr_ready |=> ldr_sched_wr_valid);
+  a_ldr_link_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_link_wr_valid && !rsv_ldr_ready |=> ldr_link_wr_valid);
+
+  // rewrite handshake
+  a_rewrite_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_rewrite_valid && !ldr_rewrite_ready |=> rsv_rewrite_valid && $stable(
+      rsv_rewrite_sched
+  ));
+  a_rewrite_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_rewrite_done |-> rsv_run_state_q == 2'd2);
+
+  // run start handshake
+  a_run_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_run_valid && !rsv_run_ready |=> hq_run_valid && $stable(
+      hq_run_handle
+  ));
+
+  // completion ports
+  genvar port;
+  generate
+    for (port = 0; port < 5; port = port + 1) begin : g_port
+      a_cpl_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_valid[port] && !port_ready[port] |=> port_valid[port] &&
+                                                    $stable(
+          port_payload[port*21+:21]
+      ));
+      a_cpl_ready_needs_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) port_ready[port] |-> port_valid[port]);
+    end
+  endgenerate
+
+  a_cpl_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_ready));
+
+  // a taken completion keeps its schedule busy
+  a_busy_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) port_take |=> rsv_busy[$past(port_sched)]);
+
+  // run done only for a running schedule, which then stops
+  a_done_running :
+  assert property (@(posedge clk) disable iff (!rst_n) count_v |-> sched_running_q[rsv_sched_v]);
+  a_done_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_run_done_valid |-> !sched_running_q[rsv_run_done_handle]);
+
+  // a completed vertex belongs to the schedule it names
+  a_vertex_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) count_v |-> vtx_sched_v == rsv_sched_v);
+
+  // loader counter writes and walker edges never meet
+  a_op_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_edge_valid && rsv_ldr_op_valid_q));
+
+  // span queue bounds
+  a_span_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_fifo_count <= 3'd4);
+  a_span_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid_v |-> walk_fifo_count <= 3'd3);
+
+endmodule
+
+module resolver_cplq_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic cplq_in_valid,
+    input logic cplq_in_ready,
+    input logic cplq_valid_i,
+    input logic cplq_dq_valid,
+    input logic cplq_dq_enable,
+    input logic [14:0] count0,
+    input logic [14:0] count1,
+    input logic [1:0] dq_sel,
+    input logic [1:0] enq_sel
+);
+
+  // queues stay within one entry per vertex and never underflow
+  a_queue0_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count0 <= 15'd8704);
+  a_queue1_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count1 <= 15'd8704);
+  a_queue0_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_sel[0] |-> count0 != 15'd0);
+  a_queue1_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_sel[1] |-> count1 != 15'd0);
+
+  // one RAM access per queue per cycle
+  a_queue_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (dq_sel & enq_sel) == 2'b00);
+  a_dq_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) cplq_dq_valid |-> cplq_dq_enable);
+
+  // the arrival stage is never overwritten
+  a_arrival_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cplq_valid_i && !cplq_in_ready |=> cplq_valid_i);
+
+  // a disabled dequeue never blocks arrivals
+  a_arrival_flows :
+  assert property (@(posedge clk) disable iff (!rst_n) !cplq_dq_enable |-> cplq_in_ready);
+
+endmodule
+
+module resolver_walk_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic walk_go,
+    input logic issue,
+    input logic walk_edge_wr_en,
+    input logic walk_link_wr_en,
+    input logic link_rd,
+    input logic walk_link_rd_q,
+    input logic walk_wait_q,
+    input logic walk_active_q,
+    input logic walk_new_block_q,
+    input logic block_end,
+    input logic last_edge,
+    input logic [16:0] walk_left_q
+);
+
+  logic link_held_q;
+
+  // The link read at block entry must have returned before any crossing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_held_q <= 1'b0;
+    end else if (link_rd) begin
+      link_held_q <= 1'b0;
+    end else if (walk_link_rd_q) begin
+      link_held_q <= 1'b1;
+    end
+  end
+
+  a_cross_has_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && block_end && !walk_new_block_q && !last_edge |-> walk_link_rd_q || link_held_q);
+  a_wait_has_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_go && walk_active_q && walk_wait_q |-> walk_link_rd_q || link_held_q);
+
+  // loader writes only in held cycles
+  a_edge_ram_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue && walk_edge_wr_en));
+  a_link_ram_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_rd && walk_link_wr_en));
+  a_hold_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_go |-> !issue);
+
+  // an active span always has edges left
+  a_span_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_active_q |-> walk_left_q != 17'd0);
+
+endmodule
+
+module resolver_count_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic cnt_valid_c,
+    input logic [1:0] cnt_type_c,
+    input logic [14:0] cnt_vertex_c,
+    input logic [7:0] cnt_epoch_c,
+    input logic [16:0] cnt_count_c,
+    input logic [16:0] cnt_indeg_c,
+    input logic cnt_zero_next_c,
+    input logic cnt_release_valid
+);
+
+  localparam int VERTEX_PHYS = 17408;
+
+  logic seen_q[VERTEX_PHYS];
+  logic [7:0] seen_epoch_q[VERTEX_PHYS];
+
+  wire dec_c = cnt_valid_c && cnt_type_c == 2'd0;
+  wire release_c = dec_c && cnt_zero_next_c;
+  wire clear_c = cnt_valid_c && (cnt_type_c == 2'd2 || cnt_type_c == 2'd3);
+  wire repeat_c = release_c && seen_q[cnt_vertex_c] && seen_epoch_q[cnt_vertex_c] == cnt_epoch_c;
+
+  // Remember each release with its run epoch. A reload or counter rewrite
+  // forgets it, so an epoch reused after the wrap is not a repeat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int vertex = 0; vertex < VERTEX_PHYS; vertex++) begin
+        seen_q[vertex] <= 1'b0;
+      end
+    end else if (release_c) begin
+      seen_q[cnt_vertex_c] <= 1'b1;
+      seen_epoch_q[cnt_vertex_c] <= cnt_epoch_c;
+    end else if (clear_c) begin
+      seen_q[cnt_vertex_c] <= 1'b0;
+    end
+  end
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_c |-> cnt_count_c != 17'd0);
+  a_no_indeg_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_valid_c && cnt_type_c == 2'd1 |-> cnt_indeg_c != 17'h1ffff);
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !repeat_c);
+  a_release_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) release_c |=> cnt_release_valid);
+
+endmodule
+
+bind mdo_resolver resolver_checker u_resolver_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rsv_ldr_ready(rsv_ldr_ready),
+    .ldr_sched_wr_valid(ldr_sched_wr_valid),
+    .ldr_vtx_wr_valid(ldr_vtx_wr_valid),
+    .ldr_edge_wr_valid(ldr_edge_wr_valid),
+    .ldr_link_wr_valid(ldr_link_wr_valid),
+    .ldr_indeg_valid(ldr_indeg_valid),
+    .ldr_cnt_wr_valid(ldr_cnt_wr_valid),
+    .ldr_vtx_wr_vertex(ldr_vtx_wr_vertex),
+    .ldr_indeg_vertex(ldr_indeg_vertex),
+    .ldr_cnt_wr_vertex(ldr_cnt_wr_vertex),
+    .ldr_edge_wr_addr(ldr_edge_wr_addr),
+    .rsv_rewrite_valid(rsv_rewrite_valid),
+    .ldr_rewrite_ready(ldr_rewrite_ready),
+    .rsv_rewrite_sched(rsv_rewrite_sched),
+    .ldr_rewrite_done(ldr_rewrite_done),
+    .hq_run_valid(hq_run_valid),
+    .rsv_run_ready(rsv_run_ready),
+    .hq_run_handle(hq_run_handle),
+    .port_valid(port_valid),
+    .port_ready({
+      rsv_mov_cpl_ready, rsv_xp_cpl_ready, rsv_rcv_cpl_ready, rsv_snd_cpl_ready, rsv_dsp_cpl_ready
+    }),
+    .port_payload({
+      mov_cpl_sched,
+      mov_cpl_vertex,
+      xp_cpl_sched,
+      xp_cpl_vertex,
+      rcv_cpl_sched,
+      rcv_cpl_vertex,
+      snd_cpl_sched,
+      snd_cpl_vertex,
+      dsp_cpl_sched,
+      dsp_cpl_vertex
+    }),
+    .port_take(port_take),
+    .port_sched(port_sched),
+    .rsv_run_done_valid(rsv_run_done_valid),
+    .rsv_run_done_handle(rsv_run_done_handle),
+    .sched_running_q(sched_running_q),
+    .rsv_busy(rsv_busy),
+    .walk_edge_valid(walk_edge_valid),
+    .rsv_ldr_op_valid_q(rsv_ldr_op_valid_q),
+    .rsv_valid_v(rsv_valid_v),
+    .rsv_root_v(rsv_root_v),
+    .count_v(count_v),
+    .rsv_sched_v(rsv_sched_v),
+    .vtx_sched_v(span_sched_v),
+    .walk_fifo_count(walk_fifo_count),
+    .span_valid_v(span_valid_v),
+    .rsv_run_state_q(rsv_run_state_q)
+);
+
+bind mdo_resolver_cplq resolver_cplq_checker u_resolver_cplq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cplq_in_valid(cplq_in_valid),
+    .cplq_in_ready(cplq_in_ready),
+    .cplq_valid_i(cplq_valid_i),
+    .cplq_dq_valid(cplq_dq_valid),
+    .cplq_dq_enable(cplq_dq_enable),
+    .count0(g_queue[0].queue_count_q),
+    .count1(g_queue[1].queue_count_q),
+    .dq_sel(dq_sel),
+    .enq_sel(enq_sel)
+);
+
+bind mdo_resolver_walk resolver_walk_checker u_resolver_walk_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .walk_go(walk_go),
+    .issue(issue),
+    .walk_edge_wr_en(walk_edge_wr_en),
+    .walk_link_wr_en(walk_link_wr_en),
+    .link_rd(link_rd),
+    .walk_link_rd_q(walk_link_rd_q),
+    .walk_wait_q(walk_wait_q),
+    .walk_active_q(walk_active_q),
+    .walk_new_block_q(walk_new_block_q),
+    .block_end(block_end),
+    .last_edge(last_edge),
+    .walk_left_q(walk_left_q)
+);
+
+bind mdo_resolver_count resolver_count_checker u_resolver_count_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cnt_valid_c(cnt_valid_c),
+    .cnt_type_c(cnt_type_c),
+    .cnt_vertex_c(cnt_vertex_c),
+    .cnt_epoch_c(cnt_epoch_c),
+    .cnt_count_c(cnt_count_c),
+    .cnt_indeg_c(cnt_indeg_c),
+    .cnt_zero_next_c(cnt_zero_next_c),
+    .cnt_release_valid(cnt_release_valid)
+);
