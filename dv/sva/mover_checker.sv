@@ -1,0 +1,386 @@
+// Operand mover checker
+
+module mover_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire m_axi_awvalid,
+    input wire m_axi_awready,
+    input wire [5:0] m_axi_awid,
+    input wire [63:0] m_axi_awaddr,
+    input wire [7:0] m_axi_awlen,
+    input wire [2:0] m_axi_awsize,
+    input wire [1:0] m_axi_awburst,
+    input wire m_axi_wvalid,
+    input wire m_axi_wready,
+    input wire [1023:0] m_axi_wdata,
+    input wire [127:0] m_axi_wstrb,
+    input wire m_axi_wlast,
+    input wire m_axi_bvalid,
+    input wire m_axi_bready,
+    input wire [5:0] m_axi_bid,
+    input wire [1:0] m_axi_bresp,
+    input wire m_axi_arvalid,
+    input wire m_axi_arready,
+    input wire [5:0] m_axi_arid,
+    input wire [63:0] m_axi_araddr,
+    input wire [7:0] m_axi_arlen,
+    input wire [2:0] m_axi_arsize,
+    input wire [1:0] m_axi_arburst,
+    input wire m_axi_rvalid,
+    input wire m_axi_rready,
+    input wire [5:0] m_axi_rid,
+    input wire [1023:0] m_axi_rdata,
+    input wire [1:0] m_axi_rresp,
+    input wire m_axi_rlast,
+    input wire hq_rd_req_valid,
+    input wire mov_hq_rd_req_ready,
+    input wire [63:0] hq_rd_req_addr,
+    input wire [12:0] hq_rd_req_bytes,
+    input wire mov_hq_rd_valid,
+    input wire hq_rd_ready,
+    input wire [1023:0] mov_hq_rd_data,
+    input wire mov_hq_rd_last,
+    input wire mov_hq_rd_error,
+    input wire hq_wr_req_valid,
+    input wire mov_hq_wr_req_ready,
+    input wire [63:0] hq_wr_req_addr,
+    input wire [12:0] hq_wr_req_bytes,
+    input wire hq_wr_valid,
+    input wire mov_hq_wr_ready,
+    input wire [127:0] hq_wr_strb,
+    input wire hq_wr_last,
+    input wire ldr_rd_req_valid,
+    input wire mov_ldr_rd_req_ready,
+    input wire [63:0] ldr_rd_req_addr,
+    input wire [12:0] ldr_rd_req_bytes,
+    input wire mov_ldr_rd_valid,
+    input wire ldr_rd_ready,
+    input wire [1023:0] mov_ldr_rd_data,
+    input wire mov_ldr_rd_last,
+    input wire mov_ldr_rd_error,
+    input wire dsp_local_valid,
+    input wire mov_dsp_ready,
+    input wire [263:0] dsp_local_desc,
+    input wire mov_cpl_valid,
+    input wire rsv_mov_cpl_ready,
+    input wire [5:0] mov_cpl_sched,
+    input wire [14:0] mov_cpl_vertex,
+    input wire rcv_chunk_valid,
+    input wire mov_chunk_ready,
+    input wire [5:0] rcv_chunk_sched,
+    input wire [63:0] rcv_chunk_addr,
+    input wire [12:0] rcv_chunk_bytes,
+    input wire xp_rxd_valid,
+    input wire mov_rxd_ready,
+    input wire [1023:0] xp_rxd_data,
+    input wire xp_rxd_last,
+    input wire [63:0] xp_rxd_addr,
+    input wire [12:0] xp_rxd_bytes,
+    input wire xp_rxd_reduce,
+    input wire [5:0] xp_rxd_chunk,
+    input wire mov_abort_valid,
+    input wire [7:0] mov_abort_error,
+    input wire enable_q,
+    input wire rob_alloc_valid,
+    input wire [5:0] rob_free_id,
+    input wire [63:0] chunk_busy,
+    input wire [63:0] tag_busy
+);
+
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+
+  // AXI address and data channels, mover side
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+
+  // AXI response channels, memory side
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
+      $stable(
+      {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
+  ));
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      {m_axi_bid, m_axi_bresp}
+  ));
+
+  // R is never held back once the engine is ready
+  a_r_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) enable_q |-> m_axi_rready);
+  a_r_ready_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready |=> m_axi_rready);
+
+  // burst shape
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arsize == 3'd7 && m_axi_arburst == 2'b01 && m_axi_arlen < 8'd16 &&
+      m_axi_araddr[6:0] == 7'd0 && {1'b0, m_axi_araddr[10:7]} + {1'b0, m_axi_arlen[3:0]} < 5'd16)
+  else
+    $error(
+        "AR id %0d addr %h len %0d size %0d burst %0d",
+        m_axi_arid,
+        m_axi_araddr,
+        m_axi_arlen,
+        m_axi_arsize,
+        m_axi_arburst
+    );
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awsize == 3'd7 && m_axi_awburst == 2'b01 && m_axi_awlen < 8'd16 &&
+      m_axi_awaddr[6:0] == 7'd0 && {1'b0, m_axi_awaddr[10:7]} + {1'b0, m_axi_awlen[3:0]} < 5'd16)
+  else $error("AW id %0d addr %h len %0d", m_axi_awid, m_axi_awaddr, m_axi_awlen);
+
+  // outstanding transactions and read IDs
+  reg [ 6:0] reads_open_q;
+  reg [ 6:0] writes_open_q;
+  reg [63:0] read_id_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open_q   <= 7'd0;
+      writes_open_q  <= 7'd0;
+      read_id_open_q <= 64'd0;
+    end else begin
+      reads_open_q  <= reads_open_q + {6'd0, ar_fire} - {6'd0, r_fire && m_axi_rlast};
+      writes_open_q <= writes_open_q + {6'd0, aw_fire} - {6'd0, b_fire};
+      if (ar_fire) begin
+        read_id_open_q[m_axi_arid] <= 1'b1;
+      end
+      if (r_fire && m_axi_rlast) begin
+        read_id_open_q[m_axi_rid] <= 1'b0;
+      end
+    end
+  end
+
+  a_reads_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open_q <= 7'd64);
+  a_writes_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open_q <= 7'd64);
+  a_ar_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !read_id_open_q[m_axi_arid]);
+  a_r_id_open :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> read_id_open_q[m_axi_rid]);
+  a_alloc_free_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_alloc_valid |-> !chunk_busy[rob_free_id]);
+  a_r_chunk_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> chunk_busy[m_axi_rid]);
+  a_b_tag_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> tag_busy[m_axi_bid]);
+
+  // WLAST on the beat that AWLEN names, whichever of AW and W comes first
+  reg [7:0] aw_len_q[0:127];
+  reg [7:0] w_len_q[0:127];
+  reg [15:0] aw_count_q;
+  reg [15:0] w_count_q;
+  reg [7:0] w_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_count_q <= 16'd0;
+      w_count_q  <= 16'd0;
+      w_beat_q   <= 8'd0;
+    end else begin
+      if (w_fire) begin
+        if (aw_count_q > w_count_q) begin
+          a_wlast :
+          assert (m_axi_wlast == (w_beat_q == aw_len_q[w_count_q[6:0]]))
+          else $error("WLAST wrong on beat %0d of write burst %0d", w_beat_q, w_count_q);
+        end else if (aw_fire) begin
+          a_wlast_same_cycle :
+          assert (m_axi_wlast == (w_beat_q == m_axi_awlen))
+          else $error("WLAST wrong on beat %0d of write burst %0d", w_beat_q, w_count_q);
+        end
+        a_w_overrun :
+        assert (w_beat_q < 8'd16)
+        else $error("write burst %0d runs past 16 beats", w_count_q);
+        if (m_axi_wlast) begin
+          w_len_q[w_count_q[6:0]] <= w_beat_q;
+          w_count_q <= w_count_q + 16'd1;
+          w_beat_q <= 8'd0;
+        end else begin
+          w_beat_q <= w_beat_q + 8'd1;
+        end
+      end
+      if (aw_fire) begin
+        aw_len_q[aw_count_q[6:0]] <= m_axi_awlen;
+        aw_count_q <= aw_count_q + 16'd1;
+        if (w_count_q > aw_count_q) begin
+          a_wlen_early :
+          assert (w_len_q[aw_count_q[6:0]] == m_axi_awlen)
+          else
+            $error(
+                "write burst %0d sent %0d beats before an AWLEN of %0d",
+                aw_count_q,
+                w_len_q[aw_count_q[6:0]] + 1,
+                m_axi_awlen + 1
+            );
+        end
+      end
+    end
+  end
+
+  // client streams
+  a_hq_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mov_hq_rd_valid && !hq_rd_ready |=> mov_hq_rd_valid &&
+      $stable(
+      {mov_hq_rd_data, mov_hq_rd_last, mov_hq_rd_error}
+  ));
+  a_ldr_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mov_ldr_rd_valid && !ldr_rd_ready |=> mov_ldr_rd_valid &&
+      $stable(
+      {mov_ldr_rd_data, mov_ldr_rd_last, mov_ldr_rd_error}
+  ));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mov_cpl_valid && !rsv_mov_cpl_ready |=> mov_cpl_valid &&
+      $stable(
+      {mov_cpl_sched, mov_cpl_vertex}
+  ));
+  a_abort_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mov_abort_valid |-> mov_abort_error == 8'h20 || mov_abort_error == 8'h21);
+
+  // requests from the clients
+  a_hq_rd_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_rd_req_valid && !mov_hq_rd_req_ready |=> hq_rd_req_valid &&
+      $stable(
+      {hq_rd_req_addr, hq_rd_req_bytes}
+  ));
+  a_ldr_rd_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_rd_req_valid && !mov_ldr_rd_req_ready |=> ldr_rd_req_valid &&
+      $stable(
+      {ldr_rd_req_addr, ldr_rd_req_bytes}
+  ));
+  a_hq_wr_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_wr_req_valid && !mov_hq_wr_req_ready |=> hq_wr_req_valid &&
+      $stable(
+      {hq_wr_req_addr, hq_wr_req_bytes}
+  ));
+  a_hq_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_wr_valid && !mov_hq_wr_ready |=> hq_wr_valid && $stable(
+      {hq_wr_strb, hq_wr_last}
+  ));
+  a_dsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_local_valid && !mov_dsp_ready |=> dsp_local_valid && $stable(
+      dsp_local_desc
+  ));
+  a_chunk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_chunk_valid && !mov_chunk_ready |=> rcv_chunk_valid &&
+      $stable(
+      {rcv_chunk_sched, rcv_chunk_addr, rcv_chunk_bytes}
+  ));
+  a_rxd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xp_rxd_valid && !mov_rxd_ready |=> xp_rxd_valid &&
+      $stable(
+      {xp_rxd_data, xp_rxd_last, xp_rxd_addr, xp_rxd_bytes, xp_rxd_reduce, xp_rxd_chunk}
+  ));
+
+  // receive responses end on the beat their byte count names
+  reg  [ 4:0] rxd_beat_q;
+  wire [12:0] rxd_bytes_less = xp_rxd_bytes - 13'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxd_beat_q <= 5'd0;
+    end else if (xp_rxd_valid && mov_rxd_ready) begin
+      rxd_beat_q <= xp_rxd_last ? 5'd0 : rxd_beat_q + 5'd1;
+    end
+  end
+
+  a_rxd_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xp_rxd_valid |-> xp_rxd_last == ({1'b0, rxd_beat_q[3:0]} == {1'b0, rxd_bytes_less[10:7]}));
+
+endmodule
+
+// Reorder buffer bank rule
+module mover_rob_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire stage_valid_q,
+    input wire [3:0] stage_bank_q,
+    input wire rd_any,
+    input wire [3:0] rd_bank,
+    input wire r1_valid_q,
+    input wire r1_direct
+);
+
+  // The staged beat always drains, and the reader never takes its bank.
+  a_stage_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q |-> !(rd_any && rd_bank == stage_bank_q));
+  a_stage_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q && !(r1_valid_q && !r1_direct) |=> !stage_valid_q);
+
+endmodule
+
+// Internal FIFOs that cannot push back
+module mover_fifo_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire push,
+    input wire push_ready
+);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);
+
+endmodule
+
+bind mdo_mover mover_checker u_mover_checker (.*);
+
+bind mdo_mover_rob mover_rob_checker u_rob_checker (.*);
+
+bind mdo_mover_stream mover_fifo_checker u_out_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(inflight_q),
+    .push_ready(out_ready_unused)
+);
+
+bind mdo_mover_copy mover_fifo_checker u_out_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(inflight_q),
+    .push_ready(out_ready_unused)
+);
+
+bind mdo_mover_rxd mover_fifo_checker u_result_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(red_out_valid),
+    .push_ready(result_ready_unused)
+);
