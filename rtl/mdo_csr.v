@@ -1,4 +1,4 @@
-// mdo_csr, placeholder
+// Register block
 
 module mdo_csr #(
     parameter VARIANT = 0
@@ -61,10 +61,10 @@ module mdo_csr #(
     cnt_inc
 );
 
-`include "mdo_limits.vh"
-`include "mdo_formats.vh"
-`include "mdo_msg.vh"
-`include "mdo_regs.vh"
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
+  `include "mdo_regs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -123,40 +123,495 @@ module mdo_csr #(
   output wire [MDO_PEER_W-1:0] csr_rankmap_rd_peer;
   input wire [2*MDO_COUNTER_COUNT-1:0] cnt_inc;
 
-  // Not built yet: every output is tied off and no request is accepted.
-  assign s_axil_awready = 0;
-  assign s_axil_wready = 0;
-  assign s_axil_bvalid = 0;
-  assign s_axil_bresp = 0;
-  assign s_axil_arready = 0;
-  assign s_axil_rvalid = 0;
-  assign s_axil_rdata = 0;
-  assign s_axil_rresp = 0;
-  assign csr_enable = 0;
-  assign csr_incarnation = 0;
-  assign csr_sq_base = 0;
-  assign csr_sq_size = 0;
-  assign csr_sq_tail = 0;
-  assign csr_sq_doorbell = 0;
-  assign csr_cq_base = 0;
-  assign csr_cq_size = 0;
-  assign csr_cq_head = 0;
-  assign csr_irq_addr = 0;
-  assign csr_irq_data = 0;
-  assign csr_irq_enable = 0;
-  assign csr_irq_count = 0;
-  assign csr_irq_timer = 0;
-  assign csr_ctl_credits = 0;
-  assign csr_bulk_credits = 0;
-  assign csr_credit_load = 0;
-  assign csr_wr_timeout = 0;
-  assign csr_run_timeout = 0;
-  assign csr_scratch_base = 0;
-  assign csr_scratch_slice = 0;
-  assign csr_comm_rd_enabled = 0;
-  assign csr_comm_rd_size = 0;
-  assign csr_comm_rd_rank = 0;
-  assign csr_comm_rd_base = 0;
-  assign csr_rankmap_rd_peer = 0;
+  localparam STRB_W = MDO_AXIL_DATA_W / 8;
+
+  // write channel holding registers
+  reg aw_held_q;
+  reg [MDO_AXIL_ADDR_W-1:2] aw_addr_q;
+  reg w_held_q;
+  reg [MDO_AXIL_DATA_W-1:0] w_data_q;
+  reg [STRB_W-1:0] w_strb_q;
+  reg b_valid_q;
+
+  // read channel
+  reg ar_pending_q;
+  reg [MDO_AXIL_ADDR_W-1:2] ar_addr_q;
+  reg r_valid_q;
+  reg [MDO_AXIL_DATA_W-1:0] r_data_q;
+
+  // configuration registers
+  reg enable_q;
+  reg [MDO_INCARNATION_W-1:0] incarnation_q;
+  reg [63:12] sq_base_q;
+  reg [3:0] sq_size_q;
+  reg [15:0] sq_tail_q;
+  reg sq_doorbell_q;
+  reg [63:12] cq_base_q;
+  reg [3:0] cq_size_q;
+  reg [15:0] cq_head_q;
+  reg [63:2] irq_addr_q;
+  reg [31:0] irq_data_q;
+  reg irq_enable_q;
+  reg [MDO_IRQ_COUNT_W-1:0] irq_count_q;
+  reg [MDO_IRQ_TIMER_W-1:0] irq_timer_q;
+  reg [MDO_CREDIT_W-1:0] ctl_credits_q;
+  reg [MDO_CREDIT_W-1:0] bulk_credits_q;
+  reg credit_load_q;
+  reg [31:0] wr_timeout_q;
+  reg [31:0] run_timeout_q;
+  reg [63:MDO_ALIGN_SHIFT] scratch_base_q;
+  reg [31:MDO_ALIGN_SHIFT] scratch_slice_q;
+
+  // communicator table access
+  reg [MDO_COMM_W-1:0] comm_index_q;
+  reg [MDO_RANK_W-1:0] comm_size_q;
+  reg [MDO_RANK_W-1:0] comm_rank_q;
+  reg [MDO_RANKMAP_W-1:0] comm_base_q;
+  reg comm_valid_q;
+  reg [1:0] comm_cmd_q;
+  reg comm_entry_valid_q[0:MDO_COMM_COUNT-1];
+  reg [MDO_RANK_W-1:0] comm_entry_size_q[0:MDO_COMM_COUNT-1];
+  reg [MDO_RANK_W-1:0] comm_entry_rank_q[0:MDO_COMM_COUNT-1];
+  reg [MDO_RANKMAP_W-1:0] comm_entry_base_q[0:MDO_COMM_COUNT-1];
+  reg comm_lookup_valid_q;
+  reg [MDO_RANK_W-1:0] comm_lookup_size_q;
+  reg [MDO_RANK_W-1:0] comm_lookup_rank_q;
+  reg [MDO_RANKMAP_W-1:0] comm_lookup_base_q;
+
+  // rank map access
+  reg [MDO_RANKMAP_W-1:0] rankmap_index_q;
+  reg [MDO_PEER_W-1:0] rankmap_peer_q;
+  reg [1:0] rankmap_cmd_q;
+  reg rankmap_read_wait_q;
+
+  // event counters and snapshot
+  reg [31:0] count_lo_q[0:MDO_COUNTER_COUNT-1];
+  reg [31:0] count_hi_q[0:MDO_COUNTER_COUNT-1];
+  reg count_carry_q[0:MDO_COUNTER_COUNT-1];
+  reg [2:0] counter_select_q;
+  reg [31:0] snapshot_lo_q;
+  reg [31:0] snapshot_hi_q;
+  reg snapshot_hi_pending_q;
+  reg [2:0] snapshot_select_q;
+
+  integer i;
+
+  // merge the written bytes into a register value
+  function [31:0] merge_bytes;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [3:0] strobe;
+    integer b;
+    begin
+      for (b = 0; b < 4; b = b + 1) begin
+        merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+      end
+    end
+  endfunction
+
+  // register value at an address
+  function [31:0] register_value;
+    input [MDO_AXIL_ADDR_W-1:2] address;
+    reg [31:0] read_value;
+    begin
+      read_value = 32'd0;
+      case ({
+        address, 2'b00
+      })
+        MDO_REG_ID: read_value = MDO_ID_VALUE;
+        MDO_REG_VERSION: read_value = {15'd0, VARIANT == MDO_VARIANT_H, MDO_VERSION_VALUE};
+        MDO_REG_STATUS: begin
+          read_value[MDO_STATUS_READY_BIT] = engine_ready;
+          read_value[MDO_STATUS_FATAL_BIT] = hq_fatal;
+          read_value[MDO_STATUS_XPORT_IDLE_BIT] = xp_idle;
+        end
+        MDO_REG_CONTROL: read_value[MDO_CONTROL_ENABLE_BIT] = enable_q;
+        MDO_REG_INCARNATION: read_value[MDO_INCARNATION_W-1:0] = incarnation_q;
+        MDO_REG_FATAL_CAUSE: read_value[7:0] = hq_fatal_cause;
+        MDO_REG_SQ_BASE_LO: read_value = {sq_base_q[31:12], 12'd0};
+        MDO_REG_SQ_BASE_HI: read_value = sq_base_q[63:32];
+        MDO_REG_SQ_SIZE: read_value[3:0] = sq_size_q;
+        MDO_REG_SQ_TAIL: read_value[15:0] = sq_tail_q;
+        MDO_REG_SQ_HEAD: read_value[15:0] = hq_sq_head;
+        MDO_REG_CQ_BASE_LO: read_value = {cq_base_q[31:12], 12'd0};
+        MDO_REG_CQ_BASE_HI: read_value = cq_base_q[63:32];
+        MDO_REG_CQ_SIZE: read_value[3:0] = cq_size_q;
+        MDO_REG_CQ_HEAD: read_value[15:0] = cq_head_q;
+        MDO_REG_CQ_TAIL: read_value[15:0] = hq_cq_tail;
+        MDO_REG_IRQ_ADDR_LO: read_value = {irq_addr_q[31:2], 2'd0};
+        MDO_REG_IRQ_ADDR_HI: read_value = irq_addr_q[63:32];
+        MDO_REG_IRQ_DATA: read_value = irq_data_q;
+        MDO_REG_IRQ_CTRL: begin
+          read_value[MDO_IRQ_CTRL_ENABLE_BIT] = irq_enable_q;
+          read_value[MDO_IRQ_CTRL_COUNT_LSB+:MDO_IRQ_COUNT_W] = irq_count_q;
+        end
+        MDO_REG_IRQ_TIMER: read_value[MDO_IRQ_TIMER_W-1:0] = irq_timer_q;
+        MDO_REG_CTL_CREDITS: read_value[MDO_CREDIT_W-1:0] = ctl_credits_q;
+        MDO_REG_BULK_CREDITS: read_value[MDO_CREDIT_W-1:0] = bulk_credits_q;
+        MDO_REG_WR_TIMEOUT: read_value = wr_timeout_q;
+        MDO_REG_RUN_TIMEOUT: read_value = run_timeout_q;
+        MDO_REG_SCRATCH_BASE_LO:
+        read_value = {scratch_base_q[31:MDO_ALIGN_SHIFT], {MDO_ALIGN_SHIFT{1'b0}}};
+        MDO_REG_SCRATCH_BASE_HI: read_value = scratch_base_q[63:32];
+        MDO_REG_SCRATCH_SLICE: read_value = {scratch_slice_q, {MDO_ALIGN_SHIFT{1'b0}}};
+        MDO_REG_COMM_INDEX: read_value[MDO_COMM_W-1:0] = comm_index_q;
+        MDO_REG_COMM_SIZE_RANK: read_value = {comm_rank_q, comm_size_q};
+        MDO_REG_COMM_BASE: begin
+          read_value[MDO_RANKMAP_W-1:0] = comm_base_q;
+          read_value[MDO_COMM_BASE_VALID_BIT] = comm_valid_q;
+        end
+        MDO_REG_COMM_CMD: read_value[MDO_TABLE_CMD_BUSY_BIT] = comm_cmd_q != 2'd0;
+        MDO_REG_RANKMAP_INDEX: read_value[MDO_RANKMAP_W-1:0] = rankmap_index_q;
+        MDO_REG_RANKMAP_PEER: read_value[MDO_PEER_W-1:0] = rankmap_peer_q;
+        MDO_REG_RANKMAP_CMD: read_value[MDO_TABLE_CMD_BUSY_BIT] = rankmap_cmd_q != 2'd0;
+        MDO_REG_COUNTER_SELECT: read_value[2:0] = counter_select_q;
+        MDO_REG_COUNTER_LO: read_value = snapshot_lo_q;
+        MDO_REG_COUNTER_HI: read_value = snapshot_hi_q;
+        default: read_value = 32'd0;
+      endcase
+      register_value = read_value;
+    end
+  endfunction
+
+  // AXI4-Lite handshakes
+  assign s_axil_awready = !aw_held_q;
+  assign s_axil_wready  = !w_held_q;
+  assign s_axil_bvalid  = b_valid_q;
+  assign s_axil_bresp   = 2'b00;
+  assign s_axil_arready = !ar_pending_q && !r_valid_q;
+  assign s_axil_rvalid  = r_valid_q;
+  assign s_axil_rdata   = r_data_q;
+  assign s_axil_rresp   = 2'b00;
+
+  // byte offsets within a word are ignored
+  wire unused_address_bits = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+
+  wire write_fire = aw_held_q && w_held_q && !b_valid_q;
+  wire [MDO_AXIL_ADDR_W-1:0] write_addr = {aw_addr_q, 2'b00};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+      aw_addr_q <= {(MDO_AXIL_ADDR_W - 2) {1'b0}};
+      w_held_q  <= 1'b0;
+      w_data_q  <= {MDO_AXIL_DATA_W{1'b0}};
+      w_strb_q  <= {STRB_W{1'b0}};
+      b_valid_q <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && !aw_held_q) begin
+        aw_held_q <= 1'b1;
+        aw_addr_q <= s_axil_awaddr[MDO_AXIL_ADDR_W-1:2];
+      end else if (write_fire) begin
+        aw_held_q <= 1'b0;
+      end
+      if (s_axil_wvalid && !w_held_q) begin
+        w_held_q <= 1'b1;
+        w_data_q <= s_axil_wdata;
+        w_strb_q <= s_axil_wstrb;
+      end else if (write_fire) begin
+        w_held_q <= 1'b0;
+      end
+      if (write_fire) begin
+        b_valid_q <= 1'b1;
+      end else if (s_axil_bready) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // decode the held write
+  wire write_control = write_fire && write_addr == MDO_REG_CONTROL;
+  wire write_sq_tail = write_fire && write_addr == MDO_REG_SQ_TAIL;
+  wire write_comm_cmd = write_fire && write_addr == MDO_REG_COMM_CMD && w_strb_q[0];
+  wire write_rankmap_cmd = write_fire && write_addr == MDO_REG_RANKMAP_CMD && w_strb_q[0];
+  wire write_counter_select = write_fire && write_addr == MDO_REG_COUNTER_SELECT;
+  wire [31:0] write_merged = merge_bytes(register_value(aw_addr_q), w_data_q, w_strb_q);
+  wire table_cmd_legal = w_data_q[1:0] == MDO_TABLE_CMD_WRITE || w_data_q[1:0] == MDO_TABLE_CMD_READ;
+
+  // configuration registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      incarnation_q <= {MDO_INCARNATION_W{1'b0}};
+      sq_base_q <= 52'd0;
+      sq_size_q <= 4'd0;
+      sq_tail_q <= 16'd0;
+      sq_doorbell_q <= 1'b0;
+      cq_base_q <= 52'd0;
+      cq_size_q <= 4'd0;
+      cq_head_q <= 16'd0;
+      irq_addr_q <= 62'd0;
+      irq_data_q <= 32'd0;
+      irq_enable_q <= 1'b0;
+      irq_count_q <= {MDO_IRQ_COUNT_W{1'b0}};
+      irq_timer_q <= {MDO_IRQ_TIMER_W{1'b0}};
+      ctl_credits_q <= {MDO_CREDIT_W{1'b0}};
+      bulk_credits_q <= {MDO_CREDIT_W{1'b0}};
+      credit_load_q <= 1'b0;
+      wr_timeout_q <= 32'd0;
+      run_timeout_q <= 32'd0;
+      scratch_base_q <= {(64 - MDO_ALIGN_SHIFT) {1'b0}};
+      scratch_slice_q <= {(32 - MDO_ALIGN_SHIFT) {1'b0}};
+      counter_select_q <= 3'd0;
+    end else begin
+      sq_doorbell_q <= write_sq_tail;
+      credit_load_q <= write_control && w_strb_q[0] && w_data_q[MDO_CONTROL_CREDIT_LOAD_BIT] && xp_idle;
+      if (write_fire) begin
+        case (write_addr)
+          MDO_REG_CONTROL: enable_q <= write_merged[MDO_CONTROL_ENABLE_BIT];
+          MDO_REG_INCARNATION: incarnation_q <= write_merged[MDO_INCARNATION_W-1:0];
+          MDO_REG_SQ_BASE_LO: sq_base_q[31:12] <= write_merged[31:12];
+          MDO_REG_SQ_BASE_HI: sq_base_q[63:32] <= write_merged;
+          MDO_REG_SQ_SIZE: sq_size_q <= write_merged[3:0];
+          MDO_REG_SQ_TAIL: sq_tail_q <= write_merged[15:0];
+          MDO_REG_CQ_BASE_LO: cq_base_q[31:12] <= write_merged[31:12];
+          MDO_REG_CQ_BASE_HI: cq_base_q[63:32] <= write_merged;
+          MDO_REG_CQ_SIZE: cq_size_q <= write_merged[3:0];
+          MDO_REG_CQ_HEAD: cq_head_q <= write_merged[15:0];
+          MDO_REG_IRQ_ADDR_LO: irq_addr_q[31:2] <= write_merged[31:2];
+          MDO_REG_IRQ_ADDR_HI: irq_addr_q[63:32] <= write_merged;
+          MDO_REG_IRQ_DATA: irq_data_q <= write_merged;
+          MDO_REG_IRQ_CTRL: begin
+            irq_enable_q <= write_merged[MDO_IRQ_CTRL_ENABLE_BIT];
+            irq_count_q  <= write_merged[MDO_IRQ_CTRL_COUNT_LSB+:MDO_IRQ_COUNT_W];
+          end
+          MDO_REG_IRQ_TIMER: irq_timer_q <= write_merged[MDO_IRQ_TIMER_W-1:0];
+          MDO_REG_CTL_CREDITS: ctl_credits_q <= write_merged[MDO_CREDIT_W-1:0];
+          MDO_REG_BULK_CREDITS: bulk_credits_q <= write_merged[MDO_CREDIT_W-1:0];
+          MDO_REG_WR_TIMEOUT: wr_timeout_q <= write_merged;
+          MDO_REG_RUN_TIMEOUT: run_timeout_q <= write_merged;
+          MDO_REG_SCRATCH_BASE_LO:
+          scratch_base_q[31:MDO_ALIGN_SHIFT] <= write_merged[31:MDO_ALIGN_SHIFT];
+          MDO_REG_SCRATCH_BASE_HI: scratch_base_q[63:32] <= write_merged;
+          MDO_REG_SCRATCH_SLICE: scratch_slice_q <= write_merged[31:MDO_ALIGN_SHIFT];
+          MDO_REG_COUNTER_SELECT: counter_select_q <= write_merged[2:0];
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // communicator lookup for the loader, one cycle, ahead of COMM_CMD
+  wire comm_exec = comm_cmd_q != 2'd0 && !ldr_comm_rd_valid;
+  wire [MDO_COMM_W-1:0] comm_read_index = ldr_comm_rd_valid ? ldr_comm_rd_id : comm_index_q;
+  wire comm_read_valid = comm_entry_valid_q[comm_read_index];
+  wire [MDO_RANK_W-1:0] comm_read_size = comm_entry_size_q[comm_read_index];
+  wire [MDO_RANK_W-1:0] comm_read_rank = comm_entry_rank_q[comm_read_index];
+  wire [MDO_RANKMAP_W-1:0] comm_read_base = comm_entry_base_q[comm_read_index];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comm_lookup_valid_q <= 1'b0;
+      comm_lookup_size_q  <= {MDO_RANK_W{1'b0}};
+      comm_lookup_rank_q  <= {MDO_RANK_W{1'b0}};
+      comm_lookup_base_q  <= {MDO_RANKMAP_W{1'b0}};
+    end else if (ldr_comm_rd_valid) begin
+      comm_lookup_valid_q <= comm_read_valid;
+      comm_lookup_size_q  <= comm_read_size;
+      comm_lookup_rank_q  <= comm_read_rank;
+      comm_lookup_base_q  <= comm_read_base;
+    end
+  end
+
+  // communicator table entries
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < MDO_COMM_COUNT; i = i + 1) begin
+        comm_entry_valid_q[i] <= 1'b0;
+        comm_entry_size_q[i]  <= {MDO_RANK_W{1'b0}};
+        comm_entry_rank_q[i]  <= {MDO_RANK_W{1'b0}};
+        comm_entry_base_q[i]  <= {MDO_RANKMAP_W{1'b0}};
+      end
+    end else if (comm_exec && comm_cmd_q == MDO_TABLE_CMD_WRITE) begin
+      comm_entry_valid_q[comm_index_q] <= comm_valid_q;
+      comm_entry_size_q[comm_index_q]  <= comm_size_q;
+      comm_entry_rank_q[comm_index_q]  <= comm_rank_q;
+      comm_entry_base_q[comm_index_q]  <= comm_base_q;
+    end
+  end
+
+  // communicator access registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comm_index_q <= {MDO_COMM_W{1'b0}};
+      comm_size_q  <= {MDO_RANK_W{1'b0}};
+      comm_rank_q  <= {MDO_RANK_W{1'b0}};
+      comm_base_q  <= {MDO_RANKMAP_W{1'b0}};
+      comm_valid_q <= 1'b0;
+      comm_cmd_q   <= 2'd0;
+    end else begin
+      if (write_fire) begin
+        case (write_addr)
+          MDO_REG_COMM_INDEX: comm_index_q <= write_merged[MDO_COMM_W-1:0];
+          MDO_REG_COMM_SIZE_RANK: {comm_rank_q, comm_size_q} <= write_merged;
+          MDO_REG_COMM_BASE: begin
+            comm_base_q  <= write_merged[MDO_RANKMAP_W-1:0];
+            comm_valid_q <= write_merged[MDO_COMM_BASE_VALID_BIT];
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // A command written while one is pending is dropped, because the data
+      // registers belong to the pending command until busy clears.
+      if (write_comm_cmd && comm_cmd_q == 2'd0 && table_cmd_legal) begin
+        comm_cmd_q <= w_data_q[1:0];
+      end else if (comm_exec) begin
+        comm_cmd_q <= 2'd0;
+      end
+
+      // load an entry into the data registers
+      if (comm_exec && comm_cmd_q == MDO_TABLE_CMD_READ) begin
+        comm_valid_q <= comm_read_valid;
+        comm_size_q  <= comm_read_size;
+        comm_rank_q  <= comm_read_rank;
+        comm_base_q  <= comm_read_base;
+      end
+    end
+  end
+
+  assign csr_comm_rd_enabled = comm_lookup_valid_q;
+  assign csr_comm_rd_size = comm_lookup_size_q;
+  assign csr_comm_rd_rank = comm_lookup_rank_q;
+  assign csr_comm_rd_base = comm_lookup_base_q;
+
+  // rank map, loader lookups take the port first
+  wire rankmap_exec = rankmap_cmd_q != 2'd0 && !rankmap_read_wait_q && !ldr_rankmap_rd_valid;
+  wire rankmap_ram_en = ldr_rankmap_rd_valid || rankmap_exec;
+  wire rankmap_ram_we = !ldr_rankmap_rd_valid && rankmap_exec && rankmap_cmd_q == MDO_TABLE_CMD_WRITE;
+  wire [MDO_RANKMAP_W-1:0] rankmap_ram_addr = ldr_rankmap_rd_valid ? ldr_rankmap_rd_index : rankmap_index_q;
+  wire [MDO_PEER_W-1:0] rankmap_ram_rdata;
+
+  mdo_ram_sp #(
+      .WIDTH (MDO_PEER_W),
+      .DEPTH (MDO_RANKMAP_COUNT),
+      .ADDR_W(MDO_RANKMAP_W)
+  ) u_rankmap_ram (
+      .clk(clk),
+      .ram_en(rankmap_ram_en),
+      .ram_we(rankmap_ram_we),
+      .ram_addr(rankmap_ram_addr),
+      .ram_wdata(rankmap_peer_q),
+      .ram_rdata(rankmap_ram_rdata)
+  );
+
+  assign csr_rankmap_rd_peer = rankmap_ram_rdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rankmap_index_q <= {MDO_RANKMAP_W{1'b0}};
+      rankmap_peer_q <= {MDO_PEER_W{1'b0}};
+      rankmap_cmd_q <= 2'd0;
+      rankmap_read_wait_q <= 1'b0;
+    end else begin
+      if (write_fire) begin
+        case (write_addr)
+          MDO_REG_RANKMAP_INDEX: rankmap_index_q <= write_merged[MDO_RANKMAP_W-1:0];
+          MDO_REG_RANKMAP_PEER:  rankmap_peer_q <= write_merged[MDO_PEER_W-1:0];
+          default: begin
+          end
+        endcase
+      end
+
+      // run one command, a read takes its data one cycle later
+      if (write_rankmap_cmd && rankmap_cmd_q == 2'd0 && table_cmd_legal) begin
+        rankmap_cmd_q <= w_data_q[1:0];
+      end else if (rankmap_exec && rankmap_cmd_q == MDO_TABLE_CMD_WRITE) begin
+        rankmap_cmd_q <= 2'd0;
+      end else if (rankmap_read_wait_q) begin
+        rankmap_cmd_q <= 2'd0;
+      end
+      rankmap_read_wait_q <= rankmap_exec && rankmap_cmd_q == MDO_TABLE_CMD_READ;
+      if (rankmap_read_wait_q) begin
+        rankmap_peer_q <= rankmap_ram_rdata;
+      end
+    end
+  end
+
+  // Event counters. The carry out of the low word lands in the high word one
+  // cycle later to keep the add at 32 bits, so a snapshot takes the low word
+  // at the select write and the high word in the next cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < MDO_COUNTER_COUNT; i = i + 1) begin
+        count_lo_q[i] <= 32'd0;
+        count_hi_q[i] <= 32'd0;
+        count_carry_q[i] <= 1'b0;
+      end
+    end else begin
+      for (i = 0; i < MDO_COUNTER_COUNT; i = i + 1) begin
+        {count_carry_q[i], count_lo_q[i]} <= {1'b0, count_lo_q[i]} + {31'd0, cnt_inc[2*i+:2]};
+        count_hi_q[i] <= count_hi_q[i] + {31'd0, count_carry_q[i]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_lo_q <= 32'd0;
+      snapshot_hi_q <= 32'd0;
+      snapshot_hi_pending_q <= 1'b0;
+      snapshot_select_q <= 3'd0;
+    end else begin
+      snapshot_hi_pending_q <= write_counter_select;
+      if (write_counter_select) begin
+        snapshot_lo_q <= count_lo_q[write_merged[2:0]];
+        snapshot_select_q <= write_merged[2:0];
+      end
+      if (snapshot_hi_pending_q) begin
+        snapshot_hi_q <= count_hi_q[snapshot_select_q];
+      end
+    end
+  end
+
+
+  wire [31:0] read_value = register_value(ar_addr_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_pending_q <= 1'b0;
+      ar_addr_q <= {(MDO_AXIL_ADDR_W - 2) {1'b0}};
+      r_valid_q <= 1'b0;
+      r_data_q <= {MDO_AXIL_DATA_W{1'b0}};
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_pending_q <= 1'b1;
+        ar_addr_q <= s_axil_araddr[MDO_AXIL_ADDR_W-1:2];
+      end else if (ar_pending_q) begin
+        ar_pending_q <= 1'b0;
+      end
+      if (ar_pending_q) begin
+        r_valid_q <= 1'b1;
+        r_data_q  <= read_value;
+      end else if (s_axil_rready) begin
+        r_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // configuration outputs
+  assign csr_enable = enable_q;
+  assign csr_incarnation = incarnation_q;
+  assign csr_sq_base = {sq_base_q, 12'd0};
+  assign csr_sq_size = sq_size_q;
+  assign csr_sq_tail = sq_tail_q;
+  assign csr_sq_doorbell = sq_doorbell_q;
+  assign csr_cq_base = {cq_base_q, 12'd0};
+  assign csr_cq_size = cq_size_q;
+  assign csr_cq_head = cq_head_q;
+  assign csr_irq_addr = {irq_addr_q, 2'd0};
+  assign csr_irq_data = irq_data_q;
+  assign csr_irq_enable = irq_enable_q;
+  assign csr_irq_count = irq_count_q;
+  assign csr_irq_timer = irq_timer_q;
+  assign csr_ctl_credits = ctl_credits_q;
+  assign csr_bulk_credits = bulk_credits_q;
+  assign csr_credit_load = credit_load_q;
+  assign csr_wr_timeout = wr_timeout_q;
+  assign csr_run_timeout = run_timeout_q;
+  assign csr_scratch_base = {scratch_base_q, {MDO_ALIGN_SHIFT{1'b0}}};
+  assign csr_scratch_slice = {scratch_slice_q, {MDO_ALIGN_SHIFT{1'b0}}};
 
 endmodule

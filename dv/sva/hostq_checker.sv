@@ -1,0 +1,159 @@
+// Host queue interface checker
+
+module hostq_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire hq_rd_req_valid,
+    input wire mov_hq_rd_req_ready,
+    input wire [63:0] hq_rd_req_addr,
+    input wire [12:0] hq_rd_req_bytes,
+    input wire mov_hq_rd_valid,
+    input wire hq_rd_ready,
+    input wire hq_wr_req_valid,
+    input wire mov_hq_wr_req_ready,
+    input wire [63:0] hq_wr_req_addr,
+    input wire [12:0] hq_wr_req_bytes,
+    input wire hq_wr_valid,
+    input wire mov_hq_wr_ready,
+    input wire [1023:0] hq_wr_data,
+    input wire [127:0] hq_wr_strb,
+    input wire hq_wr_last,
+    input wire hq_load_valid,
+    input wire ldr_load_ready,
+    input wire [5:0] hq_load_handle,
+    input wire [63:0] hq_load_addr,
+    input wire [31:0] hq_load_bytes,
+    input wire hq_unload_valid,
+    input wire ldr_unload_ready,
+    input wire [5:0] hq_unload_handle,
+    input wire hq_run_valid,
+    input wire rsv_run_ready,
+    input wire [5:0] hq_run_handle,
+    input wire hq_sched_cfg_valid,
+    input wire [5:0] hq_sched_cfg_handle,
+    input wire hq_fatal,
+    input wire [7:0] hq_fatal_cause,
+    input wire [15:0] csr_cq_head,
+    input wire [3:0] csr_cq_size,
+    input wire rsv_run_done_valid,
+    input wire [5:0] rsv_run_done_handle,
+    input wire [63:0] run_live,
+    input wire [63:0] handle_running,
+    input wire [63:0] run_pending_q,
+    input wire load_busy_q,
+    input wire load_pending_q,
+    input wire ldr_load_done_valid
+);
+
+  // read requests
+  a_rd_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_rd_req_valid && !mov_hq_rd_req_ready |=> hq_rd_req_valid && $stable(hq_rd_req_addr) && $stable(hq_rd_req_bytes));
+  a_rd_req_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_rd_req_valid |-> hq_rd_req_addr[6:0] == 0 && hq_rd_req_bytes != 0 && hq_rd_req_bytes <= 2048
+          && {1'b0, hq_rd_req_addr[10:0]} + {1'b0, hq_rd_req_bytes[11:0]} <= 13'd2048);
+  a_rd_always_ready : assert property (@(posedge clk) disable iff (!rst_n) mov_hq_rd_valid |-> hq_rd_ready);
+
+  // write requests and beats
+  a_wr_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_wr_req_valid && !mov_hq_wr_req_ready |=> hq_wr_req_valid && $stable(hq_wr_req_addr) && $stable(hq_wr_req_bytes));
+  a_wr_req_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_wr_req_valid |-> hq_wr_req_addr[6:0] == 0 && hq_wr_req_bytes == 13'd128);
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_wr_valid && !mov_hq_wr_ready |=> hq_wr_valid && $stable(hq_wr_data) && $stable(hq_wr_strb) && $stable(hq_wr_last));
+  a_wr_single_beat : assert property (@(posedge clk) disable iff (!rst_n) hq_wr_valid |-> hq_wr_last && hq_wr_strb != 0);
+
+  // one beat follows each request
+  reg [2:0] wr_beats_owed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_beats_owed_q <= 3'd0;
+    end else begin
+      wr_beats_owed_q <= wr_beats_owed_q + {2'd0, hq_wr_req_valid && mov_hq_wr_req_ready}
+          - {2'd0, hq_wr_valid && mov_hq_wr_ready};
+    end
+  end
+
+  a_wr_beat_after_req : assert property (@(posedge clk) disable iff (!rst_n) hq_wr_valid |-> wr_beats_owed_q != 0);
+  a_wr_owed_bound : assert property (@(posedge clk) disable iff (!rst_n) wr_beats_owed_q <= 3'd1);
+
+  // unit requests
+  a_load_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_load_valid && !ldr_load_ready |=> hq_load_valid && $stable(hq_load_handle) && $stable(hq_load_addr)
+          && $stable(hq_load_bytes));
+  a_unload_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_unload_valid && !ldr_unload_ready |=> hq_unload_valid && $stable(hq_unload_handle));
+  a_run_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_run_valid && !rsv_run_ready |=> hq_run_valid && $stable(hq_run_handle));
+
+  // configuration goes out the cycle before a load is offered
+  a_config_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_load_valid && !$past(hq_load_valid) |-> $past(hq_sched_cfg_valid) && $past(hq_sched_cfg_handle) == hq_load_handle);
+  a_config_load :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_sched_cfg_valid |=> hq_load_valid);
+
+  // one load at a time, and its end comes only while one is open
+  a_load_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) ldr_load_done_valid |-> load_busy_q && !load_pending_q);
+
+  // run ends only for live runs, and each is held until posted
+  a_run_done_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_run_done_valid |-> run_live[rsv_run_done_handle]);
+  a_pending_running : assert property (@(posedge clk) disable iff (!rst_n) (run_pending_q & ~handle_running) == 64'd0);
+
+  // fatal state is sticky with a known cause
+  a_fatal_sticky : assert property (@(posedge clk) disable iff (!rst_n) hq_fatal |=> hq_fatal && $stable(hq_fatal_cause));
+  a_fatal_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_fatal |-> hq_fatal_cause >= 8'd1 && hq_fatal_cause <= 8'd3);
+
+endmodule
+
+bind mdo_hostq hostq_checker u_hostq_checker (.*);
+
+// completion ring never overruns software's head
+module hostq_cpl_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire start_entry,
+    input wire ring_full,
+    input wire [2:0] kind_count,
+    input wire mov_hq_wr_done_valid,
+    input wire kind_out_valid
+);
+
+  a_no_overrun : assert property (@(posedge clk) disable iff (!rst_n) start_entry |-> !ring_full);
+  a_kind_bound : assert property (@(posedge clk) disable iff (!rst_n) kind_count <= 3'd4);
+  a_done_expected : assert property (@(posedge clk) disable iff (!rst_n) mov_hq_wr_done_valid |-> kind_out_valid);
+
+endmodule
+
+bind mdo_hostq_cpl hostq_cpl_checker u_hostq_cpl_checker (.*);
+
+// command buffer bounds of the ring fetch
+module hostq_fetch_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire [3:0] buffer_count_q,
+    input wire [3:0] reserved_q,
+    input wire mov_hq_rd_valid,
+    input wire info_out_valid,
+    input wire stage_request,
+    input wire info_in_ready
+);
+
+  a_buffer_bound : assert property (@(posedge clk) disable iff (!rst_n) buffer_count_q + reserved_q <= 4'd8);
+  a_beat_expected : assert property (@(posedge clk) disable iff (!rst_n) mov_hq_rd_valid |-> info_out_valid);
+  a_info_room : assert property (@(posedge clk) disable iff (!rst_n) stage_request |-> info_in_ready);
+
+endmodule
+
+bind mdo_hostq_fetch hostq_fetch_checker u_hostq_fetch_checker (.*);

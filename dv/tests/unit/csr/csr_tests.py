@@ -1,0 +1,568 @@
+"""Register block tests: reset values, access types, strobes, tables, counters."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+from mdo_defs import D
+
+# Reset value and read-back mask of every read-write register
+RW_REGISTERS = {
+    D.REG_CONTROL: 0x1,
+    D.REG_INCARNATION: 0xF,
+    D.REG_SQ_BASE_LO: 0xFFFFF000,
+    D.REG_SQ_BASE_HI: 0xFFFFFFFF,
+    D.REG_SQ_SIZE: 0xF,
+    D.REG_SQ_TAIL: 0xFFFF,
+    D.REG_CQ_BASE_LO: 0xFFFFF000,
+    D.REG_CQ_BASE_HI: 0xFFFFFFFF,
+    D.REG_CQ_SIZE: 0xF,
+    D.REG_CQ_HEAD: 0xFFFF,
+    D.REG_IRQ_ADDR_LO: 0xFFFFFFFC,
+    D.REG_IRQ_ADDR_HI: 0xFFFFFFFF,
+    D.REG_IRQ_DATA: 0xFFFFFFFF,
+    D.REG_IRQ_CTRL: 0xFF01,
+    D.REG_IRQ_TIMER: 0xFFFFFF,
+    D.REG_CTL_CREDITS: 0x1FF,
+    D.REG_BULK_CREDITS: 0x1FF,
+    D.REG_WR_TIMEOUT: 0xFFFFFFFF,
+    D.REG_RUN_TIMEOUT: 0xFFFFFFFF,
+    D.REG_SCRATCH_BASE_LO: 0xFFFFFF80,
+    D.REG_SCRATCH_BASE_HI: 0xFFFFFFFF,
+    D.REG_SCRATCH_SLICE: 0xFFFFFF80,
+    D.REG_COMM_INDEX: 0x3F,
+    D.REG_COMM_SIZE_RANK: 0xFFFFFFFF,
+    D.REG_COMM_BASE: 0x80003FFF,
+    D.REG_RANKMAP_INDEX: 0x3FFF,
+    D.REG_RANKMAP_PEER: 0xFFFF,
+    D.REG_COUNTER_SELECT: 0x7,
+}
+
+# Read-only registers and the port value they show
+RO_REGISTERS = (
+    D.REG_ID,
+    D.REG_VERSION,
+    D.REG_STATUS,
+    D.REG_FATAL_CAUSE,
+    D.REG_SQ_HEAD,
+    D.REG_CQ_TAIL,
+    D.REG_COMM_CMD,
+    D.REG_RANKMAP_CMD,
+    D.REG_COUNTER_LO,
+    D.REG_COUNTER_HI,
+)
+
+# Outputs that follow a register, as (register, output, shift, width)
+OUTPUT_FIELDS = (
+    (D.REG_CONTROL, "csr_enable", 0, 1),
+    (D.REG_INCARNATION, "csr_incarnation", 0, 4),
+    (D.REG_SQ_SIZE, "csr_sq_size", 0, 4),
+    (D.REG_SQ_TAIL, "csr_sq_tail", 0, 16),
+    (D.REG_CQ_SIZE, "csr_cq_size", 0, 4),
+    (D.REG_CQ_HEAD, "csr_cq_head", 0, 16),
+    (D.REG_IRQ_DATA, "csr_irq_data", 0, 32),
+    (D.REG_IRQ_CTRL, "csr_irq_enable", 0, 1),
+    (D.REG_IRQ_CTRL, "csr_irq_count", 8, 8),
+    (D.REG_IRQ_TIMER, "csr_irq_timer", 0, 24),
+    (D.REG_CTL_CREDITS, "csr_ctl_credits", 0, 9),
+    (D.REG_BULK_CREDITS, "csr_bulk_credits", 0, 9),
+    (D.REG_WR_TIMEOUT, "csr_wr_timeout", 0, 32),
+    (D.REG_RUN_TIMEOUT, "csr_run_timeout", 0, 32),
+    (D.REG_SCRATCH_SLICE, "csr_scratch_slice", 0, 32),
+)
+
+# 64-bit outputs built from a LO/HI register pair
+OUTPUT_PAIRS = (
+    (D.REG_SQ_BASE_LO, D.REG_SQ_BASE_HI, "csr_sq_base"),
+    (D.REG_CQ_BASE_LO, D.REG_CQ_BASE_HI, "csr_cq_base"),
+    (D.REG_IRQ_ADDR_LO, D.REG_IRQ_ADDR_HI, "csr_irq_addr"),
+    (D.REG_SCRATCH_BASE_LO, D.REG_SCRATCH_BASE_HI, "csr_scratch_base"),
+)
+
+
+class CsrBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.counts = [0] * D.COUNTER_COUNT
+        self.count_inc = True
+        self.inc_seed = random.Random(7)
+        self.loader_lookups = False
+        self.comm_model = {}
+        self.rankmap_model = {}
+        self.lookup_errors = []
+        self.lookups_checked = 0
+        self.use_master = True
+        self.hold_comm = None
+        self.hold_rank = None
+        self.inflight = None
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.engine_ready.value = 0
+        dut.hq_sq_head.value = 0
+        dut.hq_cq_tail.value = 0
+        dut.hq_fatal.value = 0
+        dut.hq_fatal_cause.value = 0
+        dut.xp_idle.value = 1
+        dut.ldr_comm_rd_valid.value = 0
+        dut.ldr_comm_rd_id.value = 0
+        dut.ldr_rankmap_rd_valid.value = 0
+        dut.ldr_rankmap_rd_index.value = 0
+        dut.cnt_inc.value = 0
+        if self.use_master:
+            self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        cocotb.start_soon(self._drive_counters())
+        cocotb.start_soon(self._drive_lookups())
+
+    async def read(self, addr):
+        return int.from_bytes((await self.axil.read(addr, 4)).data, "little")
+
+    async def write(self, addr, value, strobe=0xF):
+        if strobe == 0xF:
+            await self.axil.write(addr, value.to_bytes(4, "little"))
+            return
+        # cocotbext-axi derives the strobe from the byte span, so a sparse
+        # strobe is sent as one write per byte run
+        data = value.to_bytes(4, "little")
+        lane = 0
+        while lane < 4:
+            if strobe >> lane & 1:
+                end = lane
+                while end < 4 and strobe >> end & 1:
+                    end += 1
+                await self.axil.write(addr + lane, data[lane:end])
+                lane = end
+            else:
+                lane += 1
+
+    async def _drive_counters(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            word = 0
+            if self.count_inc:
+                for index in range(D.COUNTER_COUNT):
+                    inc = self.inc_seed.choice((0, 0, 1, 2, 3))
+                    word |= inc << 2 * index
+                    self.counts[index] += inc
+            dut.cnt_inc.value = word
+
+    async def _drive_lookups(self):
+        """Random loader lookups, each checked one cycle later."""
+        dut = self.dut
+        rng = random.Random(11)
+        comm_pending = None
+        rank_pending = None
+        while True:
+            await FallingEdge(dut.clk)
+            if comm_pending is not None:
+                self._check_comm(comm_pending)
+            if rank_pending is not None:
+                self._check_rank(rank_pending)
+            comm_pending = rank_pending = None
+            if self.hold_comm is not None:
+                comm_pending = self.hold_comm
+                dut.ldr_comm_rd_valid.value = 1
+                dut.ldr_comm_rd_id.value = comm_pending
+            elif self.loader_lookups and rng.random() < 0.6:
+                comm_pending = rng.randrange(D.COMM_COUNT)
+                dut.ldr_comm_rd_valid.value = 1
+                dut.ldr_comm_rd_id.value = comm_pending
+            else:
+                dut.ldr_comm_rd_valid.value = 0
+            if self.hold_rank is not None:
+                rank_pending = self.hold_rank
+                dut.ldr_rankmap_rd_valid.value = 1
+                dut.ldr_rankmap_rd_index.value = rank_pending
+            elif self.loader_lookups and rng.random() < 0.6:
+                keys = list(self.rankmap_model)
+                rank_pending = rng.choice(keys) if keys and rng.random() < 0.8 else rng.randrange(D.RANKMAP_COUNT)
+                dut.ldr_rankmap_rd_valid.value = 1
+                dut.ldr_rankmap_rd_index.value = rank_pending
+            else:
+                dut.ldr_rankmap_rd_valid.value = 0
+
+    def _check_comm(self, index):
+        dut = self.dut
+        if index == self.inflight:
+            return
+        valid, size, rank, base = self.comm_model.get(index, (0, 0, 0, 0))
+        got = (
+            int(dut.csr_comm_rd_enabled.value),
+            int(dut.csr_comm_rd_size.value),
+            int(dut.csr_comm_rd_rank.value),
+            int(dut.csr_comm_rd_base.value),
+        )
+        self.lookups_checked += 1
+        if got != (valid, size, rank, base):
+            self.lookup_errors.append(f"comm {index}: got {got}, expected {(valid, size, rank, base)}")
+
+    def _check_rank(self, index):
+        if index not in self.rankmap_model or index == self.inflight:
+            return
+        got = int(self.dut.csr_rankmap_rd_peer.value)
+        self.lookups_checked += 1
+        if got != self.rankmap_model[index]:
+            self.lookup_errors.append(f"rankmap {index}: got {got:#x}, expected {self.rankmap_model[index]:#x}")
+
+
+def expected_version(dut):
+    variant = int(dut.VARIANT.value) if hasattr(dut, "VARIANT") else 0
+    return D.VERSION_VALUE | variant << 16
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def reset_values_and_access(dut):
+    """Every register reads its reset value, then keeps exactly its writable bits."""
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    await bench.start()
+    dut._log.info("reading reset values")
+    assert await bench.read(D.REG_ID) == D.ID_VALUE
+    assert await bench.read(D.REG_VERSION) == expected_version(dut)
+    for addr in RW_REGISTERS:
+        value = await bench.read(addr)
+        assert value == 0, f"register {addr:#x} resets to {value:#x}"
+    assert await bench.read(D.REG_STATUS) == 1 << D.STATUS_XPORT_IDLE_BIT
+    for addr in RO_REGISTERS[3:]:
+        assert await bench.read(addr) == 0, f"register {addr:#x} not zero after reset"
+
+    dut._log.info("unmapped addresses read 0 and ignore writes")
+    for addr in (0x018, 0x01C, 0x034, 0x0FC, 0x11C, 0x1FC, 0x20C, 0xFFFC):
+        await bench.write(addr, 0xFFFFFFFF)
+        assert await bench.read(addr) == 0
+
+    dut._log.info("writing ones and random values")
+    rng = random.Random(3)
+    for pattern in (0xFFFFFFFF, None, None, 0):
+        for addr, mask in RW_REGISTERS.items():
+            value = rng.getrandbits(32) if pattern is None else pattern
+            await bench.write(addr, value)
+            got = await bench.read(addr)
+            assert got == value & mask, f"register {addr:#x}: wrote {value:#x}, read {got:#x}"
+
+    dut._log.info("read-only registers ignore writes")
+    for addr in (D.REG_ID, D.REG_VERSION, D.REG_STATUS, D.REG_FATAL_CAUSE, D.REG_SQ_HEAD, D.REG_CQ_TAIL):
+        before = await bench.read(addr)
+        await bench.write(addr, 0x5A5A5A5A)
+        assert await bench.read(addr) == before
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def status_and_port_values(dut):
+    """STATUS, FATAL_CAUSE, SQ_HEAD and CQ_TAIL show their ports; outputs follow registers."""
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    await bench.start()
+    for ready, fatal, idle in ((0, 0, 0), (1, 0, 1), (1, 1, 0), (0, 1, 1)):
+        dut.engine_ready.value = ready
+        dut.hq_fatal.value = fatal
+        dut.xp_idle.value = idle
+        dut.hq_fatal_cause.value = 2 if fatal else 0
+        dut.hq_sq_head.value = 0x1234 + ready
+        dut.hq_cq_tail.value = 0xBEEF - idle
+        status = await bench.read(D.REG_STATUS)
+        assert status == ready | fatal << 1 | idle << 2, f"STATUS {status:#x}"
+        assert await bench.read(D.REG_FATAL_CAUSE) == (2 if fatal else 0)
+        assert await bench.read(D.REG_SQ_HEAD) == 0x1234 + ready
+        assert await bench.read(D.REG_CQ_TAIL) == 0xBEEF - idle
+
+    dut._log.info("checking configuration outputs")
+    rng = random.Random(5)
+    values = {}
+    for addr, mask in RW_REGISTERS.items():
+        values[addr] = rng.getrandbits(32) & mask
+        await bench.write(addr, values[addr])
+    await ClockCycles(dut.clk, 2)
+    for addr, name, shift, width in OUTPUT_FIELDS:
+        expected = values[addr] >> shift & (1 << width) - 1
+        got = int(getattr(dut, name).value)
+        assert got == expected, f"{name}: {got:#x}, expected {expected:#x}"
+    for low, high, name in OUTPUT_PAIRS:
+        expected = values[high] << 32 | values[low]
+        got = int(getattr(dut, name).value)
+        assert got == expected, f"{name}: {got:#x}, expected {expected:#x}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def write_strobes(dut):
+    """Only the bytes named by the strobe change."""
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    await bench.start()
+    rng = random.Random(9)
+    shadow = {addr: 0 for addr in RW_REGISTERS}
+    for step in range(160):
+        addr = rng.choice(list(RW_REGISTERS))
+        value = rng.getrandbits(32)
+        strobe = rng.randrange(1, 16)
+        await bench.write(addr, value, strobe)
+        merged = shadow[addr]
+        for lane in range(4):
+            if strobe >> lane & 1:
+                merged = merged & ~(0xFF << 8 * lane) | value & 0xFF << 8 * lane
+        shadow[addr] = merged & RW_REGISTERS[addr]
+        got = await bench.read(addr)
+        assert got == shadow[addr], f"step {step}: {addr:#x} strobe {strobe:#x} read {got:#x}, expected {shadow[addr]:#x}"
+    dut._log.info("160 strobed writes matched")
+
+
+async def handshake(dut, valid, ready):
+    """Hold valid from a falling edge until ready is seen at a rising edge."""
+    valid.value = 1
+    while True:
+        await ReadOnly()
+        accepted = int(ready.value)
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if accepted:
+            break
+    valid.value = 0
+
+
+async def drive_raw_write(dut, addr, value, w_first, gap):
+    """Drive AW and W by hand in either order, then take B."""
+    first, second = ("w", "aw") if w_first else ("aw", "w")
+    dut._log.info(f"raw write, {first} first, gap {gap}")
+    dut.s_axil_awaddr.value = addr
+    dut.s_axil_wdata.value = value
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_bready.value = 0
+    await FallingEdge(dut.clk)
+    for name in (first, second):
+        if name == "aw":
+            await handshake(dut, dut.s_axil_awvalid, dut.s_axil_awready)
+        else:
+            await handshake(dut, dut.s_axil_wvalid, dut.s_axil_wready)
+        if gap:
+            await ClockCycles(dut.clk, gap, rising=False)
+        if name == first:
+            await ReadOnly()
+            assert int(dut.s_axil_bvalid.value) == 0, "B before both AW and W"
+            await FallingEdge(dut.clk)
+    await handshake(dut, dut.s_axil_bready, dut.s_axil_bvalid)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def write_channel_order(dut):
+    """AW and W are taken in either order and at any distance."""
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    dut.s_axil_bready.value = 0
+    dut.s_axil_arvalid.value = 0
+    dut.s_axil_rready.value = 0
+    dut.s_axil_awaddr.value = 0
+    dut.s_axil_wdata.value = 0
+    dut.s_axil_wstrb.value = 0
+    dut.s_axil_araddr.value = 0
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    bench.use_master = False
+    await bench.start()
+    rng = random.Random(13)
+    for w_first in (False, True):
+        for gap in (0, 1, 5):
+            value = rng.getrandbits(32)
+            await drive_raw_write(dut, D.REG_WR_TIMEOUT, value, w_first, gap)
+            await ClockCycles(dut.clk, 1)
+            assert int(dut.csr_wr_timeout.value) == value
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def doorbell_and_credit_load(dut):
+    """SQ_TAIL rings the doorbell; CREDIT_LOAD pulses only while the transport is idle."""
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    await bench.start()
+    pulses = {"doorbell": [], "credit": []}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.csr_sq_doorbell.value):
+                pulses["doorbell"].append(int(dut.csr_sq_tail.value))
+            if int(dut.csr_credit_load.value):
+                pulses["credit"].append((int(dut.csr_ctl_credits.value), int(dut.csr_bulk_credits.value)))
+
+    cocotb.start_soon(watch())
+    await bench.write(D.REG_CTL_CREDITS, 200)
+    await bench.write(D.REG_BULK_CREDITS, 256)
+    for tail in (5, 9, 0xFFFF):
+        await bench.write(D.REG_SQ_TAIL, tail)
+    await ClockCycles(dut.clk, 3)
+    assert pulses["doorbell"] == [5, 9, 0xFFFF], pulses["doorbell"]
+
+    dut.xp_idle.value = 0
+    await bench.write(D.REG_CONTROL, 0x3)
+    await ClockCycles(dut.clk, 3)
+    assert pulses["credit"] == [], "credit load while the transport was busy"
+    assert await bench.read(D.REG_CONTROL) == 0x1, "CREDIT_LOAD must read 0"
+    dut.xp_idle.value = 1
+    await bench.write(D.REG_CONTROL, 0x3)
+    await bench.write(D.REG_CONTROL, 0x1)
+    await ClockCycles(dut.clk, 3)
+    assert pulses["credit"] == [(200, 256)], pulses["credit"]
+    assert int(dut.csr_enable.value) == 1
+
+
+async def table_command(bench, cmd_addr, command):
+    await bench.write(cmd_addr, command)
+    for _ in range(200):
+        if not await bench.read(cmd_addr) & 1:
+            return
+    raise AssertionError(f"table command at {cmd_addr:#x} stayed busy")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def communicator_table(dut):
+    """COMM_* indirect writes and reads, with loader lookups running beside them."""
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    await bench.start()
+    rng = random.Random(21)
+    bench.loader_lookups = True
+    for index in rng.sample(range(D.COMM_COUNT), 40):
+        entry = (rng.getrandbits(1), rng.getrandbits(16), rng.getrandbits(16), rng.getrandbits(14))
+        valid, size, rank, base = entry
+        await bench.write(D.REG_COMM_INDEX, index)
+        await bench.write(D.REG_COMM_SIZE_RANK, rank << 16 | size)
+        await bench.write(D.REG_COMM_BASE, valid << 31 | base)
+        bench.inflight = index
+        await table_command(bench, D.REG_COMM_CMD, D.TABLE_CMD_WRITE)
+        bench.comm_model[index] = entry
+        await ClockCycles(dut.clk, 2)
+        bench.inflight = None
+    dut._log.info("reading entries back through COMM_CMD")
+    for index in range(D.COMM_COUNT):
+        await bench.write(D.REG_COMM_INDEX, index)
+        await bench.write(D.REG_COMM_SIZE_RANK, 0xDEADBEEF)
+        await table_command(bench, D.REG_COMM_CMD, D.TABLE_CMD_READ)
+        valid, size, rank, base = bench.comm_model.get(index, (0, 0, 0, 0))
+        assert await bench.read(D.REG_COMM_SIZE_RANK) == rank << 16 | size
+        assert await bench.read(D.REG_COMM_BASE) == valid << 31 | base
+    bench.loader_lookups = False
+    await ClockCycles(dut.clk, 4)
+    assert not bench.lookup_errors, bench.lookup_errors[:5]
+    dut._log.info(f"{bench.lookups_checked} loader lookups matched")
+
+    dut._log.info("busy holds while the loader looks up every cycle")
+    bench.hold_comm = 5
+    await ClockCycles(dut.clk, 2)
+    await bench.write(D.REG_COMM_CMD, D.TABLE_CMD_READ)
+    assert await bench.read(D.REG_COMM_CMD) & 1 == 1
+    bench.hold_comm = None
+    await ClockCycles(dut.clk, 2)
+    assert await bench.read(D.REG_COMM_CMD) & 1 == 0
+    assert not bench.lookup_errors, bench.lookup_errors[:5]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def rank_map(dut):
+    """RANKMAP_* indirect access and one-cycle loader lookups share one RAM port."""
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    await bench.start()
+    rng = random.Random(33)
+    bench.loader_lookups = True
+    indexes = rng.sample(range(D.RANKMAP_COUNT), 60) + [0, D.RANKMAP_COUNT - 1]
+    for index in indexes:
+        peer = rng.getrandbits(16)
+        await bench.write(D.REG_RANKMAP_INDEX, index)
+        await bench.write(D.REG_RANKMAP_PEER, peer)
+        bench.inflight = index
+        await table_command(bench, D.REG_RANKMAP_CMD, D.TABLE_CMD_WRITE)
+        bench.rankmap_model[index] = peer
+        await ClockCycles(dut.clk, 2)
+        bench.inflight = None
+    dut._log.info("reading the rank map back")
+    for index in indexes:
+        await bench.write(D.REG_RANKMAP_INDEX, index)
+        await bench.write(D.REG_RANKMAP_PEER, 0)
+        await table_command(bench, D.REG_RANKMAP_CMD, D.TABLE_CMD_READ)
+        got = await bench.read(D.REG_RANKMAP_PEER)
+        assert got == bench.rankmap_model[index], f"rank map {index}: {got:#x}"
+    bench.loader_lookups = False
+    await ClockCycles(dut.clk, 4)
+    assert not bench.lookup_errors, bench.lookup_errors[:5]
+    assert bench.lookups_checked > 50
+    dut._log.info(f"{bench.lookups_checked} loader lookups matched")
+
+    dut._log.info("busy holds while the loader owns the port")
+    bench.hold_rank = indexes[0]
+    await ClockCycles(dut.clk, 2)
+    await bench.write(D.REG_RANKMAP_INDEX, indexes[1])
+    await bench.write(D.REG_RANKMAP_PEER, 0x7777)
+    await bench.write(D.REG_RANKMAP_CMD, D.TABLE_CMD_WRITE)
+    for _ in range(3):
+        assert await bench.read(D.REG_RANKMAP_CMD) & 1 == 1
+    bench.hold_rank = None
+    await ClockCycles(dut.clk, 3)
+    assert await bench.read(D.REG_RANKMAP_CMD) & 1 == 0
+    await table_command(bench, D.REG_RANKMAP_CMD, D.TABLE_CMD_READ)
+    assert await bench.read(D.REG_RANKMAP_PEER) == 0x7777
+    assert not bench.lookup_errors, bench.lookup_errors[:5]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def counter_snapshot(dut):
+    """A COUNTER_SELECT write snapshots all 64 bits consistently."""
+    bench = CsrBench(dut)
+    await bench.start()
+    await ClockCycles(dut.clk, 300)
+    dut._log.info("snapshots with the increments stopped")
+    bench.count_inc = False
+    await ClockCycles(dut.clk, 3)
+    for index in range(D.COUNTER_COUNT):
+        await bench.write(D.REG_COUNTER_SELECT, index)
+        value = await bench.read(D.REG_COUNTER_HI) << 32 | await bench.read(D.REG_COUNTER_LO)
+        assert value == bench.counts[index], f"counter {index}: {value}, expected {bench.counts[index]}"
+        assert value > 0
+
+    dut._log.info("snapshots across a 32-bit carry with increments running")
+    for index in range(D.COUNTER_COUNT):
+        start = (index + 1) << 32 | 0xFFFFFF00
+        dut.count_lo_q[index].value = start & 0xFFFFFFFF
+        dut.count_hi_q[index].value = start >> 32
+        dut.count_carry_q[index].value = 0
+        bench.counts[index] = start
+    await RisingEdge(dut.clk)
+    bench.count_inc = True
+    for _ in range(40):
+        index = random.randrange(D.COUNTER_COUNT)
+        before = bench.counts[index]
+        await bench.write(D.REG_COUNTER_SELECT, index)
+        after = bench.counts[index]
+        value = await bench.read(D.REG_COUNTER_HI) << 32 | await bench.read(D.REG_COUNTER_LO)
+        assert before <= value <= after, f"counter {index}: snapshot {value:#x} outside [{before:#x}, {after:#x}]"
+    bench.count_inc = False
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def reset_in_traffic(dut):
+    """A reset in mid-traffic restores reset values; the first access after it works."""
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    await bench.start()
+    await bench.write(D.REG_RUN_TIMEOUT, 0x12345678)
+    await bench.write(D.REG_COMM_INDEX, 7)
+    write = cocotb.start_soon(bench.write(D.REG_WR_TIMEOUT, 0xCAFEF00D))
+    await ClockCycles(dut.clk, 1)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    write.cancel()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    assert await bench.read(D.REG_RUN_TIMEOUT) == 0
+    assert await bench.read(D.REG_COMM_INDEX) == 0
+    assert await bench.read(D.REG_WR_TIMEOUT) == 0
+    await bench.write(D.REG_WR_TIMEOUT, 0xA5)
+    assert await bench.read(D.REG_WR_TIMEOUT) == 0xA5
