@@ -1,4 +1,4 @@
-// Error and abort, placeholder
+// Error and abort
 
 module mdo_abort (
     clk,
@@ -36,9 +36,9 @@ module mdo_abort (
     abt_cnt_abort
 );
 
-`include "mdo_limits.vh"
-`include "mdo_formats.vh"
-`include "mdo_msg.vh"
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
 
   input wire clk;
   input wire rst_n;
@@ -74,11 +74,229 @@ module mdo_abort (
   output wire [MDO_ERR_W-1:0] abt_done_error;
   output wire abt_cnt_abort;
 
-  // Not built yet: every output is tied off and no request is accepted.
-  assign abt_aborting = 0;
-  assign abt_done_valid = 0;
-  assign abt_done_sched = 0;
-  assign abt_done_error = 0;
-  assign abt_cnt_abort = 0;
+  localparam SOURCE_COUNT = 6;
+  localparam TICK_COUNT_W = 9;
+  localparam TICK_SHIFT_W = 5;
+  localparam QUIET_W = 2;
+
+  integer i;
+  genvar gs;
+
+  // first set bit after ptr, wrapping, ptr itself last
+  function [MDO_SCHED_W-1:0] first_after;
+    input [MDO_SCHED_COUNT-1:0] vec;
+    input [MDO_SCHED_W-1:0] ptr;
+    reg [2*MDO_SCHED_COUNT-1:0] wide;
+    reg found;
+    integer j;
+    begin
+      wide = {vec, vec} >> ({1'b0, ptr} + 7'd1);
+      first_after = ptr;
+      found = 1'b0;
+      for (j = 0; j < MDO_SCHED_COUNT; j = j + 1) begin
+        if (!found && wide[j]) begin
+          found = 1'b1;
+          first_after = ptr + 6'd1 + j[MDO_SCHED_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------
+  // Run timeout scale
+  // ---------------------------------------------------------------
+
+  // Time runs in ticks of 2^shift cycles, with the shift chosen to keep the
+  // timeout under 256 ticks, so a 9-bit counter per schedule is enough. The
+  // abort is raised between timeout and timeout + 2^(shift+1) + 2 cycles
+  // after the run starts, an error under 1/64 of the timeout.
+  reg [TICK_SHIFT_W-1:0] tick_shift_q;
+  reg [TICK_COUNT_W-1:0] tick_limit_q;
+  reg timeout_on_q;
+  reg [31:0] free_count_q;
+  reg tick_q;
+
+  reg [TICK_SHIFT_W-1:0] shift_next;
+  reg [31:0] mask_next;
+  // The shift leaves at most eight significant bits in the scaled timeout.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [31:0] scaled_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [TICK_COUNT_W-1:0] ticks_next;
+
+  always @(*) begin
+    shift_next = {TICK_SHIFT_W{1'b0}};
+    for (i = 8; i < 32; i = i + 1) begin
+      if (csr_run_timeout[i]) begin
+        shift_next = i[TICK_SHIFT_W-1:0] - 5'd7;
+      end
+    end
+    mask_next = ~(32'hFFFF_FFFF << shift_next);
+    scaled_next = csr_run_timeout >> shift_next;
+    ticks_next = scaled_next[TICK_COUNT_W-1:0] + {{(TICK_COUNT_W - 1) {1'b0}}, ((csr_run_timeout & mask_next) != 32'd0)};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_shift_q <= {TICK_SHIFT_W{1'b0}};
+      tick_limit_q <= {TICK_COUNT_W{1'b0}};
+      timeout_on_q <= 1'b0;
+      free_count_q <= 32'd0;
+      tick_q <= 1'b0;
+    end else begin
+      tick_shift_q <= shift_next;
+      tick_limit_q <= ticks_next + 1'b1;
+      timeout_on_q <= (csr_run_timeout != 32'd0);
+      free_count_q <= free_count_q + 1'b1;
+      tick_q <= ((free_count_q & ~(32'hFFFF_FFFF << tick_shift_q)) == 32'd0);
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // Per-schedule state
+  // ---------------------------------------------------------------
+
+  wire [MDO_SCHED_COUNT-1:0] busy_any = rsv_busy | dsp_busy | snd_busy | rcv_busy | xp_busy | mov_busy;
+  wire run_start = hq_run_valid & rsv_run_ready;
+
+  reg [MDO_SCHED_COUNT-1:0] aborting_q;
+  reg [MDO_SCHED_COUNT-1:0] running_q;
+  reg [MDO_SCHED_COUNT-1:0] finish_ready;
+  reg [MDO_ERR_W-1:0] error_q[0:MDO_SCHED_COUNT-1];
+
+  reg done_valid_q;
+  reg [MDO_SCHED_W-1:0] done_sched_q;
+  reg [MDO_ERR_W-1:0] done_error_q;
+  reg [MDO_SCHED_W-1:0] done_ptr_q;
+
+  wire [MDO_SCHED_COUNT-1:0] timed_out;
+  wire [MDO_SCHED_COUNT-1:0] quiet;
+  wire finish_any = |finish_ready;
+  wire [MDO_SCHED_W-1:0] finish_sched = first_after(finish_ready, done_ptr_q);
+
+  generate
+    for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_sched
+      reg [TICK_COUNT_W-1:0] ticks_q;
+      reg [QUIET_W-1:0] quiet_q;
+      reg [MDO_ERR_W-1:0] first_error;
+      reg request;
+
+      wire [MDO_SCHED_W-1:0] self = gs[MDO_SCHED_W-1:0];
+      wire started = run_start & (hq_run_handle == self);
+      wire finished = rsv_run_done_valid & (rsv_run_done_handle == self);
+      wire [SOURCE_COUNT-1:0] hit = {
+        hq_abort_valid & (hq_abort_handle == self),
+        timed_out[gs],
+        mov_abort_valid & (mov_abort_sched == self),
+        xp_abort_valid & (xp_abort_sched == self),
+        rcv_abort_valid & (rcv_abort_sched == self),
+        snd_abort_valid & (snd_abort_sched == self)
+      };
+
+      // pick the error of the first source in a fixed order
+      always @(*) begin
+        request = |hit;
+        if (hit[0]) begin
+          first_error = snd_abort_error;
+        end else if (hit[1]) begin
+          first_error = rcv_abort_error;
+        end else if (hit[2]) begin
+          first_error = xp_abort_error;
+        end else if (hit[3]) begin
+          first_error = mov_abort_error;
+        end else if (hit[4]) begin
+          first_error = MDO_ERR_RUN_TIMEOUT;
+        end else begin
+          first_error = MDO_ERR_HOST_ABORT;
+        end
+      end
+
+      assign timed_out[gs] = timeout_on_q & running_q[gs] & !aborting_q[gs] & (ticks_q >= tick_limit_q);
+      assign quiet[gs] = (quiet_q != {QUIET_W{1'b0}});
+
+      // time the run in ticks
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ticks_q <= {TICK_COUNT_W{1'b0}};
+        end else if (started) begin
+          ticks_q <= {TICK_COUNT_W{1'b0}};
+        end else if (tick_q & running_q[gs] & (ticks_q != {TICK_COUNT_W{1'b1}})) begin
+          ticks_q <= ticks_q + 1'b1;
+        end
+      end
+
+      // count idle cycles while aborting
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          quiet_q <= {QUIET_W{1'b0}};
+        end else if (!aborting_q[gs] | busy_any[gs]) begin
+          quiet_q <= {QUIET_W{1'b0}};
+        end else if (quiet_q != {QUIET_W{1'b1}}) begin
+          quiet_q <= quiet_q + 1'b1;
+        end
+      end
+
+      // mark the schedule aborting with its first error
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          running_q[gs]  <= 1'b0;
+          aborting_q[gs] <= 1'b0;
+        end else begin
+          if (started) begin
+            running_q[gs] <= 1'b1;
+          end else if (finished & !aborting_q[gs]) begin
+            running_q[gs] <= 1'b0;
+          end
+          if (running_q[gs] & !aborting_q[gs] & !finished & request) begin
+            aborting_q[gs] <= 1'b1;
+          end
+          if (finish_any & (finish_sched == self)) begin
+            aborting_q[gs] <= 1'b0;
+            running_q[gs]  <= started;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (running_q[gs] & !aborting_q[gs] & request) begin
+          error_q[gs] <= first_error;
+        end
+      end
+
+      // drained: aborting and idle for this cycle and the one before
+      always @(*) begin
+        finish_ready[gs] = aborting_q[gs] & quiet[gs] & !busy_any[gs];
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------
+  // Done, one schedule per cycle
+  // ---------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_ptr_q   <= {MDO_SCHED_W{1'b1}};
+    end else begin
+      done_valid_q <= finish_any;
+      if (finish_any) begin
+        done_ptr_q <= finish_sched;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (finish_any) begin
+      done_sched_q <= finish_sched;
+      done_error_q <= error_q[finish_sched];
+    end
+  end
+
+  assign abt_aborting   = aborting_q;
+  assign abt_done_valid = done_valid_q;
+  assign abt_done_sched = done_sched_q;
+  assign abt_done_error = done_error_q;
+  assign abt_cnt_abort  = done_valid_q;
 
 endmodule

@@ -1,4 +1,4 @@
-// mdo_dispatch, placeholder
+// Dispatcher
 
 module mdo_dispatch (
     clk,
@@ -39,9 +39,9 @@ module mdo_dispatch (
     dsp_busy
 );
 
-`include "mdo_limits.vh"
-`include "mdo_formats.vh"
-`include "mdo_msg.vh"
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
 
   input wire clk;
   input wire rst_n;
@@ -80,19 +80,682 @@ module mdo_dispatch (
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   output wire [MDO_SCHED_COUNT-1:0] dsp_busy;
 
-  // Not built yet: every output is tied off and no request is accepted.
-  assign dsp_op_wr_ready = 0;
-  assign dsp_snd_valid = 0;
-  assign dsp_snd_desc = 0;
-  assign dsp_rcv_valid = 0;
-  assign dsp_rcv_desc = 0;
-  assign dsp_rdma_valid = 0;
-  assign dsp_rdma_desc = 0;
-  assign dsp_local_valid = 0;
-  assign dsp_local_desc = 0;
-  assign dsp_cpl_valid = 0;
-  assign dsp_cpl_sched = 0;
-  assign dsp_cpl_vertex = 0;
-  assign dsp_busy = 0;
+  // Queue kinds. LOCAL work is kept in two kinds, so a NOP never waits
+  // behind a copy for the mover or for the transfer limit.
+  localparam KIND_COUNT = 5;
+  localparam KIND_W = 3;
+  localparam KIND_SEND = 3'd0;
+  localparam KIND_RECV = 3'd1;
+  localparam KIND_RDMA = 3'd2;
+  localparam KIND_COPY = 3'd3;
+  localparam KIND_NOP = 3'd4;
+  localparam QUEUE_W = KIND_W + MDO_SCHED_W;
+  localparam QUEUE_COUNT = KIND_COUNT * MDO_SCHED_COUNT;
+
+  // ready link banks, interleaved by the low vertex bits
+  localparam BANK_COUNT = 8;
+  localparam BANK_W = 3;
+  localparam BANK_DEPTH = MDO_VERTEX_PHYS / BANK_COUNT;
+  localparam BANK_ADDR_W = MDO_VERTEX_W - BANK_W;
+
+  // output and hand-back buffers
+  localparam OUT_DEPTH = 2;
+  localparam OUT_ADDR_W = 1;
+  localparam CPL_DEPTH = 4;
+  localparam CPL_ADDR_W = 2;
+  localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
+  localparam BACK_DEPTH = 8;
+  localparam BACK_ADDR_W = 3;
+  localparam BACK_W = MDO_SCHED_W + MDO_VERTEX_W;
+  localparam HELD_W = 4;
+
+  // transfer counts
+  localparam COUNT_W = MDO_SQE_LIMIT_W;
+  localparam [COUNT_W:0] DEFAULT_LIMIT = 4096;
+
+  integer i;
+  integer k;
+  genvar gk;
+  genvar gs;
+  genvar gb;
+
+  function [KIND_W-1:0] kind_of;
+    input [MDO_OPC_W-1:0] opcode;
+    begin
+      case (opcode)
+        MDO_OPC_SEND: kind_of = KIND_SEND;
+        MDO_OPC_RECV, MDO_OPC_RECV_REDUCE: kind_of = KIND_RECV;
+        MDO_OPC_PUT, MDO_OPC_GET: kind_of = KIND_RDMA;
+        MDO_OPC_COPY: kind_of = KIND_COPY;
+        default: kind_of = KIND_NOP;
+      endcase
+    end
+  endfunction
+
+  // first set bit after ptr, wrapping, ptr itself last
+  function [MDO_SCHED_W-1:0] first_after;
+    input [MDO_SCHED_COUNT-1:0] vec;
+    input [MDO_SCHED_W-1:0] ptr;
+    reg [2*MDO_SCHED_COUNT-1:0] wide;
+    reg found;
+    integer j;
+    begin
+      wide = {vec, vec} >> ({1'b0, ptr} + 7'd1);
+      first_after = ptr;
+      found = 1'b0;
+      for (j = 0; j < MDO_SCHED_COUNT; j = j + 1) begin
+        if (!found && wide[j]) begin
+          found = 1'b1;
+          first_after = ptr + 6'd1 + j[MDO_SCHED_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------
+  // Loader writes
+  // ---------------------------------------------------------------
+
+  wire op_write = ldr_op_wr_valid & dsp_op_wr_ready;
+  reg ldr_second_q;
+  reg [MDO_VERTEX_W-1:0] ldr_vertex_q;
+  reg [KIND_W-1:0] ldr_kind_q;
+
+  // Take a loader write at most every other cycle. The kind table has two
+  // copies, written one after the other, so a release can always read one.
+  assign dsp_op_wr_ready = !ldr_second_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ldr_second_q <= 1'b0;
+    end else begin
+      ldr_second_q <= op_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_write) begin
+      ldr_vertex_q <= ldr_op_wr_vertex;
+      ldr_kind_q   <= kind_of(ldr_op_wr_data[MDO_OPR_OPCODE_LSB+:MDO_OPC_W]);
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // Release pipeline: R0 kind read, R1 enqueue, R2 link write
+  // ---------------------------------------------------------------
+
+  wire [KIND_W-1:0] kind_a_rdata;
+  wire [KIND_W-1:0] kind_b_rdata;
+  wire kind_a_en = op_write | rsv_release_valid;
+  wire kind_b_en = ldr_second_q | (rsv_release_valid & op_write);
+
+  mdo_ram_sp #(
+      .WIDTH (KIND_W),
+      .DEPTH (MDO_VERTEX_PHYS),
+      .ADDR_W(MDO_VERTEX_W)
+  ) u_kind_a (
+      .clk(clk),
+      .ram_en(kind_a_en),
+      .ram_we(op_write),
+      .ram_addr(op_write ? ldr_op_wr_vertex : rsv_release_vertex),
+      .ram_wdata(kind_of(ldr_op_wr_data[MDO_OPR_OPCODE_LSB+:MDO_OPC_W])),
+      .ram_rdata(kind_a_rdata)
+  );
+
+  mdo_ram_sp #(
+      .WIDTH (KIND_W),
+      .DEPTH (MDO_VERTEX_PHYS),
+      .ADDR_W(MDO_VERTEX_W)
+  ) u_kind_b (
+      .clk(clk),
+      .ram_en(kind_b_en),
+      .ram_we(ldr_second_q),
+      .ram_addr(ldr_second_q ? ldr_vertex_q : rsv_release_vertex),
+      .ram_wdata(ldr_kind_q),
+      .ram_rdata(kind_b_rdata)
+  );
+
+  reg r1_valid_q;
+  reg r1_from_b_q;
+  reg [MDO_SCHED_W-1:0] r1_sched_q;
+  reg [MDO_VERTEX_W-1:0] r1_vertex_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= rsv_release_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsv_release_valid) begin
+      r1_from_b_q <= op_write;
+      r1_sched_q  <= rsv_release_sched;
+      r1_vertex_q <= rsv_release_vertex;
+    end
+  end
+
+  wire [KIND_W-1:0] r1_kind = r1_from_b_q ? kind_b_rdata : kind_a_rdata;
+  wire [QUEUE_W-1:0] r1_queue = {r1_kind, r1_sched_q};
+  wire r1_take = r1_valid_q & !abt_aborting[r1_sched_q];
+
+  // ---------------------------------------------------------------
+  // Queue state
+  // ---------------------------------------------------------------
+
+  reg [QUEUE_COUNT-1:0] nonempty_q;
+  reg [QUEUE_COUNT-1:0] pending_q;
+  reg [MDO_VERTEX_W-1:0] head_q[0:QUEUE_COUNT-1];
+  reg [MDO_VERTEX_W-1:0] tail_q[0:QUEUE_COUNT-1];
+
+  reg r2_valid_q;
+  reg [MDO_VERTEX_W-1:0] r2_addr_q;
+  reg [MDO_VERTEX_W-1:0] r2_data_q;
+
+  // schedule settings
+  reg [MDO_SQE_WEIGHT_W-1:0] weight_q[0:MDO_SCHED_COUNT-1];
+  reg [MDO_SQE_LIMIT_W-1:0] limit_q[0:MDO_SCHED_COUNT-1];
+  wire [MDO_SCHED_COUNT-1:0] under_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        weight_q[i] <= {MDO_SQE_WEIGHT_W{1'b0}};
+        limit_q[i]  <= {MDO_SQE_LIMIT_W{1'b0}};
+      end
+    end else if (hq_sched_cfg_valid) begin
+      weight_q[hq_sched_cfg_handle] <= hq_sched_cfg_weight;
+      limit_q[hq_sched_cfg_handle]  <= hq_sched_cfg_limit;
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // Hand-back buffer
+  // ---------------------------------------------------------------
+
+  wire back_valid;
+  // Leave the fill and full flags to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire back_in_ready;
+  wire [BACK_ADDR_W:0] back_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BACK_W-1:0] back_data;
+  wire [MDO_SCHED_W-1:0] back_sched = back_data[MDO_VERTEX_W+:MDO_SCHED_W];
+  wire [MDO_VERTEX_W-1:0] back_vertex = back_data[MDO_VERTEX_W-1:0];
+  wire [QUEUE_W-1:0] back_queue = {KIND_RECV, back_sched};
+  wire back_drop = back_valid & abt_aborting[back_sched];
+  wire back_needs_write = nonempty_q[back_queue];
+  wire back_allowed = back_valid & !abt_aborting[back_sched] & !pending_q[back_queue]
+      & !(r1_valid_q & (r1_sched_q == back_sched));
+  wire back_bank_free = !(r2_valid_q & (r2_addr_q[BANK_W-1:0] == back_vertex[BANK_W-1:0]));
+  wire back_push = back_allowed & (!back_needs_write | back_bank_free);
+  wire back_write = back_push & back_needs_write;
+
+  mdo_fifo #(
+      .WIDTH (BACK_W),
+      .DEPTH (BACK_DEPTH),
+      .ADDR_W(BACK_ADDR_W)
+  ) u_back_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(rcv_back_valid),
+      .fifo_in_ready(back_in_ready),
+      .fifo_in_data({rcv_back_sched, rcv_back_vertex}),
+      .fifo_out_valid(back_valid),
+      .fifo_out_ready(back_push | back_drop),
+      .fifo_out_data(back_data),
+      .fifo_count(back_fill)
+  );
+
+  // ---------------------------------------------------------------
+  // Pick: weighted round-robin per kind, round-robin across kinds
+  // ---------------------------------------------------------------
+
+  // banks taken by writes this cycle
+  reg [BANK_COUNT-1:0] bank_busy;
+  always @(*) begin
+    bank_busy = {BANK_COUNT{1'b0}};
+    if (r2_valid_q) begin
+      bank_busy[r2_addr_q[BANK_W-1:0]] = 1'b1;
+    end
+    if (back_write) begin
+      bank_busy[back_vertex[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
+  wire [QUEUE_COUNT-1:0] queue_ready;
+  wire [QUEUE_COUNT-1:0] queue_block;
+  wire [KIND_COUNT-1:0] out_credit;
+
+  reg d1_valid_q;
+  reg [KIND_W-1:0] d1_kind_q;
+  reg [MDO_SCHED_W-1:0] d1_sched_q;
+  reg [MDO_VERTEX_W-1:0] d1_vertex_q;
+  reg d1_link_q;
+  reg [BANK_W-1:0] d1_bank_q;
+
+  generate
+    for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_kind_ready
+      for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_sched_ready
+        assign queue_ready[gk*MDO_SCHED_COUNT+gs] = nonempty_q[gk*MDO_SCHED_COUNT+gs]
+            & !abt_aborting[gs] & ((gk == KIND_NOP) | under_limit_q[gs]);
+        assign queue_block[gk*MDO_SCHED_COUNT+gs] = pending_q[gk*MDO_SCHED_COUNT+gs]
+            | bank_busy[head_q[gk*MDO_SCHED_COUNT+gs][BANK_W-1:0]]
+            | ((gk == KIND_RECV) & back_push & (back_sched == gs));
+      end
+    end
+  endgenerate
+
+  reg [MDO_SCHED_W-1:0] wrr_ptr_q[0:KIND_COUNT-1];
+  reg [MDO_SQE_WEIGHT_W-1:0] wrr_used_q[0:KIND_COUNT-1];
+  reg [MDO_SCHED_W-1:0] wrr_cand[0:KIND_COUNT-1];
+  reg [KIND_COUNT-1:0] wrr_stay;
+  reg [KIND_COUNT-1:0] kind_go;
+  reg [MDO_SQE_WEIGHT_W-1:0] ptr_weight;
+  reg [MDO_SCHED_COUNT-1:0] kind_vec;
+
+  always @(*) begin
+    for (k = 0; k < KIND_COUNT; k = k + 1) begin
+      kind_vec = queue_ready[k*MDO_SCHED_COUNT+:MDO_SCHED_COUNT];
+      ptr_weight = (weight_q[wrr_ptr_q[k]] == {MDO_SQE_WEIGHT_W{1'b0}}) ?
+          {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight_q[wrr_ptr_q[k]];
+      wrr_stay[k] = kind_vec[wrr_ptr_q[k]] & (wrr_used_q[k] < ptr_weight);
+      wrr_cand[k] = wrr_stay[k] ? wrr_ptr_q[k] : first_after(kind_vec, wrr_ptr_q[k]);
+      kind_go[k] = (|kind_vec) & !queue_block[{k[KIND_W-1:0], wrr_cand[k]}] & out_credit[k]
+          & !op_write;
+    end
+  end
+
+  // pick the first kind after the last one granted
+  reg [KIND_W-1:0] last_kind_q;
+  reg [KIND_W-1:0] sel_kind;
+  reg [KIND_W-1:0] kind_try;
+  reg kind_found;
+
+  always @(*) begin
+    sel_kind   = {KIND_W{1'b0}};
+    kind_found = 1'b0;
+    kind_try   = last_kind_q;
+    for (k = 0; k < KIND_COUNT; k = k + 1) begin
+      kind_try = (kind_try == KIND_NOP) ? KIND_SEND : kind_try + 1'b1;
+      if (!kind_found && kind_go[kind_try]) begin
+        kind_found = 1'b1;
+        sel_kind   = kind_try;
+      end
+    end
+  end
+
+  wire commit = kind_found;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_kind_q <= KIND_NOP;
+    end else if (commit) begin
+      last_kind_q <= sel_kind;
+    end
+  end
+
+  wire [MDO_SCHED_W-1:0] sel_sched = wrr_cand[sel_kind];
+  wire [QUEUE_W-1:0] sel_queue = {sel_kind, sel_sched};
+  wire [MDO_VERTEX_W-1:0] sel_vertex = head_q[sel_queue];
+  wire sel_last = (sel_vertex == tail_q[sel_queue]);
+  wire sel_link = commit & !sel_last;
+  wire sel_transfer = commit & (sel_kind != KIND_NOP);
+
+  // advance the weighted round-robin of the granted kind
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < KIND_COUNT; i = i + 1) begin
+        wrr_ptr_q[i]  <= {MDO_SCHED_W{1'b1}};
+        wrr_used_q[i] <= {MDO_SQE_WEIGHT_W{1'b0}};
+      end
+    end else if (commit) begin
+      if (wrr_stay[sel_kind]) begin
+        wrr_used_q[sel_kind] <= wrr_used_q[sel_kind] + 1'b1;
+      end else begin
+        wrr_ptr_q[sel_kind]  <= sel_sched;
+        wrr_used_q[sel_kind] <= {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // Ready link banks
+  // ---------------------------------------------------------------
+
+  wire [MDO_VERTEX_W-1:0] bank_rdata[0:BANK_COUNT-1];
+
+  generate
+    for (gb = 0; gb < BANK_COUNT; gb = gb + 1) begin : g_bank
+      wire hit_r2 = r2_valid_q & (r2_addr_q[BANK_W-1:0] == gb);
+      wire hit_back = back_write & (back_vertex[BANK_W-1:0] == gb);
+      wire hit_read = sel_link & (sel_vertex[BANK_W-1:0] == gb);
+      wire [BANK_ADDR_W-1:0] addr = hit_r2 ? r2_addr_q[MDO_VERTEX_W-1:BANK_W] :
+          hit_back ? back_vertex[MDO_VERTEX_W-1:BANK_W] : sel_vertex[MDO_VERTEX_W-1:BANK_W];
+      wire [MDO_VERTEX_W-1:0] wdata = hit_r2 ? r2_data_q : head_q[back_queue];
+
+      mdo_ram_sp #(
+          .WIDTH (MDO_VERTEX_W),
+          .DEPTH (BANK_DEPTH),
+          .ADDR_W(BANK_ADDR_W)
+      ) u_link (
+          .clk(clk),
+          .ram_en(hit_r2 | hit_back | hit_read),
+          .ram_we(hit_r2 | hit_back),
+          .ram_addr(addr),
+          .ram_wdata(wdata),
+          .ram_rdata(bank_rdata[gb])
+      );
+    end
+  endgenerate
+
+  wire [MDO_VERTEX_W-1:0] link_rdata = bank_rdata[d1_bank_q];
+  wire [QUEUE_W-1:0] d1_queue = {d1_kind_q, d1_sched_q};
+  wire d1_resolve = d1_valid_q & d1_link_q;
+
+  // append that meets the pop of the last entry of its own queue
+  wire r1_meets_last = commit & sel_last & (sel_queue == r1_queue);
+  wire r1_link = r1_take & nonempty_q[r1_queue] & !r1_meets_last;
+
+  // ---------------------------------------------------------------
+  // Queue updates
+  // ---------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty_q <= {QUEUE_COUNT{1'b0}};
+      pending_q  <= {QUEUE_COUNT{1'b0}};
+      r2_valid_q <= 1'b0;
+    end else begin
+      // resolve the head read last cycle
+      if (d1_resolve) begin
+        pending_q[d1_queue] <= 1'b0;
+      end
+
+      // pop the picked head
+      if (commit) begin
+        if (sel_last) begin
+          nonempty_q[sel_queue] <= 1'b0;
+        end else begin
+          pending_q[sel_queue] <= 1'b1;
+        end
+      end
+
+      // append a release
+      if (r1_take) begin
+        nonempty_q[r1_queue] <= 1'b1;
+      end
+      r2_valid_q <= r1_link;
+
+      // push a hand-back at the head
+      if (back_push) begin
+        nonempty_q[back_queue] <= 1'b1;
+      end
+
+      // drop every queue of an aborting schedule
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        if (abt_aborting[i]) begin
+          for (k = 0; k < KIND_COUNT; k = k + 1) begin
+            nonempty_q[k*MDO_SCHED_COUNT+i] <= 1'b0;
+            pending_q[k*MDO_SCHED_COUNT+i]  <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d1_resolve) begin
+      head_q[d1_queue] <= link_rdata;
+    end
+    if (r1_take) begin
+      if (!r1_link) begin
+        head_q[r1_queue] <= r1_vertex_q;
+      end
+      tail_q[r1_queue] <= r1_vertex_q;
+    end
+    if (back_push) begin
+      head_q[back_queue] <= back_vertex;
+      if (!back_needs_write) begin
+        tail_q[back_queue] <= back_vertex;
+      end
+    end
+    if (r1_link) begin
+      r2_addr_q <= tail_q[r1_queue];
+      r2_data_q <= r1_vertex_q;
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // Operation RAM and descriptor build
+  // ---------------------------------------------------------------
+
+  wire [MDO_OPR_W-1:0] op_rdata;
+
+  mdo_ram_sp #(
+      .WIDTH (MDO_OPR_W),
+      .DEPTH (MDO_VERTEX_PHYS),
+      .ADDR_W(MDO_VERTEX_W)
+  ) u_op_ram (
+      .clk(clk),
+      .ram_en(op_write | commit),
+      .ram_we(op_write),
+      .ram_addr(op_write ? ldr_op_wr_vertex : sel_vertex),
+      .ram_wdata(ldr_op_wr_data),
+      .ram_rdata(op_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= commit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit) begin
+      d1_kind_q   <= sel_kind;
+      d1_sched_q  <= sel_sched;
+      d1_vertex_q <= sel_vertex;
+      d1_link_q   <= sel_link;
+      d1_bank_q   <= sel_vertex[BANK_W-1:0];
+    end
+  end
+
+  // build the descriptor
+  wire [MDO_DSC_W-1:0] d1_desc;
+  assign d1_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W] = d1_sched_q;
+  assign d1_desc[MDO_DSC_VERTEX_LSB+:MDO_VERTEX_W] = d1_vertex_q;
+  assign d1_desc[MDO_DSC_OPCODE_LSB+:MDO_OPC_W] = op_rdata[MDO_OPR_OPCODE_LSB+:MDO_OPC_W];
+  assign d1_desc[MDO_DSC_FORMAT_LSB+:MDO_FMT_W] = op_rdata[MDO_OPR_FORMAT_LSB+:MDO_FMT_W];
+  assign d1_desc[MDO_DSC_OPERATOR_LSB+:MDO_ROP_W] = op_rdata[MDO_OPR_OPERATOR_LSB+:MDO_ROP_W];
+  assign d1_desc[MDO_DSC_SATURATE_BIT] = op_rdata[MDO_OPR_SATURATE_BIT];
+  assign d1_desc[MDO_DSC_ANY_SOURCE_BIT] = op_rdata[MDO_OPR_ANY_SOURCE_BIT];
+  assign d1_desc[MDO_DSC_ANY_TAG_BIT] = op_rdata[MDO_OPR_ANY_TAG_BIT];
+  assign d1_desc[MDO_DSC_COMM_LSB+:MDO_COMM_W] = op_rdata[MDO_OPR_COMM_LSB+:MDO_COMM_W];
+  assign d1_desc[MDO_DSC_RANK_LSB+:MDO_RANK_W] = op_rdata[MDO_OPR_RANK_LSB+:MDO_RANK_W];
+  assign d1_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W] = op_rdata[MDO_OPR_PEER_LSB+:MDO_PEER_W];
+  assign d1_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W] = op_rdata[MDO_OPR_TAG_LSB+:MDO_TAG_W];
+  assign d1_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W] = op_rdata[MDO_OPR_LENGTH_LSB+:MDO_LEN_W];
+  assign d1_desc[MDO_DSC_ADDR_A_LSB+:MDO_ADDR_W] = {
+    op_rdata[MDO_OPR_ADDR_A_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
+  };
+  assign d1_desc[MDO_DSC_ADDR_B_LSB+:MDO_ADDR_W] = {
+    op_rdata[MDO_OPR_ADDR_B_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
+  };
+
+  // ---------------------------------------------------------------
+  // Output buffers
+  // ---------------------------------------------------------------
+
+  wire d1_keep = d1_valid_q & !abt_aborting[d1_sched_q];
+  wire [KIND_COUNT-1:0] out_push;
+  // Leave the full flags to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KIND_COUNT-1:0] out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [KIND_COUNT-1:0] out_valid;
+  wire [KIND_COUNT-1:0] out_ready = {
+    rsv_dsp_cpl_ready, mov_dsp_ready, xp_dsp_ready, rcv_dsp_ready, snd_dsp_ready
+  };
+  wire [KIND_COUNT*MDO_SCHED_W-1:0] out_sched_flat;
+  wire [MDO_DSC_W-1:0] out_desc[0:KIND_COUNT-2];
+  wire [CPL_W-1:0] cpl_data;
+
+  generate
+    for (gk = 0; gk < KIND_COUNT - 1; gk = gk + 1) begin : g_out
+      wire [OUT_ADDR_W:0] fill;
+      assign out_push[gk] = d1_keep & (d1_kind_q == gk);
+      assign out_credit[gk] = ({1'b0, fill} + {{OUT_ADDR_W{1'b0}}, (d1_valid_q & (d1_kind_q == gk))})
+          < OUT_DEPTH[OUT_ADDR_W+1:0];
+      assign out_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] = out_desc[gk][MDO_DSC_SCHED_LSB+:MDO_SCHED_W];
+
+      mdo_fifo #(
+          .WIDTH (MDO_DSC_W),
+          .DEPTH (OUT_DEPTH),
+          .ADDR_W(OUT_ADDR_W)
+      ) u_out_fifo (
+          .clk(clk),
+          .rst_n(rst_n),
+          .fifo_in_valid(out_push[gk]),
+          .fifo_in_ready(out_in_ready[gk]),
+          .fifo_in_data(d1_desc),
+          .fifo_out_valid(out_valid[gk]),
+          .fifo_out_ready(out_ready[gk]),
+          .fifo_out_data(out_desc[gk]),
+          .fifo_count(fill)
+      );
+    end
+  endgenerate
+
+  // NOP completions
+  wire [CPL_ADDR_W:0] cpl_fill;
+  assign out_push[KIND_NOP] = d1_keep & (d1_kind_q == KIND_NOP);
+  assign out_credit[KIND_NOP] = (cpl_fill + {{CPL_ADDR_W{1'b0}}, (d1_valid_q & (d1_kind_q == KIND_NOP))})
+      < CPL_DEPTH[CPL_ADDR_W:0];
+  assign out_sched_flat[KIND_NOP*MDO_SCHED_W+:MDO_SCHED_W] = cpl_data[MDO_VERTEX_W+:MDO_SCHED_W];
+
+  mdo_fifo #(
+      .WIDTH (CPL_W),
+      .DEPTH (CPL_DEPTH),
+      .ADDR_W(CPL_ADDR_W)
+  ) u_cpl_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(out_push[KIND_NOP]),
+      .fifo_in_ready(out_in_ready[KIND_NOP]),
+      .fifo_in_data({d1_sched_q, d1_vertex_q}),
+      .fifo_out_valid(out_valid[KIND_NOP]),
+      .fifo_out_ready(out_ready[KIND_NOP]),
+      .fifo_out_data(cpl_data),
+      .fifo_count(cpl_fill)
+  );
+
+  assign dsp_snd_valid = out_valid[KIND_SEND];
+  assign dsp_snd_desc = out_desc[KIND_SEND[1:0]];
+  assign dsp_rcv_valid = out_valid[KIND_RECV];
+  assign dsp_rcv_desc = out_desc[KIND_RECV[1:0]];
+  assign dsp_rdma_valid = out_valid[KIND_RDMA];
+  assign dsp_rdma_desc = out_desc[KIND_RDMA[1:0]];
+  assign dsp_local_valid = out_valid[KIND_COPY];
+  assign dsp_local_desc = out_desc[KIND_COPY[1:0]];
+  assign dsp_cpl_valid = out_valid[KIND_NOP];
+  assign dsp_cpl_sched = cpl_data[MDO_VERTEX_W+:MDO_SCHED_W];
+  assign dsp_cpl_vertex = cpl_data[MDO_VERTEX_W-1:0];
+
+  // ---------------------------------------------------------------
+  // Per-schedule counts
+  // ---------------------------------------------------------------
+
+  reg [MDO_SCHED_COUNT-1:0] aborting_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborting_q <= {MDO_SCHED_COUNT{1'b0}};
+    end else begin
+      aborting_q <= abt_aborting;
+    end
+  end
+
+  wire [MDO_SCHED_COUNT-1:0] held_any;
+  wire [MDO_SCHED_COUNT-1:0] back_any;
+
+  generate
+    for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_count
+      reg [COUNT_W-1:0] transfer_count_q;
+      reg [HELD_W-1:0] held_count_q;
+      reg [HELD_W-1:0] back_count_q;
+      reg under_limit;
+      reg [2:0] held_dec;
+      integer kk;
+
+      wire count_inc = sel_transfer & (sel_sched == gs[MDO_SCHED_W-1:0]);
+      wire cpl_dec = rsv_cpl_taken_valid & (rsv_cpl_taken_sched == gs[MDO_SCHED_W-1:0]);
+      wire back_dec = rcv_back_valid & (rcv_back_sched == gs[MDO_SCHED_W-1:0]);
+      wire [COUNT_W:0] count_dec = {{COUNT_W{1'b0}}, cpl_dec} + {{COUNT_W{1'b0}}, back_dec};
+      wire [COUNT_W:0] count_now = {1'b0, transfer_count_q};
+      wire [COUNT_W:0] count_base = (count_now > count_dec) ? count_now - count_dec : {(COUNT_W + 1) {1'b0}};
+      wire [COUNT_W:0] count_next = count_base + {{COUNT_W{1'b0}}, count_inc};
+      wire [COUNT_W:0] count_limit = (limit_q[gs] == {MDO_SQE_LIMIT_W{1'b0}}) ? DEFAULT_LIMIT :
+          {1'b0, limit_q[gs]};
+      wire abort_end = aborting_q[gs] & !abt_aborting[gs];
+      wire held_inc = d1_keep & (d1_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire back_inc = rcv_back_valid & (rcv_back_sched == gs[MDO_SCHED_W-1:0]);
+      wire back_out = (back_push | back_drop) & (back_sched == gs[MDO_SCHED_W-1:0]);
+
+      // count descriptors leaving the output buffers
+      always @(*) begin
+        held_dec = 3'd0;
+        for (kk = 0; kk < KIND_COUNT; kk = kk + 1) begin
+          if (out_valid[kk] & out_ready[kk]
+              & (out_sched_flat[kk*MDO_SCHED_W+:MDO_SCHED_W] == gs[MDO_SCHED_W-1:0])) begin
+            held_dec = held_dec + 3'd1;
+          end
+        end
+      end
+
+      // Count a transfer from its pick, so a descriptor still waiting in the
+      // output buffer already holds its place under the limit.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          transfer_count_q <= {COUNT_W{1'b0}};
+          under_limit <= 1'b1;
+          held_count_q <= {HELD_W{1'b0}};
+          back_count_q <= {HELD_W{1'b0}};
+        end else begin
+          if (abort_end) begin
+            transfer_count_q <= {COUNT_W{1'b0}};
+            under_limit <= 1'b1;
+          end else begin
+            transfer_count_q <= count_next[COUNT_W-1:0];
+            under_limit <= count_next < count_limit;
+          end
+          held_count_q <= held_count_q + {{(HELD_W - 1) {1'b0}}, held_inc} - {1'b0, held_dec};
+          back_count_q <= back_count_q + {{(HELD_W - 1) {1'b0}}, back_inc}
+              - {{(HELD_W - 1) {1'b0}}, back_out};
+        end
+      end
+
+      assign under_limit_q[gs] = under_limit;
+      assign held_any[gs] = (held_count_q != {HELD_W{1'b0}});
+      assign back_any[gs] = (back_count_q != {HELD_W{1'b0}});
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------
+  // Busy
+  // ---------------------------------------------------------------
+
+  generate
+    for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_busy
+      wire queued = nonempty_q[KIND_SEND*MDO_SCHED_COUNT+gs] | nonempty_q[KIND_RECV*MDO_SCHED_COUNT+gs]
+          | nonempty_q[KIND_RDMA*MDO_SCHED_COUNT+gs] | nonempty_q[KIND_COPY*MDO_SCHED_COUNT+gs]
+          | nonempty_q[KIND_NOP*MDO_SCHED_COUNT+gs];
+      assign dsp_busy[gs] = queued | (r1_valid_q & (r1_sched_q == gs)) | (d1_valid_q & (d1_sched_q == gs))
+          | held_any[gs] | back_any[gs];
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,293 @@
+// Dispatcher checker
+
+module dispatch_checker (
+    clk,
+    rst_n,
+    rsv_release_valid,
+    ldr_op_wr_valid,
+    dsp_op_wr_ready,
+    ldr_op_wr_vertex,
+    ldr_op_wr_data,
+    hq_sched_cfg_valid,
+    hq_sched_cfg_handle,
+    hq_sched_cfg_limit,
+    dsp_snd_valid,
+    snd_dsp_ready,
+    dsp_snd_desc,
+    dsp_rcv_valid,
+    rcv_dsp_ready,
+    dsp_rcv_desc,
+    dsp_rdma_valid,
+    xp_dsp_ready,
+    dsp_rdma_desc,
+    dsp_local_valid,
+    mov_dsp_ready,
+    dsp_local_desc,
+    rcv_back_valid,
+    rcv_back_sched,
+    dsp_cpl_valid,
+    rsv_dsp_cpl_ready,
+    dsp_cpl_sched,
+    dsp_cpl_vertex,
+    rsv_cpl_taken_valid,
+    rsv_cpl_taken_sched,
+    abt_aborting,
+    dsp_busy,
+    back_in_ready,
+    out_push,
+    out_in_ready,
+    commit,
+    sel_queue,
+    sel_vertex,
+    sel_link,
+    pending_q,
+    nonempty_q,
+    bank_busy,
+    r2_valid_q,
+    r2_addr_q,
+    back_write,
+    back_vertex
+);
+
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic rsv_release_valid;
+  input logic ldr_op_wr_valid;
+  input logic dsp_op_wr_ready;
+  input logic [MDO_VERTEX_W-1:0] ldr_op_wr_vertex;
+  input logic [MDO_OPR_W-1:0] ldr_op_wr_data;
+  input logic hq_sched_cfg_valid;
+  input logic [MDO_SCHED_W-1:0] hq_sched_cfg_handle;
+  input logic [MDO_SQE_LIMIT_W-1:0] hq_sched_cfg_limit;
+  input logic dsp_snd_valid;
+  input logic snd_dsp_ready;
+  input logic [MDO_DSC_W-1:0] dsp_snd_desc;
+  input logic dsp_rcv_valid;
+  input logic rcv_dsp_ready;
+  input logic [MDO_DSC_W-1:0] dsp_rcv_desc;
+  input logic dsp_rdma_valid;
+  input logic xp_dsp_ready;
+  input logic [MDO_DSC_W-1:0] dsp_rdma_desc;
+  input logic dsp_local_valid;
+  input logic mov_dsp_ready;
+  input logic [MDO_DSC_W-1:0] dsp_local_desc;
+  input logic rcv_back_valid;
+  input logic [MDO_SCHED_W-1:0] rcv_back_sched;
+  input logic dsp_cpl_valid;
+  input logic rsv_dsp_cpl_ready;
+  input logic [MDO_SCHED_W-1:0] dsp_cpl_sched;
+  input logic [MDO_VERTEX_W-1:0] dsp_cpl_vertex;
+  input logic rsv_cpl_taken_valid;
+  input logic [MDO_SCHED_W-1:0] rsv_cpl_taken_sched;
+  input logic [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input logic [MDO_SCHED_COUNT-1:0] dsp_busy;
+  input logic back_in_ready;
+  input logic [4:0] out_push;
+  input logic [4:0] out_in_ready;
+  input logic commit;
+  input logic [MDO_SCHED_W+2:0] sel_queue;
+  input logic [MDO_VERTEX_W-1:0] sel_vertex;
+  input logic sel_link;
+  input logic [5*MDO_SCHED_COUNT-1:0] pending_q;
+  input logic [5*MDO_SCHED_COUNT-1:0] nonempty_q;
+  input logic [7:0] bank_busy;
+  input logic r2_valid_q;
+  input logic [MDO_VERTEX_W-1:0] r2_addr_q;
+  input logic back_write;
+  input logic [MDO_VERTEX_W-1:0] back_vertex;
+
+  // shadow of the transfers handed to engines
+  logic [13:0] taken_count[64];
+  logic [12:0] limit_shadow[64];
+  logic [63:0] aborting_prev;
+
+  function automatic logic [13:0] limit_of(input logic [12:0] value);
+    return (value == 13'd0) ? 14'd4096 : {1'b0, value};
+  endfunction
+
+  wire snd_take = dsp_snd_valid & snd_dsp_ready;
+  wire rcv_take = dsp_rcv_valid & rcv_dsp_ready;
+  wire rdma_take = dsp_rdma_valid & xp_dsp_ready;
+  wire local_take = dsp_local_valid & mov_dsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 64; s++) begin
+        taken_count[s]  <= '0;
+        limit_shadow[s] <= '0;
+      end
+      aborting_prev <= '0;
+    end else begin
+      aborting_prev <= abt_aborting;
+      for (int s = 0; s < 64; s++) begin
+        automatic int delta = 0;
+        if (snd_take && dsp_snd_desc[5:0] == s) delta++;
+        if (rcv_take && dsp_rcv_desc[5:0] == s) delta++;
+        if (rdma_take && dsp_rdma_desc[5:0] == s) delta++;
+        if (local_take && dsp_local_desc[5:0] == s) delta++;
+        if (rsv_cpl_taken_valid && rsv_cpl_taken_sched == s) delta--;
+        if (rcv_back_valid && rcv_back_sched == s) delta--;
+        if (aborting_prev[s] && !abt_aborting[s]) taken_count[s] <= '0;
+        else taken_count[s] <= 14'(int'(taken_count[s]) + delta);
+        if (hq_sched_cfg_valid && hq_sched_cfg_handle == s) limit_shadow[s] <= hq_sched_cfg_limit;
+      end
+    end
+  end
+
+  // outstanding transfers stay within the limit and never go below zero
+  for (genvar s = 0; s < 64; s++) begin : g_sched
+    a_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) taken_count[s] <= limit_of(
+        limit_shadow[s]
+    ));
+    a_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) !taken_count[s][13]);
+  end
+
+  // handshakes hold valid and payload until taken
+  a_snd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_snd_valid && !snd_dsp_ready |=> dsp_snd_valid && $stable(
+      dsp_snd_desc
+  ));
+  a_rcv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_rcv_valid && !rcv_dsp_ready |=> dsp_rcv_valid && $stable(
+      dsp_rcv_desc
+  ));
+  a_rdma_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_rdma_valid && !xp_dsp_ready |=> dsp_rdma_valid && $stable(
+      dsp_rdma_desc
+  ));
+  a_local_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_local_valid && !mov_dsp_ready |=> dsp_local_valid && $stable(
+      dsp_local_desc
+  ));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_cpl_valid && !rsv_dsp_cpl_ready |=> dsp_cpl_valid && $stable(
+      {dsp_cpl_sched, dsp_cpl_vertex}
+  ));
+
+  // each engine gets only its own operations
+  a_snd_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_snd_valid |-> dsp_snd_desc[24:21] == MDO_OPC_SEND);
+  a_rcv_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_rcv_valid |-> dsp_rcv_desc[24:21] inside {MDO_OPC_RECV, MDO_OPC_RECV_REDUCE});
+  a_rdma_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_rdma_valid |-> dsp_rdma_desc[24:21] inside {MDO_OPC_PUT, MDO_OPC_GET});
+  a_local_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_local_valid |-> dsp_local_desc[24:21] == MDO_OPC_COPY);
+
+  // loader writes are taken at most every other cycle
+  a_loader_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_op_wr_valid && dsp_op_wr_ready |=> !dsp_op_wr_ready);
+  a_loader_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_op_wr_valid && !dsp_op_wr_ready |=> ldr_op_wr_valid && $stable(
+      {ldr_op_wr_vertex, ldr_op_wr_data}
+  ));
+
+  // buffers never overflow
+  a_back_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_back_valid |-> back_in_ready);
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (out_push & ~out_in_ready) == 5'd0);
+
+  // picks
+  a_pick_not_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !abt_aborting[sel_queue[5:0]]);
+  a_pick_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !pending_q[sel_queue]);
+  a_pick_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> nonempty_q[sel_queue]);
+  a_pending_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_q & ~nonempty_q) == '0);
+
+  // link banks serve one access per cycle
+  a_read_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_link |-> !bank_busy[sel_vertex[2:0]]);
+  a_write_banks_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r2_valid_q && back_write |-> r2_addr_q[2:0] != back_vertex[2:0]);
+
+  // an aborting schedule is dropped and its queues stay empty
+  for (genvar s = 0; s < 64; s++) begin : g_abort
+    a_abort_drops :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abt_aborting[s] |=> !nonempty_q[s] && !nonempty_q[64+s] && !nonempty_q[128+s]
+            && !nonempty_q[192+s] && !nonempty_q[256+s]);
+    a_busy_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nonempty_q[s] || nonempty_q[64+s] || nonempty_q[128+s] || nonempty_q[192+s]
+            || nonempty_q[256+s] |-> dsp_busy[s]);
+  end
+
+  // reachability
+  c_back_write :
+  cover property (@(posedge clk) disable iff (!rst_n) back_write);
+  c_all_kinds :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dsp_snd_valid && dsp_rcv_valid && dsp_rdma_valid && dsp_local_valid && dsp_cpl_valid);
+
+endmodule
+
+bind mdo_dispatch dispatch_checker u_dispatch_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rsv_release_valid(rsv_release_valid),
+    .ldr_op_wr_valid(ldr_op_wr_valid),
+    .dsp_op_wr_ready(dsp_op_wr_ready),
+    .ldr_op_wr_vertex(ldr_op_wr_vertex),
+    .ldr_op_wr_data(ldr_op_wr_data),
+    .hq_sched_cfg_valid(hq_sched_cfg_valid),
+    .hq_sched_cfg_handle(hq_sched_cfg_handle),
+    .hq_sched_cfg_limit(hq_sched_cfg_limit),
+    .dsp_snd_valid(dsp_snd_valid),
+    .snd_dsp_ready(snd_dsp_ready),
+    .dsp_snd_desc(dsp_snd_desc),
+    .dsp_rcv_valid(dsp_rcv_valid),
+    .rcv_dsp_ready(rcv_dsp_ready),
+    .dsp_rcv_desc(dsp_rcv_desc),
+    .dsp_rdma_valid(dsp_rdma_valid),
+    .xp_dsp_ready(xp_dsp_ready),
+    .dsp_rdma_desc(dsp_rdma_desc),
+    .dsp_local_valid(dsp_local_valid),
+    .mov_dsp_ready(mov_dsp_ready),
+    .dsp_local_desc(dsp_local_desc),
+    .rcv_back_valid(rcv_back_valid),
+    .rcv_back_sched(rcv_back_sched),
+    .dsp_cpl_valid(dsp_cpl_valid),
+    .rsv_dsp_cpl_ready(rsv_dsp_cpl_ready),
+    .dsp_cpl_sched(dsp_cpl_sched),
+    .dsp_cpl_vertex(dsp_cpl_vertex),
+    .rsv_cpl_taken_valid(rsv_cpl_taken_valid),
+    .rsv_cpl_taken_sched(rsv_cpl_taken_sched),
+    .abt_aborting(abt_aborting),
+    .dsp_busy(dsp_busy),
+    .back_in_ready(back_in_ready),
+    .out_push(out_push),
+    .out_in_ready(out_in_ready),
+    .commit(commit),
+    .sel_queue(sel_queue),
+    .sel_vertex(sel_vertex),
+    .sel_link(sel_link),
+    .pending_q(pending_q),
+    .nonempty_q(nonempty_q),
+    .bank_busy(bank_busy),
+    .r2_valid_q(r2_valid_q),
+    .r2_addr_q(r2_addr_q),
+    .back_write(back_write),
+    .back_vertex(back_vertex)
+);

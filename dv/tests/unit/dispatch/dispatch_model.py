@@ -1,0 +1,180 @@
+"""Transaction-level model of the dispatcher: ready queues, weighted round-robin, limit."""
+
+from collections import deque
+
+from mdo_defs import D
+
+# shared constants under their full localparam names
+C = {f"MDO_{name}": value for name, value in D.values.items()}
+SCHEDS = C["MDO_SCHED_COUNT"]
+
+# output streams: one per engine plus the NOP completion port
+SEND, RECV, RDMA, LOCAL, NOP = range(5)
+STREAM_NAMES = ("send", "recv", "rdma", "local", "nop")
+TRANSFER_STREAMS = (SEND, RECV, RDMA, LOCAL)
+
+
+def stream_of(opcode):
+    """Map an operation code to the port that must carry it."""
+    if opcode == C["MDO_OPC_SEND"]:
+        return SEND
+    if opcode in (C["MDO_OPC_RECV"], C["MDO_OPC_RECV_REDUCE"]):
+        return RECV
+    if opcode in (C["MDO_OPC_PUT"], C["MDO_OPC_GET"]):
+        return RDMA
+    if opcode == C["MDO_OPC_COPY"]:
+        return LOCAL
+    return NOP
+
+
+def _put(word, value, lsb, width):
+    return word | ((value & ((1 << width) - 1)) << lsb)
+
+
+def pack_op(op):
+    """Pack an operation record dict as the loader writes it."""
+    word = 0
+    word = _put(word, op["opcode"], C["MDO_OPR_OPCODE_LSB"], C["MDO_OPC_W"])
+    word = _put(word, op["format"], C["MDO_OPR_FORMAT_LSB"], C["MDO_FMT_W"])
+    word = _put(word, op["operator"], C["MDO_OPR_OPERATOR_LSB"], C["MDO_ROP_W"])
+    word = _put(word, op["saturate"], C["MDO_OPR_SATURATE_BIT"], 1)
+    word = _put(word, op["any_source"], C["MDO_OPR_ANY_SOURCE_BIT"], 1)
+    word = _put(word, op["any_tag"], C["MDO_OPR_ANY_TAG_BIT"], 1)
+    word = _put(word, op["comm"], C["MDO_OPR_COMM_LSB"], C["MDO_COMM_W"])
+    word = _put(word, op["rank"], C["MDO_OPR_RANK_LSB"], C["MDO_RANK_W"])
+    word = _put(word, op["peer"], C["MDO_OPR_PEER_LSB"], C["MDO_PEER_W"])
+    word = _put(word, op["tag"], C["MDO_OPR_TAG_LSB"], C["MDO_TAG_W"])
+    word = _put(word, op["length"], C["MDO_OPR_LENGTH_LSB"], C["MDO_LEN_W"])
+    word = _put(word, op["addr_a"] >> 7, C["MDO_OPR_ADDR_A_LSB"], C["MDO_ALIGNED_ADDR_W"])
+    word = _put(word, op["addr_b"] >> 7, C["MDO_OPR_ADDR_B_LSB"], C["MDO_ALIGNED_ADDR_W"])
+    return word
+
+
+def expected_desc(sched, vertex, op):
+    """Descriptor an engine must receive for this operation."""
+    word = 0
+    word = _put(word, sched, C["MDO_DSC_SCHED_LSB"], C["MDO_SCHED_W"])
+    word = _put(word, vertex, C["MDO_DSC_VERTEX_LSB"], C["MDO_VERTEX_W"])
+    word = _put(word, op["opcode"], C["MDO_DSC_OPCODE_LSB"], C["MDO_OPC_W"])
+    word = _put(word, op["format"], C["MDO_DSC_FORMAT_LSB"], C["MDO_FMT_W"])
+    word = _put(word, op["operator"], C["MDO_DSC_OPERATOR_LSB"], C["MDO_ROP_W"])
+    word = _put(word, op["saturate"], C["MDO_DSC_SATURATE_BIT"], 1)
+    word = _put(word, op["any_source"], C["MDO_DSC_ANY_SOURCE_BIT"], 1)
+    word = _put(word, op["any_tag"], C["MDO_DSC_ANY_TAG_BIT"], 1)
+    word = _put(word, op["comm"], C["MDO_DSC_COMM_LSB"], C["MDO_COMM_W"])
+    word = _put(word, op["rank"], C["MDO_DSC_RANK_LSB"], C["MDO_RANK_W"])
+    word = _put(word, op["peer"], C["MDO_DSC_PEER_LSB"], C["MDO_PEER_W"])
+    word = _put(word, op["tag"], C["MDO_DSC_TAG_LSB"], C["MDO_TAG_W"])
+    word = _put(word, op["length"], C["MDO_DSC_LENGTH_LSB"], C["MDO_LEN_W"])
+    word = _put(word, op["addr_a"], C["MDO_DSC_ADDR_A_LSB"], C["MDO_ADDR_W"])
+    word = _put(word, op["addr_b"], C["MDO_DSC_ADDR_B_LSB"], C["MDO_ADDR_W"])
+    return word
+
+
+def random_op(rng, opcode):
+    """Random operation record fields with 128-byte aligned addresses."""
+    return {
+        "opcode": opcode,
+        "format": rng.randrange(8),
+        "operator": rng.randrange(8),
+        "saturate": rng.randrange(2),
+        "any_source": rng.randrange(2),
+        "any_tag": rng.randrange(2),
+        "comm": rng.randrange(64),
+        "rank": rng.randrange(1 << 16),
+        "peer": rng.randrange(1 << 16),
+        "tag": rng.randrange(1 << 32),
+        "length": rng.randrange(1 << 32),
+        "addr_a": rng.randrange(1 << 57) << 7,
+        "addr_b": rng.randrange(1 << 57) << 7,
+    }
+
+
+class Wrr:
+    """Weighted round-robin over schedules: up to `weight` picks in a row, then the next one."""
+
+    def __init__(self):
+        self.ptr = SCHEDS - 1
+        self.used = 0
+
+    def pick(self, eligible, weight):
+        if self.ptr in eligible and self.used < weight(self.ptr):
+            self.used += 1
+            return self.ptr
+        for step in range(1, SCHEDS + 1):
+            sched = (self.ptr + step) % SCHEDS
+            if sched in eligible:
+                self.ptr = sched
+                self.used = 1
+                return sched
+        return None
+
+
+class DispatchModel:
+    """Ready queues per stream and schedule, with the pick order of each stream."""
+
+    def __init__(self):
+        self.queues = {(st, s): deque() for st in range(5) for s in range(SCHEDS)}
+        self.weight = [0] * SCHEDS
+        self.limit = [0] * SCHEDS
+        self.outstanding = [0] * SCHEDS
+        self.aborting = set()
+        self.wrr = [Wrr() for _ in range(5)]
+
+    def configure(self, sched, weight, limit):
+        self.weight[sched] = weight
+        self.limit[sched] = limit
+
+    def weight_of(self, sched):
+        return self.weight[sched] or 1
+
+    def limit_of(self, sched):
+        return self.limit[sched] or 4096
+
+    def release(self, sched, vertex, stream):
+        if sched not in self.aborting:
+            self.queues[(stream, sched)].append(vertex)
+
+    def eligible(self, stream):
+        return {
+            s
+            for s in range(SCHEDS)
+            if self.queues[(stream, s)]
+            and s not in self.aborting
+            and (stream == NOP or self.outstanding[s] < self.limit_of(s))
+        }
+
+    def next(self, stream):
+        """Pop the next (schedule, vertex) of a stream, or None."""
+        sched = self.wrr[stream].pick(self.eligible(stream), self.weight_of)
+        if sched is None:
+            return None
+        vertex = self.queues[(stream, sched)].popleft()
+        if stream != NOP:
+            self.outstanding[sched] += 1
+        return sched, vertex
+
+    def take_exact(self, stream, sched, vertex):
+        """Remove a known head without a pick (descriptors picked ahead of a stable phase)."""
+        head = self.queues[(stream, sched)]
+        assert head and head[0] == vertex, f"{vertex} is not the head of {STREAM_NAMES[stream]} {sched}"
+        head.popleft()
+        if stream != NOP:
+            self.outstanding[sched] += 1
+
+    def complete(self, sched):
+        self.outstanding[sched] -= 1
+
+    def hand_back(self, sched, vertex):
+        self.outstanding[sched] -= 1
+        if sched not in self.aborting:
+            self.queues[(RECV, sched)].appendleft(vertex)
+
+    def abort_begin(self, sched):
+        self.aborting.add(sched)
+        for stream in range(5):
+            self.queues[(stream, sched)].clear()
+
+    def abort_end(self, sched):
+        self.aborting.discard(sched)
+        self.outstanding[sched] = 0

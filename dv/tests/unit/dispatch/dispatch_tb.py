@@ -1,0 +1,582 @@
+"""Unit testbench of the dispatcher."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from dispatch_model import (
+    C,
+    LOCAL,
+    NOP,
+    RDMA,
+    RECV,
+    SEND,
+    STREAM_NAMES,
+    TRANSFER_STREAMS,
+    DispatchModel,
+    expected_desc,
+    pack_op,
+    random_op,
+    stream_of,
+)
+
+OPC = {
+    "nop": C["MDO_OPC_NOP"],
+    "send": C["MDO_OPC_SEND"],
+    "recv": C["MDO_OPC_RECV"],
+    "recv_reduce": C["MDO_OPC_RECV_REDUCE"],
+    "put": C["MDO_OPC_PUT"],
+    "get": C["MDO_OPC_GET"],
+    "copy": C["MDO_OPC_COPY"],
+}
+STREAM_OPCODES = {
+    SEND: ["send"],
+    RECV: ["recv", "recv_reduce"],
+    RDMA: ["put", "get"],
+    LOCAL: ["copy"],
+    NOP: ["nop"],
+}
+FILLER = 63
+
+
+class Env:
+    """Drives every input once per cycle and records what the dispatcher hands out."""
+
+    PORTS = (
+        ("dsp_snd_valid", "snd_dsp_ready", "dsp_snd_desc"),
+        ("dsp_rcv_valid", "rcv_dsp_ready", "dsp_rcv_desc"),
+        ("dsp_rdma_valid", "xp_dsp_ready", "dsp_rdma_desc"),
+        ("dsp_local_valid", "mov_dsp_ready", "dsp_local_desc"),
+    )
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.ops = {}
+        self.releases = deque()
+        self.op_writes = deque()
+        self.cfgs = deque()
+        self.cpls = deque()
+        self.backs = deque()
+        self.ready = [1.0] * 5
+        self.aborting = 0
+        self.taken = []
+        self.on_take = None
+        self.busy = 0
+        self.next_vertex = self.rng.randrange(0, 64)
+
+    async def start(self):
+        dut = self.dut
+        for name in (
+            "rsv_release_valid",
+            "ldr_op_wr_valid",
+            "hq_sched_cfg_valid",
+            "rcv_back_valid",
+            "rsv_cpl_taken_valid",
+            "snd_dsp_ready",
+            "rcv_dsp_ready",
+            "xp_dsp_ready",
+            "mov_dsp_ready",
+            "rsv_dsp_cpl_ready",
+        ):
+            getattr(dut, name).value = 0
+        dut.abt_aborting.value = 0
+        dut.rst_n.value = 0
+        Clock(dut.clk, 10, unit="ns").start()
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self._run())
+        await FallingEdge(dut.clk)
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+
+            release = self.releases.popleft() if self.releases else None
+            dut.rsv_release_valid.value = int(release is not None)
+            if release is not None:
+                dut.rsv_release_sched.value = release[0]
+                dut.rsv_release_vertex.value = release[1]
+
+            write = self.op_writes[0] if self.op_writes else None
+            dut.ldr_op_wr_valid.value = int(write is not None)
+            if write is not None:
+                dut.ldr_op_wr_vertex.value = write[0]
+                dut.ldr_op_wr_data.value = write[1]
+
+            cfg = self.cfgs.popleft() if self.cfgs else None
+            dut.hq_sched_cfg_valid.value = int(cfg is not None)
+            if cfg is not None:
+                dut.hq_sched_cfg_handle.value = cfg[0]
+                dut.hq_sched_cfg_weight.value = cfg[1]
+                dut.hq_sched_cfg_limit.value = cfg[2]
+
+            cpl = self.cpls.popleft() if self.cpls else None
+            dut.rsv_cpl_taken_valid.value = int(cpl is not None)
+            if cpl is not None:
+                dut.rsv_cpl_taken_sched.value = cpl
+
+            back = self.backs.popleft() if self.backs else None
+            dut.rcv_back_valid.value = int(back is not None)
+            if back is not None:
+                dut.rcv_back_sched.value = back[0]
+                dut.rcv_back_vertex.value = back[1]
+
+            ready = [int(self.rng.random() < p) for p in self.ready]
+            for stream, (_, ready_name, _) in enumerate(self.PORTS):
+                getattr(dut, ready_name).value = ready[stream]
+            dut.rsv_dsp_cpl_ready.value = ready[NOP]
+            dut.abt_aborting.value = self.aborting
+
+            await ReadOnly()
+            self.busy = dut.dsp_busy.value.to_unsigned()
+            if write is not None and int(dut.dsp_op_wr_ready.value):
+                self.op_writes.popleft()
+            for stream, (valid_name, _, desc_name) in enumerate(self.PORTS):
+                if ready[stream] and int(getattr(dut, valid_name).value):
+                    desc = getattr(dut, desc_name).value.to_unsigned()
+                    sched = desc & 0x3F
+                    vertex = (desc >> C["MDO_DSC_VERTEX_LSB"]) & 0x7FFF
+                    self._taken(stream, sched, vertex, desc)
+            if ready[NOP] and int(dut.dsp_cpl_valid.value):
+                sched = int(dut.dsp_cpl_sched.value)
+                vertex = int(dut.dsp_cpl_vertex.value)
+                self._taken(NOP, sched, vertex, None)
+
+    def _taken(self, stream, sched, vertex, desc):
+        assert vertex in self.ops, f"cycle {self.cycle}: unknown vertex {vertex} on {STREAM_NAMES[stream]}"
+        op = self.ops[vertex]
+        assert stream_of(op["opcode"]) == stream, (
+            f"vertex {vertex} opcode {op['opcode']} came out on {STREAM_NAMES[stream]}"
+        )
+        if desc is not None:
+            want = expected_desc(sched, vertex, op)
+            assert desc == want, f"vertex {vertex} descriptor {desc:#x}, expected {want:#x}"
+        self.taken.append((self.cycle, stream, sched, vertex))
+        if self.on_take:
+            self.on_take(stream, sched, vertex)
+
+    def new_op(self, vertex, opcode_name):
+        op = random_op(self.rng, OPC[opcode_name])
+        self.ops[vertex] = op
+        self.op_writes.append((vertex, pack_op(op)))
+        return op
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    async def drain_writes(self):
+        while self.op_writes:
+            await FallingEdge(self.dut.clk)
+        await self.cycles(2)
+
+    async def wait_for(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await FallingEdge(self.dut.clk)
+        assert condition(), f"timed out waiting for {what}"
+
+
+def vertices_of(env, stream):
+    return [t for t in env.taken if t[1] == stream]
+
+
+def make_ops(env, plan):
+    """plan: list of (sched, stream, count); returns {(stream, sched): [vertices]} in release order."""
+    made = {}
+    vertex = env.next_vertex
+    order = []
+    for sched, stream, count in plan:
+        for _ in range(count):
+            vertex += env.rng.randrange(1, 9)
+            env.new_op(vertex, env.rng.choice(STREAM_OPCODES[stream]))
+            made.setdefault((stream, sched), []).append(vertex)
+            order.append((sched, vertex, stream))
+    env.next_vertex = vertex
+    return made, order
+
+
+async def check_order(env, model, streams, total, limit, filler_sync=False):
+    """Check that every stream hands out vertices in the model's pick order."""
+    seen = {st: 0 for st in streams}
+    synced = {st: not filler_sync for st in streams}
+    errors = []
+
+    def on_take(stream, sched, vertex):
+        if stream not in streams:
+            return
+        seen[stream] += 1
+        if not synced[stream]:
+            queue = model.queues[(stream, FILLER)]
+            if sched == FILLER and queue and queue[0] == vertex:
+                model.take_exact(stream, sched, vertex)
+                model.wrr[stream].ptr = FILLER
+                model.wrr[stream].used = model.weight_of(FILLER)
+                return
+            synced[stream] = True
+        want = model.next(stream)
+        if want != (sched, vertex):
+            errors.append(f"{STREAM_NAMES[stream]} #{seen[stream]}: got {(sched, vertex)}, model {want}")
+
+    env.on_take = on_take
+    await env.wait_for(lambda: sum(seen.values()) >= total or errors, limit, "all descriptors")
+    await env.cycles(20)
+    env.on_take = None
+    assert not errors, "\n".join(errors[:10])
+    assert sum(seen.values()) == total, f"{sum(seen.values())} handed out, expected {total}"
+
+
+@cocotb.test()
+async def descriptors_and_routing(dut):
+    """Every opcode reaches its own port with a complete descriptor, NOPs complete."""
+    env = Env(dut, 11)
+    await env.start()
+    dut._log.info("writing operation records")
+    plan = []
+    for sched in (0, 5, 17, 42):
+        for stream in range(5):
+            plan.append((sched, stream, 6))
+    made, order = make_ops(env, plan)
+    await env.drain_writes()
+    env.rng.shuffle(order)
+    for sched, vertex, _ in order:
+        env.releases.append((sched, vertex))
+    env.ready = [0.6] * 5
+    dut._log.info("releasing %d vertices", len(order))
+    await env.wait_for(lambda: len(env.taken) >= len(order), 4000, "every vertex")
+    await env.cycles(20)
+    got = sorted(t[3] for t in env.taken)
+    assert got == sorted(v for _, v, _ in order), "a vertex was lost or duplicated"
+    for (stream, sched), vertices in made.items():
+        out = [t[3] for t in env.taken if t[1] == stream and t[2] == sched]
+        released = [v for s, v, st in order if s == sched and st == stream]
+        assert out == released, f"{STREAM_NAMES[stream]} {sched}: order {out}, released {released}"
+    assert env.busy == 0, f"busy {env.busy:#x} after drain"
+    dut._log.info("%d descriptors checked", len(env.taken))
+
+
+@cocotb.test()
+async def class_does_not_block_class(dut):
+    """A stalled engine holds only its own class."""
+    env = Env(dut, 12)
+    await env.start()
+    plan = [(s, st, 5) for s in (1, 2) for st in range(5)]
+    _, order = make_ops(env, plan)
+    await env.drain_writes()
+    env.ready = [0.0, 1.0, 1.0, 1.0, 1.0]
+    for sched, vertex, _ in order:
+        env.releases.append((sched, vertex))
+    others = len([o for o in order if o[2] != SEND])
+    await env.wait_for(lambda: len(env.taken) >= others, 2000, "the other classes")
+    assert all(t[1] != SEND for t in env.taken)
+    assert env.busy & 0b110, "schedules with queued sends must stay busy"
+    env.ready[SEND] = 1.0
+    await env.wait_for(lambda: len(env.taken) >= len(order), 2000, "the sends")
+    await env.cycles(10)
+    assert env.busy == 0
+
+
+@cocotb.test()
+async def weighted_round_robin(dut):
+    """Every stream follows the weighted round-robin order of the model."""
+    env = Env(dut, 13)
+    await env.start()
+    model = DispatchModel()
+    weights = {0: 1, 3: 3, 4: 0, 9: 15, 20: 2, 33: 5, FILLER: 1}
+    for sched, weight in weights.items():
+        env.cfgs.append((sched, weight, 0))
+        model.configure(sched, weight, 0)
+    filler_plan = [(FILLER, st, 8) for st in range(5)]
+    _, filler_order = make_ops(env, filler_plan)
+    plan = []
+    for sched in weights:
+        if sched == FILLER:
+            continue
+        for stream in range(5):
+            plan.append((sched, stream, env.rng.randrange(4, 24)))
+    _, order = make_ops(env, plan)
+    await env.drain_writes()
+
+    # Hold every engine so only filler work is picked ahead; the real
+    # order starts once every release is in.
+    env.ready = [0.0] * 5
+    for sched, vertex, stream in filler_order:
+        env.releases.append((sched, vertex))
+        model.release(sched, vertex, stream)
+    await env.cycles(60)
+    env.rng.shuffle(order)
+    for sched, vertex, stream in order:
+        env.releases.append((sched, vertex))
+        model.release(sched, vertex, stream)
+    await env.wait_for(lambda: not env.releases, 2000, "releases")
+    await env.cycles(10)
+    dut._log.info("released %d vertices, opening the engines", len(order) + len(filler_order))
+    env.ready = [0.7, 0.5, 1.0, 0.3, 0.8]
+    await check_order(env, model, range(5), len(order) + len(filler_order), 20000, filler_sync=True)
+    dut._log.info("weighted round-robin order matched for %d descriptors", len(env.taken))
+
+
+@cocotb.test()
+async def transfer_limit(dut):
+    """A schedule at its limit is skipped until a transfer completes or comes back."""
+    env = Env(dut, 14)
+    await env.start()
+    model = DispatchModel()
+    config = {2: (4, 2), 7: (1, 3), 8: (2, 0), FILLER: (1, 0)}
+    for sched, (weight, limit) in config.items():
+        env.cfgs.append((sched, weight, limit))
+        model.configure(sched, weight, limit)
+    _, filler_order = make_ops(env, [(FILLER, SEND, 8)])
+    _, order = make_ops(env, [(2, SEND, 10), (7, SEND, 10), (8, SEND, 10)])
+    await env.drain_writes()
+    env.ready = [0.0] * 5
+    for sched, vertex, stream in filler_order:
+        env.releases.append((sched, vertex))
+        model.release(sched, vertex, stream)
+    await env.cycles(40)
+    for sched, vertex, stream in order:
+        env.releases.append((sched, vertex))
+        model.release(sched, vertex, stream)
+    await env.wait_for(lambda: not env.releases, 200, "releases")
+    await env.cycles(10)
+    env.ready = [0.8] * 5
+
+    # phase 1: no completions, schedules 2 and 7 stop at their limits
+    stable = 8 + 2 + 3 + 10
+    await check_order(env, model, [SEND], stable, 3000, filler_sync=True)
+    count_before = len(env.taken)
+    await env.cycles(100)
+    assert len(env.taken) == count_before, "a schedule at its limit was served"
+
+    # phase 2: one completion for schedule 2 lets exactly one more through
+    env.cpls.append(2)
+    model.complete(2)
+    await check_order(env, model, [SEND], 1, 500)
+    await env.cycles(100)
+    assert len(env.taken) == count_before + 1, "one completion released more than one transfer"
+
+    # phase 3: complete everything as it is taken
+    def complete_all(stream, sched, vertex):
+        env.cpls.append(sched)
+
+    for sched in (2, 2, 7, 7, 7):
+        env.cpls.append(sched)
+    env.on_take = complete_all
+    await env.wait_for(lambda: len(env.taken) >= len(order) + 8, 4000, "every send")
+    await env.cycles(50)
+    assert env.busy == 0
+
+
+@cocotb.test()
+async def nop_completion(dut):
+    """NOPs complete on dsp_cpl, never on an engine and never under the limit."""
+    env = Env(dut, 15)
+    await env.start()
+    env.cfgs.append((6, 1, 1))
+    _, order = make_ops(env, [(6, LOCAL, 2), (6, NOP, 12)])
+    await env.drain_writes()
+    env.ready = [1.0, 1.0, 1.0, 1.0, 0.5]
+    for sched, vertex, _ in order:
+        env.releases.append((sched, vertex))
+    await env.wait_for(lambda: len(env.taken) >= 13, 2000, "one copy and every NOP")
+    await env.cycles(50)
+    copies = vertices_of(env, LOCAL)
+    nops = vertices_of(env, NOP)
+    assert len(copies) == 1, "the second copy went out past a limit of 1"
+    assert [t[3] for t in nops] == [v for _, v, st in order if st == NOP]
+    env.cpls.append(6)
+    await env.wait_for(lambda: len(vertices_of(env, LOCAL)) == 2, 200, "the second copy")
+
+
+@cocotb.test()
+async def nop_throughput(dut):
+    """NOP trees over 8 schedules keep up with releases near one per cycle."""
+    env = Env(dut, 16)
+    await env.start()
+    plan = [(s, NOP, 250) for s in range(8)]
+    _, order = make_ops(env, plan)
+    await env.drain_writes()
+    env.rng.shuffle(order)
+    for sched, vertex, _ in order:
+        env.releases.append((sched, vertex))
+    start = env.cycle
+    await env.wait_for(lambda: len(env.taken) >= len(order), 6000, "every NOP")
+    cycles = env.taken[-1][0] - start
+    rate = len(order) / cycles
+    dut._log.info("%d NOPs in %d cycles: %.3f per cycle", len(order), cycles, rate)
+    assert rate >= 0.8, f"NOP rate {rate:.3f} below 0.8 per cycle"
+
+
+@cocotb.test()
+async def hand_back_to_head(dut):
+    """A receive handed back goes out again before its schedule's other receives."""
+    env = Env(dut, 17)
+    await env.start()
+    env.cfgs.append((3, 1, 1))
+    env.cfgs.append((4, 1, 0))
+    made, order = make_ops(env, [(3, RECV, 4), (4, RECV, 40), (10, RECV, 1)])
+    await env.drain_writes()
+    env.ready = [1.0, 0.5, 1.0, 1.0, 1.0]
+    for sched, vertex, _ in order:
+        env.releases.append((sched, vertex))
+    a = made[(RECV, 3)]
+    await env.wait_for(lambda: any(t[2] == 3 for t in env.taken), 500, "the first receive of 3")
+    first_at = len(env.taken)
+    await env.cycles(30)
+    served_meanwhile = [t for t in env.taken[first_at:] if t[2] == 4]
+    assert served_meanwhile, "schedule 4 was not served while 3 sat at its limit"
+    assert [t[3] for t in env.taken if t[2] == 3] == [a[0]]
+    dut._log.info("handing back vertex %d", a[0])
+    env.backs.append((3, a[0]))
+    await env.wait_for(lambda: len([t for t in env.taken if t[2] == 3]) == 2, 300, "the re-issue")
+    assert [t[3] for t in env.taken if t[2] == 3] == [a[0], a[0]], "the handed-back receive was not first"
+    for _ in range(3):
+        env.cpls.append(3)
+        count = len([t for t in env.taken if t[2] == 3])
+        await env.wait_for(lambda: len([t for t in env.taken if t[2] == 3]) == count + 1, 300, "next")
+    assert [t[3] for t in env.taken if t[2] == 3] == [a[0], a[0], a[1], a[2], a[3]]
+
+    # hand back into an empty queue
+    lone = made[(RECV, 10)][0]
+    await env.wait_for(lambda: any(t[3] == lone for t in env.taken), 500, "the lone receive")
+    env.backs.append((10, lone))
+    await env.wait_for(lambda: len([t for t in env.taken if t[3] == lone]) == 2, 300, "the lone re-issue")
+    env.cpls.append(3)
+    env.cpls.append(10)
+    await env.wait_for(lambda: len(env.taken) >= len(order) + 2, 2000, "the rest")
+    await env.cycles(20)
+    assert env.busy == 0
+
+
+@cocotb.test()
+async def abort_drops_queues(dut):
+    """An aborting schedule gets nothing new, keeps what sits on a port, and restarts clean."""
+    env = Env(dut, 18)
+    await env.start()
+    env.cfgs.append((12, 1, 1))
+    made, order = make_ops(env, [(12, SEND, 8), (12, NOP, 6), (13, SEND, 8), (12, RECV, 3)])
+    _, late = make_ops(env, [(12, SEND, 2)])
+    await env.drain_writes()
+    env.ready = [0.0] * 5
+    for sched, vertex, _ in order:
+        env.releases.append((sched, vertex))
+    await env.wait_for(lambda: not env.releases, 200, "releases")
+    await env.cycles(10)
+    assert env.busy & (1 << 12) and env.busy & (1 << 13)
+    env.aborting = 1 << 12
+    await env.cycles(3)
+    env.releases.append((late[0][0], late[0][1]))
+    await env.cycles(10)
+    env.ready = [1.0] * 5
+    await env.wait_for(lambda: len([t for t in env.taken if t[2] == 13]) == 8, 500, "schedule 13")
+    await env.cycles(20)
+    mine = [t for t in env.taken if t[2] == 12]
+    dut._log.info("schedule 12 handed out %d descriptors that sat on ports", len(mine))
+    for stream in (SEND, RECV, NOP):
+        out = [t[3] for t in mine if t[1] == stream]
+        assert out == made[(stream, 12)][: len(out)], "not a prefix of the queue"
+    sends = [t for t in mine if t[1] == SEND]
+    assert len(sends) <= 1, "more sends than the limit went out"
+    assert len(mine) <= 6, "queued work of an aborting schedule went out"
+    assert late[0][1] not in [t[3] for t in env.taken], "a release during abort was queued"
+    assert not env.busy & (1 << 12), "busy after the queues were dropped"
+
+    # end the abort, the outstanding count starts from zero
+    env.aborting = 0
+    await env.cycles(2)
+    before = len(env.taken)
+    env.releases.append((late[1][0], late[1][1]))
+    await env.wait_for(lambda: len(env.taken) > before, 200, "a send after the abort")
+    assert env.taken[-1][3] == late[1][1]
+    await env.cycles(10)
+    assert env.busy == 0
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random releases, loads, back-pressure, completions and hand-backs."""
+    env = Env(dut, 19)
+    await env.start()
+    rng = env.rng
+    for sched in range(16):
+        env.cfgs.append((sched, rng.randrange(16), rng.choice([0, 0, 1, 2, 5, 16])))
+    pending = []
+    released = {}
+    first_out = {}
+    handed_back = set()
+    reissues = 0
+
+    def on_take(stream, sched, vertex):
+        nonlocal reissues
+        if vertex in first_out:
+            assert vertex in handed_back, f"vertex {vertex} dispatched twice"
+            handed_back.discard(vertex)
+            reissues += 1
+        else:
+            first_out[vertex] = (stream, sched)
+            assert released.get(vertex) == sched, f"vertex {vertex} not released by {sched}"
+        if stream != NOP:
+            pending.append((env.cycle + rng.randrange(1, 40), stream, sched, vertex))
+
+    env.on_take = on_take
+    next_vertex = 0
+    order = {}
+    for batch in range(12):
+        dut._log.info("batch %d", batch)
+        vertices = []
+        for _ in range(rng.randrange(20, 60)):
+            next_vertex += rng.randrange(1, 300)
+            vertex = next_vertex % C["MDO_VERTEX_PHYS"]
+            if vertex in env.ops:
+                continue
+            stream = rng.randrange(5)
+            env.new_op(vertex, rng.choice(STREAM_OPCODES[stream]))
+            vertices.append((rng.randrange(16), vertex, stream))
+        for sched, vertex, stream in vertices:
+            released[vertex] = sched
+            order.setdefault((stream, sched), []).append(vertex)
+        await env.wait_for(lambda: not env.op_writes, 2000, "operation writes")
+        for sched, vertex, _ in vertices:
+            env.releases.append((sched, vertex))
+        env.ready = [rng.choice([0.2, 0.6, 1.0]) for _ in range(5)]
+        for _ in range(rng.randrange(50, 300)):
+            await env.cycles(1)
+            due = [p for p in pending if p[0] <= env.cycle]
+            for item in due:
+                pending.remove(item)
+                _, stream, sched, vertex = item
+                if stream == RECV and rng.random() < 0.3:
+                    env.backs.append((sched, vertex))
+                    handed_back.add(vertex)
+                else:
+                    env.cpls.append(sched)
+    dut._log.info("draining")
+    total = len(released)
+    for _ in range(20000):
+        await env.cycles(1)
+        for item in [p for p in pending if p[0] <= env.cycle]:
+            pending.remove(item)
+            env.cpls.append(item[2])
+        if len(first_out) == total and not handed_back and not pending and not env.cpls:
+            break
+    await env.cycles(50)
+    assert len(first_out) == total, f"{total - len(first_out)} vertices never dispatched"
+    assert not handed_back, f"{len(handed_back)} hand-backs never re-issued"
+    for (stream, sched), vertices in order.items():
+        firsts = [t[3] for t in env.taken if t[2] == sched and t[1] == stream]
+        seen = []
+        for v in firsts:
+            if v not in seen:
+                seen.append(v)
+        assert seen == vertices, f"{STREAM_NAMES[stream]} {sched}: first issues out of release order"
+    assert env.busy == 0, f"busy {env.busy:#x} at the end"
+    dut._log.info("%d vertices, %d re-issued after hand-back", total, reissues)

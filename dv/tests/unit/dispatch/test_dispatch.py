@@ -1,0 +1,12 @@
+"""Dispatcher unit testbench."""
+
+from pathlib import Path
+
+from mdo_build import ROOT, run, rtl_files
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_dispatch():
+    sources = rtl_files(["mdo_ram_sp", "mdo_fifo", "mdo_dispatch"]) + [ROOT / "dv" / "sva" / "dispatch_checker.sv"]
+    run("dispatch/unit", "mdo_dispatch", sources, "dispatch_tb", HERE)
