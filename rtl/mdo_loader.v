@@ -1,4 +1,4 @@
-// mdo_loader, placeholder
+// Schedule loader
 
 module mdo_loader #(
     parameter VARIANT = 0
@@ -71,9 +71,9 @@ module mdo_loader #(
     ldr_op_wr_data
 );
 
-`include "mdo_limits.vh"
-`include "mdo_formats.vh"
-`include "mdo_msg.vh"
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
 
   input wire clk;
   input wire rst_n;
@@ -142,46 +142,871 @@ module mdo_loader #(
   output wire [MDO_VERTEX_W-1:0] ldr_op_wr_vertex;
   output wire [MDO_OPR_W-1:0] ldr_op_wr_data;
 
-  // Not built yet: every output is tied off and no request is accepted.
-  assign ldr_load_ready = 0;
-  assign ldr_load_done_valid = 0;
-  assign ldr_load_done_handle = 0;
-  assign ldr_load_done_error = 0;
-  assign ldr_load_done_detail = 0;
-  assign ldr_unload_ready = 0;
-  assign ldr_unload_done_valid = 0;
-  assign ldr_rd_req_valid = 0;
-  assign ldr_rd_req_addr = 0;
-  assign ldr_rd_req_bytes = 0;
-  assign ldr_rd_ready = 0;
-  assign ldr_comm_rd_valid = 0;
-  assign ldr_comm_rd_id = 0;
-  assign ldr_rankmap_rd_valid = 0;
-  assign ldr_rankmap_rd_index = 0;
-  assign ldr_sched_wr_valid = 0;
-  assign ldr_sched_wr_handle = 0;
-  assign ldr_sched_wr_vertex_count = 0;
-  assign ldr_sched_wr_root_start = 0;
-  assign ldr_sched_wr_root_count = 0;
-  assign ldr_vtx_wr_valid = 0;
-  assign ldr_vtx_wr_vertex = 0;
-  assign ldr_vtx_wr_sched = 0;
-  assign ldr_vtx_wr_edge_start = 0;
-  assign ldr_vtx_wr_edge_count = 0;
-  assign ldr_edge_wr_valid = 0;
-  assign ldr_edge_wr_addr = 0;
-  assign ldr_edge_wr_vertex = 0;
-  assign ldr_link_wr_valid = 0;
-  assign ldr_link_wr_block = 0;
-  assign ldr_link_wr_next = 0;
-  assign ldr_indeg_valid = 0;
-  assign ldr_indeg_vertex = 0;
-  assign ldr_cnt_wr_valid = 0;
-  assign ldr_cnt_wr_vertex = 0;
-  assign ldr_rewrite_ready = 0;
-  assign ldr_rewrite_done = 0;
-  assign ldr_op_wr_valid = 0;
-  assign ldr_op_wr_vertex = 0;
-  assign ldr_op_wr_data = 0;
+  localparam INDEX_W = 14;
+  localparam SPAN_W = INDEX_W + MDO_ECOUNT_W;
+  localparam BUFT_W = 90;
+  localparam HEADER_BITS = 352;
+  localparam SCHED_W = 6 * MDO_BLOCK_W + MDO_VCOUNT_W;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_INIT = 4'd1;
+  localparam [3:0] ST_HEADER = 4'd2;
+  localparam [3:0] ST_CHECK = 4'd3;
+  localparam [3:0] ST_SPACE = 4'd4;
+  localparam [3:0] ST_BODY = 4'd5;
+  localparam [3:0] ST_DRAIN = 4'd6;
+  localparam [3:0] ST_RELEASE = 4'd7;
+  localparam [3:0] ST_SCHED = 4'd8;
+  localparam [3:0] ST_FINISH = 4'd9;
+  localparam [3:0] ST_UNLOAD = 4'd10;
+  localparam [3:0] ST_REWRITE_READ = 4'd11;
+  localparam [3:0] ST_REWRITE = 4'd12;
+  localparam [3:0] ST_DECIDE = 4'd13;
+
+  localparam [2:0] PH_HEADER = 3'd0;
+  localparam [2:0] PH_BUFFERS = 3'd1;
+  localparam [2:0] PH_VERTICES = 3'd2;
+  localparam [2:0] PH_EDGES = 3'd3;
+  localparam [2:0] PH_END = 3'd4;
+
+  reg live_q;
+  reg [3:0] state_q;
+  reg [2:0] phase_q;
+
+  // load command
+  reg [MDO_SCHED_W-1:0] handle_q;
+  reg [63:0] loaded_q;
+
+  // outcome
+  reg failed_q;
+  reg [MDO_ERR_W-1:0] error_q;
+  reg [31:0] detail_q;
+  reg done_valid_q;
+  reg unload_done_q;
+  reg rewrite_done_q;
+
+  // beat queue and item counters
+  wire beat_valid;
+  reg [31:0] beat_offset_q;
+  wire beat_error;
+  wire [MDO_BEAT_W-1:0] beat_data;
+  wire beat_queue_ready;
+  wire [1:0] beat_queue_count;
+  reg [MDO_BUFFER_W:0] buffer_index_q;
+  reg [INDEX_W-1:0] vertex_index_q;
+  reg [15:0] edge_index_q;
+
+  // allocation
+  reg alloc_wait_q;
+  reg allocated_q;
+  reg [MDO_BLOCK_W-1:0] vertex_alloc_index_q;
+  reg [MDO_BLOCK_W-1:0] edge_alloc_index_q;
+  reg [MDO_BLOCK_W-1:0] vertex_head_q;
+  reg [MDO_BLOCK_W-1:0] vertex_tail_q;
+  reg [MDO_BLOCK_W-1:0] edge_head_q;
+  reg [MDO_BLOCK_W-1:0] edge_tail_q;
+  reg link_valid_q;
+  reg [MDO_BLOCK_W-1:0] link_block_q;
+  reg [MDO_BLOCK_W-1:0] link_next_q;
+
+  // in-degree acknowledgments
+  reg [MDO_ECOUNT_W-1:0] acks_q;
+  reg [MDO_VCOUNT_W-1:0] reached_q;
+
+  // resolver schedule write
+  reg sched_valid_q;
+
+  // counter rewrite
+  reg [MDO_BLOCK_W-1:0] rewrite_block_q;
+  reg [MDO_BLOCK_W-1:0] rewrite_next_q;
+  reg rewrite_walk_q;
+  reg [MDO_VCOUNT_W-1:0] rewrite_index_q;
+  reg [MDO_VCOUNT_W-1:0] rewrite_count_q;
+  reg cnt_valid_q;
+  reg [MDO_VERTEX_W-1:0] cnt_vertex_q;
+
+  // header fields and buffer table
+  wire region_ready;
+  wire [MDO_ERR_W-1:0] header_code;
+  wire [MDO_VCOUNT_W-1:0] vertex_count;
+  wire [MDO_ECOUNT_W-1:0] edge_count;
+  wire [MDO_ECOUNT_W-1:0] root_count;
+  wire [MDO_BUFFER_W:0] buffer_count;
+  wire [31:0] vertex_offset;
+  wire [31:0] edge_offset;
+  wire [MDO_BLOCK_W-1:0] vertex_blocks;
+  wire [MDO_BLOCK_W-1:0] edge_blocks;
+  wire buffer_busy;
+  wire buffer_err;
+  wire [MDO_ERR_W-1:0] buffer_err_code;
+  wire [31:0] buffer_err_detail;
+  wire [MDO_BUFFER_LIMIT*BUFT_W-1:0] buffer_table;
+
+  // submodule connections
+  wire [MDO_BLOCK_W-1:0] vertex_free;
+  wire vertex_alloc_busy;
+  wire vertex_alloc_valid;
+  wire [MDO_BLOCK_W-1:0] vertex_alloc_block;
+  wire vertex_splice_valid;
+  wire vertex_splice_ready;
+  wire [MDO_BLOCK_W-1:0] vertex_splice_head;
+  wire [MDO_BLOCK_W-1:0] vertex_splice_tail;
+  wire [MDO_BLOCK_W-1:0] vertex_splice_count;
+  wire vertex_walk_valid;
+  wire [MDO_BLOCK_W-1:0] vertex_walk_block;
+  wire [MDO_BLOCK_W-1:0] vertex_walk_next;
+  wire [MDO_BLOCK_W-1:0] edge_free;
+  wire edge_alloc_busy;
+  wire edge_alloc_ready;
+  wire edge_alloc_valid;
+  wire [MDO_BLOCK_W-1:0] edge_alloc_block;
+  wire edge_splice_valid;
+  wire edge_splice_ready;
+  wire [MDO_BLOCK_W-1:0] edge_splice_head;
+  wire [MDO_BLOCK_W-1:0] edge_splice_tail;
+  wire [MDO_BLOCK_W-1:0] edge_splice_count;
+  wire [MDO_BLOCK_W-1:0] edge_walk_next;
+
+  wire fetch_idle;
+  wire fetch_done;
+  wire [9:0] fetch_beats_out;
+
+  wire vtx_in_valid;
+  wire vtx_in_ready;
+  wire vtx_err_valid;
+  wire [MDO_ERR_W-1:0] vtx_err_code;
+  wire [31:0] vtx_err_detail;
+  wire vtx_pipe_busy;
+  wire vtx_busy;
+  wire vtx_vmap_rd_valid;
+  wire [9:0] vtx_vmap_rd_addr;
+  wire vtx_emap_rd_valid;
+  wire [9:0] vtx_emap_rd_addr;
+  wire span_wr_valid;
+  wire [INDEX_W-1:0] span_wr_addr;
+  wire [SPAN_W-1:0] span_wr_data;
+  wire [INDEX_W:0] span_count;
+
+  wire edg_in_valid;
+  wire edg_in_ready;
+  wire edg_err_valid;
+  wire [MDO_ERR_W-1:0] edg_err_code;
+  wire [31:0] edg_err_detail;
+  wire edg_pipe_busy;
+  wire edg_busy;
+  wire edg_vmap_rd_valid;
+  wire [9:0] edg_vmap_rd_addr;
+  wire edg_emap_rd_valid;
+  wire [9:0] edg_emap_rd_addr;
+
+  wire [MDO_BLOCK_W-1:0] vmap_rdata;
+  wire [MDO_BLOCK_W-1:0] emap_rdata;
+  wire [SCHED_W-1:0] sched_rdata;
+
+  // handshakes
+  wire load_fire = hq_load_valid & ldr_load_ready;
+  wire unload_fire = hq_unload_valid & ldr_unload_ready;
+  wire rewrite_fire = rsv_rewrite_valid & ldr_rewrite_ready;
+  wire rd_fire = mov_ldr_rd_valid & ldr_rd_ready;
+  wire edge_fire = ldr_edge_wr_valid & rsv_ldr_ready;
+  wire link_fire = link_valid_q & rsv_ldr_ready;
+  wire sched_fire = sched_valid_q & rsv_ldr_ready;
+  wire cnt_fire = cnt_valid_q & rsv_ldr_ready;
+
+  // Nothing is accepted before the first cycle out of reset.
+  assign ldr_load_ready = live_q & (state_q == ST_IDLE) & ~rsv_rewrite_valid;
+  assign ldr_unload_ready = live_q & (state_q == ST_IDLE) & ~rsv_rewrite_valid & ~hq_load_valid;
+  assign ldr_rewrite_ready = live_q & (state_q == ST_IDLE);
+
+  // load command checks that need no fetch
+  wire load_bad = (hq_load_addr[MDO_ALIGN_SHIFT-1:0] != 7'd0) | (hq_load_bytes < 32'd128);
+
+  // item selection from the beat
+  reg [MDO_BUFE_BITS-1:0] buffer_item;
+  reg [MDO_VREC_BITS-1:0] vertex_item;
+  reg [MDO_EDGE_ENTRY_BITS-1:0] edge_item;
+  integer slot;
+  always @(*) begin
+    buffer_item = {MDO_BUFE_BITS{1'b0}};
+    vertex_item = {MDO_VREC_BITS{1'b0}};
+    edge_item   = {MDO_EDGE_ENTRY_BITS{1'b0}};
+    for (slot = 0; slot < MDO_BEAT_W / MDO_EDGE_ENTRY_BITS; slot = slot + 1) begin
+      edge_item = edge_item | (beat_data[slot*MDO_EDGE_ENTRY_BITS+:MDO_EDGE_ENTRY_BITS] &
+          {MDO_EDGE_ENTRY_BITS{edge_index_q[4:0] == slot[4:0]}});
+    end
+    for (slot = 0; slot < MDO_BEAT_W / MDO_BUFE_BITS; slot = slot + 1) begin
+      buffer_item = buffer_item | (beat_data[slot*MDO_BUFE_BITS+:MDO_BUFE_BITS] &
+          {MDO_BUFE_BITS{buffer_index_q[2:0] == slot[2:0]}});
+    end
+    for (slot = 0; slot < MDO_BEAT_W / MDO_VREC_BITS; slot = slot + 1) begin
+      vertex_item = vertex_item | (beat_data[slot*MDO_VREC_BITS+:MDO_VREC_BITS] &
+          {MDO_VREC_BITS{vertex_index_q[1:0] == slot[1:0]}});
+    end
+  end
+
+  wire buffer_last = ({1'b0, buffer_index_q} == buffer_count - 1'b1);
+  wire vertex_last = ({1'b0, vertex_index_q} == vertex_count - 1'b1);
+  wire edge_last = ({1'b0, edge_index_q} == edge_count - 1'b1);
+
+  wire alloc_done = ~alloc_wait_q & ~vertex_alloc_busy & ~edge_alloc_busy & ~link_valid_q;
+  wire pipes_busy = buffer_busy | vtx_pipe_busy | edg_pipe_busy;
+  wire beat_ok = (state_q == ST_BODY) & beat_valid & ~beat_error & ~failed_q;
+
+  // Beats in a gap before an array, and after the last one, are skipped.
+  wire before_vertices = (beat_offset_q < vertex_offset);
+  wire before_edges = (beat_offset_q < edge_offset);
+  wire skip_fire = beat_ok & ((phase_q == PH_END) | ((phase_q == PH_VERTICES) & before_vertices) |
+      ((phase_q == PH_EDGES) & before_edges));
+  wire buffer_fire = beat_ok & (phase_q == PH_BUFFERS);
+  assign vtx_in_valid = beat_ok & (phase_q == PH_VERTICES) & ~before_vertices & alloc_done &
+      ~buffer_busy;
+  wire vertex_fire = vtx_in_valid & vtx_in_ready;
+  assign edg_in_valid = beat_ok & (phase_q == PH_EDGES) & ~before_edges & ~vtx_busy;
+  wire edge_item_fire = edg_in_valid & edg_in_ready;
+
+  wire header_pop = (state_q == ST_HEADER) & beat_valid & ~beat_error & ~failed_q;
+  wire beat_pop = header_pop | skip_fire | (buffer_fire & ((buffer_index_q[2:0] == 3'd7) | buffer_last)) |
+      (vertex_fire & ((vertex_index_q[1:0] == 2'd3) | vertex_last)) |
+      (edge_item_fire & ((edge_index_q[4:0] == 5'd31) | edge_last));
+
+  // Beats wait in a two-entry queue, so ldr_rd_ready comes from a
+  // register. Once a load has failed, every beat still owed by the mover is
+  // taken and dropped.
+  assign ldr_rd_ready = live_q & beat_queue_ready;
+
+  mdo_fifo #(
+      .WIDTH (MDO_BEAT_W + 1),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_beat_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(mov_ldr_rd_valid & live_q),
+      .fifo_in_ready(beat_queue_ready),
+      .fifo_in_data({mov_ldr_rd_error, mov_ldr_rd_data}),
+      .fifo_out_valid(beat_valid),
+      .fifo_out_ready(beat_pop | failed_q),
+      .fifo_out_data({beat_error, beat_data}),
+      .fifo_count(beat_queue_count)
+  );
+
+  wire fetch_error = (state_q == ST_BODY) & beat_valid & beat_error & ~failed_q & ~pipes_busy;
+
+  // quiet when nothing of the load is left anywhere
+  wire quiet = fetch_idle & (failed_q | fetch_done) & (fetch_beats_out == 10'd0) & ~beat_valid & ~pipes_busy & ~vtx_busy &
+      ~edg_busy & (acks_q == {MDO_ECOUNT_W{1'b0}}) & alloc_done;
+
+  wire body_start = (state_q == ST_DECIDE) & (header_code == MDO_ERR_NONE);
+
+  // schedule table word
+  localparam SCH_VHEAD_LSB = 0;
+  localparam SCH_VTAIL_LSB = MDO_BLOCK_W;
+  localparam SCH_VBLOCKS_LSB = 2 * MDO_BLOCK_W;
+  localparam SCH_EHEAD_LSB = 3 * MDO_BLOCK_W;
+  localparam SCH_ETAIL_LSB = 4 * MDO_BLOCK_W;
+  localparam SCH_EBLOCKS_LSB = 5 * MDO_BLOCK_W;
+  localparam SCH_VCOUNT_LSB = 6 * MDO_BLOCK_W;
+
+  wire sched_write = (state_q == ST_SCHED) & ~sched_valid_q;
+  wire sched_read = unload_fire | rewrite_fire;
+  wire [SCHED_W-1:0] sched_wdata = {
+    vertex_count, edge_blocks, edge_tail_q, edge_head_q, vertex_blocks, vertex_tail_q, vertex_head_q
+  };
+  wire [MDO_SCHED_W-1:0] sched_addr = sched_write ? handle_q :
+      (unload_fire ? hq_unload_handle : rsv_rewrite_sched);
+
+  mdo_ram_sp #(
+      .WIDTH (SCHED_W),
+      .DEPTH (MDO_SCHED_COUNT),
+      .ADDR_W(MDO_SCHED_W)
+  ) u_sched (
+      .clk(clk),
+      .ram_en(sched_write | sched_read),
+      .ram_we(sched_write),
+      .ram_addr(sched_addr),
+      .ram_wdata(sched_wdata),
+      .ram_rdata(sched_rdata)
+  );
+
+  reg unload_loaded_q;
+  reg rewrite_loaded_q;
+  reg [MDO_SCHED_W-1:0] unload_handle_q;
+  wire [MDO_BLOCK_W-1:0] sched_edge_blocks = sched_rdata[SCH_EBLOCKS_LSB+:MDO_BLOCK_W];
+
+  // block returns, from a failed load or an unload
+  wire release_now = (state_q == ST_RELEASE);
+  wire unload_now = (state_q == ST_UNLOAD) & unload_loaded_q;
+  assign vertex_splice_valid = release_now | unload_now;
+  assign vertex_splice_head = release_now ? vertex_head_q : sched_rdata[SCH_VHEAD_LSB+:MDO_BLOCK_W];
+  assign vertex_splice_tail = release_now ? vertex_tail_q : sched_rdata[SCH_VTAIL_LSB+:MDO_BLOCK_W];
+  assign vertex_splice_count = release_now ? vertex_blocks :
+      sched_rdata[SCH_VBLOCKS_LSB+:MDO_BLOCK_W];
+  assign edge_splice_valid = (release_now & (edge_blocks != {MDO_BLOCK_W{1'b0}})) |
+      (unload_now & (sched_edge_blocks != {MDO_BLOCK_W{1'b0}}));
+  assign edge_splice_head = release_now ? edge_head_q : sched_rdata[SCH_EHEAD_LSB+:MDO_BLOCK_W];
+  assign edge_splice_tail = release_now ? edge_tail_q : sched_rdata[SCH_ETAIL_LSB+:MDO_BLOCK_W];
+  assign edge_splice_count = release_now ? edge_blocks : sched_edge_blocks;
+
+  // chain walk for the counter rewrite
+  wire cnt_issue = (state_q == ST_REWRITE) & (rewrite_index_q != rewrite_count_q) &
+      (~cnt_valid_q | rsv_ldr_ready);
+  wire rewrite_switch = cnt_issue & (rewrite_index_q[MDO_VBLOCK_SHIFT-1:0] == 4'd15);
+  assign vertex_walk_valid = (state_q == ST_REWRITE_READ) | rewrite_switch;
+  assign vertex_walk_block = (state_q == ST_REWRITE_READ) ?
+      sched_rdata[SCH_VHEAD_LSB+:MDO_BLOCK_W] : rewrite_next_q;
+
+  assign edge_alloc_ready = ~link_valid_q | rsv_ldr_ready;
+
+  // block maps of the load in progress
+  wire vmap_en = vertex_alloc_valid | vtx_vmap_rd_valid | edg_vmap_rd_valid;
+  wire [9:0] vmap_addr = vertex_alloc_valid ? vertex_alloc_index_q[9:0] :
+      (vtx_vmap_rd_valid ? vtx_vmap_rd_addr : edg_vmap_rd_addr);
+  wire emap_en = edge_alloc_valid | vtx_emap_rd_valid | edg_emap_rd_valid;
+  wire [9:0] emap_addr = edge_alloc_valid ? edge_alloc_index_q[9:0] :
+      (vtx_emap_rd_valid ? vtx_emap_rd_addr : edg_emap_rd_addr);
+
+  mdo_ram_sp #(
+      .WIDTH (MDO_BLOCK_W),
+      .DEPTH (MDO_VERTEX_LIMIT / MDO_VBLOCK_SIZE),
+      .ADDR_W(10)
+  ) u_vmap (
+      .clk(clk),
+      .ram_en(vmap_en),
+      .ram_we(vertex_alloc_valid),
+      .ram_addr(vmap_addr),
+      .ram_wdata(vertex_alloc_block),
+      .ram_rdata(vmap_rdata)
+  );
+
+  mdo_ram_sp #(
+      .WIDTH (MDO_BLOCK_W),
+      .DEPTH (MDO_EDGE_LIMIT / MDO_EBLOCK_SIZE),
+      .ADDR_W(10)
+  ) u_emap (
+      .clk(clk),
+      .ram_en(emap_en),
+      .ram_we(edge_alloc_valid),
+      .ram_addr(emap_addr),
+      .ram_wdata(edge_alloc_block),
+      .ram_rdata(emap_rdata)
+  );
+
+  mdo_loader_blocks u_vertex_blocks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .blk_free_count(vertex_free),
+      .blk_alloc_start(body_start),
+      .blk_alloc_count(vertex_blocks),
+      .blk_alloc_busy(vertex_alloc_busy),
+      .blk_alloc_ready(1'b1),
+      .blk_alloc_valid(vertex_alloc_valid),
+      .blk_alloc_block(vertex_alloc_block),
+      .blk_splice_valid(vertex_splice_valid),
+      .blk_splice_ready(vertex_splice_ready),
+      .blk_splice_head(vertex_splice_head),
+      .blk_splice_tail(vertex_splice_tail),
+      .blk_splice_count(vertex_splice_count),
+      .blk_walk_valid(vertex_walk_valid),
+      .blk_walk_block(vertex_walk_block),
+      .blk_walk_next(vertex_walk_next)
+  );
+
+  mdo_loader_blocks u_edge_blocks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .blk_free_count(edge_free),
+      .blk_alloc_start(body_start),
+      .blk_alloc_count(edge_blocks),
+      .blk_alloc_busy(edge_alloc_busy),
+      .blk_alloc_ready(edge_alloc_ready),
+      .blk_alloc_valid(edge_alloc_valid),
+      .blk_alloc_block(edge_alloc_block),
+      .blk_splice_valid(edge_splice_valid),
+      .blk_splice_ready(edge_splice_ready),
+      .blk_splice_head(edge_splice_head),
+      .blk_splice_tail(edge_splice_tail),
+      .blk_splice_count(edge_splice_count),
+      .blk_walk_valid(1'b0),
+      .blk_walk_block({MDO_BLOCK_W{1'b0}}),
+      .blk_walk_next(edge_walk_next)
+  );
+
+  mdo_loader_header u_header (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_load(load_fire & ~load_bad),
+      .hdr_handle(hq_load_handle),
+      .hdr_load_bytes(hq_load_bytes),
+      .csr_scratch_base(csr_scratch_base),
+      .csr_scratch_slice(csr_scratch_slice),
+      .hdr_region_ready(region_ready),
+      .hdr_capture(header_pop),
+      .hdr_beat(beat_data[HEADER_BITS-1:0]),
+      .hdr_check(state_q == ST_CHECK),
+      .hdr_vertex_free(vertex_free),
+      .hdr_edge_free(edge_free),
+      .hdr_code(header_code),
+      .hdr_vertex_count(vertex_count),
+      .hdr_edge_count(edge_count),
+      .hdr_root_count(root_count),
+      .hdr_buffer_count(buffer_count),
+      .hdr_vertex_offset(vertex_offset),
+      .hdr_edge_offset(edge_offset),
+      .hdr_vertex_blocks(vertex_blocks),
+      .hdr_edge_blocks(edge_blocks),
+      .hdr_failed(failed_q),
+      .hdr_buffer_valid(buffer_fire),
+      .hdr_buffer_entry(buffer_item),
+      .hdr_buffer_index(buffer_index_q[MDO_BUFFER_W-1:0]),
+      .hdr_buffer_busy(buffer_busy),
+      .hdr_buffer_err_valid(buffer_err),
+      .hdr_buffer_err_code(buffer_err_code),
+      .hdr_buffer_err_detail(buffer_err_detail),
+      .hdr_buffer_table(buffer_table)
+  );
+
+  mdo_loader_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fch_start(load_fire & ~load_bad),
+      .fch_image_addr(hq_load_addr),
+      .fch_image_bytes(hq_load_bytes),
+      .fch_stop(failed_q),
+      .fch_idle(fetch_idle),
+      .fch_done(fetch_done),
+      .fch_beats_out(fetch_beats_out),
+      .fch_beat_taken(rd_fire),
+      .fch_beat_last(mov_ldr_rd_last),
+      .ldr_rd_req_valid(ldr_rd_req_valid),
+      .mov_ldr_rd_req_ready(mov_ldr_rd_req_ready),
+      .ldr_rd_req_addr(ldr_rd_req_addr),
+      .ldr_rd_req_bytes(ldr_rd_req_bytes)
+  );
+
+  mdo_loader_vertex #(
+      .VARIANT(VARIANT)
+  ) u_vertex (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vtx_start(body_start),
+      .vtx_handle(handle_q),
+      .vtx_vertex_count(vertex_count),
+      .vtx_edge_count(edge_count),
+      .vtx_root_count(root_count),
+      .vtx_buffer_count(buffer_count),
+      .vtx_buffer_table(buffer_table),
+      .vtx_failed(failed_q),
+      .vtx_in_valid(vtx_in_valid),
+      .vtx_in_ready(vtx_in_ready),
+      .vtx_in_record(vertex_item),
+      .vtx_in_index(vertex_index_q),
+      .vtx_err_valid(vtx_err_valid),
+      .vtx_err_code(vtx_err_code),
+      .vtx_err_detail(vtx_err_detail),
+      .vtx_pipe_busy(vtx_pipe_busy),
+      .vtx_busy(vtx_busy),
+      .ldr_comm_rd_valid(ldr_comm_rd_valid),
+      .ldr_comm_rd_id(ldr_comm_rd_id),
+      .csr_comm_rd_enabled(csr_comm_rd_enabled),
+      .csr_comm_rd_size(csr_comm_rd_size),
+      .csr_comm_rd_rank(csr_comm_rd_rank),
+      .csr_comm_rd_base(csr_comm_rd_base),
+      .ldr_rankmap_rd_valid(ldr_rankmap_rd_valid),
+      .ldr_rankmap_rd_index(ldr_rankmap_rd_index),
+      .csr_rankmap_rd_peer(csr_rankmap_rd_peer),
+      .vtx_vmap_rd_valid(vtx_vmap_rd_valid),
+      .vtx_vmap_rd_addr(vtx_vmap_rd_addr),
+      .vtx_vmap_rd_data(vmap_rdata),
+      .vtx_emap_rd_valid(vtx_emap_rd_valid),
+      .vtx_emap_rd_addr(vtx_emap_rd_addr),
+      .vtx_emap_rd_data(emap_rdata),
+      .vtx_span_wr_valid(span_wr_valid),
+      .vtx_span_wr_addr(span_wr_addr),
+      .vtx_span_wr_data(span_wr_data),
+      .vtx_span_count(span_count),
+      .rsv_ldr_ready(rsv_ldr_ready),
+      .ldr_vtx_wr_valid(ldr_vtx_wr_valid),
+      .ldr_vtx_wr_vertex(ldr_vtx_wr_vertex),
+      .ldr_vtx_wr_sched(ldr_vtx_wr_sched),
+      .ldr_vtx_wr_edge_start(ldr_vtx_wr_edge_start),
+      .ldr_vtx_wr_edge_count(ldr_vtx_wr_edge_count),
+      .ldr_op_wr_valid(ldr_op_wr_valid),
+      .dsp_op_wr_ready(dsp_op_wr_ready),
+      .ldr_op_wr_vertex(ldr_op_wr_vertex),
+      .ldr_op_wr_data(ldr_op_wr_data)
+  );
+
+  mdo_loader_edge u_edge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .edg_start(body_start),
+      .edg_vertex_count(vertex_count),
+      .edg_root_count(root_count),
+      .edg_span_enable((phase_q == PH_EDGES) & ~vtx_busy),
+      .edg_span_total(span_count),
+      .edg_span_wr_valid(span_wr_valid),
+      .edg_span_wr_addr(span_wr_addr),
+      .edg_span_wr_data(span_wr_data),
+      .edg_failed(failed_q),
+      .edg_in_valid(edg_in_valid),
+      .edg_in_ready(edg_in_ready),
+      .edg_in_successor(edge_item),
+      .edg_in_index(edge_index_q),
+      .edg_err_valid(edg_err_valid),
+      .edg_err_code(edg_err_code),
+      .edg_err_detail(edg_err_detail),
+      .edg_pipe_busy(edg_pipe_busy),
+      .edg_busy(edg_busy),
+      .edg_vmap_rd_valid(edg_vmap_rd_valid),
+      .edg_vmap_rd_addr(edg_vmap_rd_addr),
+      .edg_vmap_rd_data(vmap_rdata),
+      .edg_emap_rd_valid(edg_emap_rd_valid),
+      .edg_emap_rd_addr(edg_emap_rd_addr),
+      .edg_emap_rd_data(emap_rdata),
+      .rsv_ldr_ready(rsv_ldr_ready),
+      .ldr_edge_wr_valid(ldr_edge_wr_valid),
+      .ldr_edge_wr_addr(ldr_edge_wr_addr),
+      .ldr_edge_wr_vertex(ldr_edge_wr_vertex),
+      .ldr_indeg_valid(ldr_indeg_valid),
+      .ldr_indeg_vertex(ldr_indeg_vertex)
+  );
+
+  // resolver writes owned here
+  assign ldr_link_wr_valid = link_valid_q;
+  assign ldr_link_wr_block = link_block_q;
+  assign ldr_link_wr_next = link_next_q;
+  assign ldr_sched_wr_valid = sched_valid_q;
+  assign ldr_sched_wr_handle = handle_q;
+  assign ldr_sched_wr_vertex_count = vertex_count;
+  assign ldr_sched_wr_root_start = (root_count == {MDO_ECOUNT_W{1'b0}}) ? {MDO_EDGE_W{1'b0}} :
+      {edge_head_q, {MDO_EBLOCK_SHIFT{1'b0}}};
+  assign ldr_sched_wr_root_count = root_count;
+  assign ldr_cnt_wr_valid = cnt_valid_q;
+  assign ldr_cnt_wr_vertex = cnt_vertex_q;
+
+  // completions to the host queue and the resolver
+  assign ldr_load_done_valid = done_valid_q;
+  assign ldr_load_done_handle = handle_q;
+  assign ldr_load_done_error = error_q;
+  assign ldr_load_done_detail = detail_q;
+  assign ldr_unload_done_valid = unload_done_q;
+  assign ldr_rewrite_done = rewrite_done_q;
+
+  // load, unload and rewrite sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+      state_q <= ST_IDLE;
+      phase_q <= PH_HEADER;
+      handle_q <= {MDO_SCHED_W{1'b0}};
+      loaded_q <= 64'd0;
+      failed_q <= 1'b0;
+      error_q <= MDO_ERR_NONE;
+      detail_q <= 32'd0;
+      done_valid_q <= 1'b0;
+      unload_done_q <= 1'b0;
+      rewrite_done_q <= 1'b0;
+      allocated_q <= 1'b0;
+      sched_valid_q <= 1'b0;
+      unload_loaded_q <= 1'b0;
+      rewrite_loaded_q <= 1'b0;
+      unload_handle_q <= {MDO_SCHED_W{1'b0}};
+    end else begin
+      live_q <= 1'b1;
+      done_valid_q <= 1'b0;
+      unload_done_q <= 1'b0;
+      rewrite_done_q <= 1'b0;
+
+      case (state_q)
+        ST_IDLE: begin
+          if (rewrite_fire) begin
+            rewrite_loaded_q <= loaded_q[rsv_rewrite_sched];
+            state_q <= ST_REWRITE_READ;
+          end else if (load_fire) begin
+            handle_q <= hq_load_handle;
+            phase_q <= PH_HEADER;
+            allocated_q <= 1'b0;
+            if (load_bad) begin
+              failed_q <= 1'b1;
+              error_q  <= MDO_ERR_BAD_LAYOUT;
+              detail_q <= 32'd0;
+              state_q  <= ST_FINISH;
+            end else begin
+              failed_q <= 1'b0;
+              error_q  <= MDO_ERR_NONE;
+              detail_q <= 32'd0;
+              state_q  <= ST_INIT;
+            end
+          end else if (unload_fire) begin
+            unload_handle_q <= hq_unload_handle;
+            unload_loaded_q <= loaded_q[hq_unload_handle];
+            state_q <= ST_UNLOAD;
+          end
+        end
+
+        ST_INIT: begin
+          if (region_ready) begin
+            state_q <= ST_HEADER;
+          end
+        end
+
+        ST_HEADER: begin
+          if (beat_valid & beat_error) begin
+            failed_q <= 1'b1;
+            error_q  <= MDO_ERR_FETCH;
+            detail_q <= 32'd0;
+            state_q  <= ST_DRAIN;
+          end else if (header_pop) begin
+            state_q <= ST_CHECK;
+          end
+        end
+
+        ST_CHECK: begin
+          state_q <= ST_SPACE;
+        end
+
+        ST_SPACE: begin
+          state_q <= ST_DECIDE;
+        end
+
+        ST_DECIDE: begin
+          if (header_code != MDO_ERR_NONE) begin
+            failed_q <= 1'b1;
+            error_q  <= header_code;
+            detail_q <= 32'd0;
+            state_q  <= ST_DRAIN;
+          end else begin
+            allocated_q <= 1'b1;
+            phase_q <= (buffer_count != {(MDO_BUFFER_W + 1) {1'b0}}) ? PH_BUFFERS : PH_VERTICES;
+            state_q <= ST_BODY;
+          end
+        end
+
+        ST_BODY: begin
+          if (buffer_err) begin
+            failed_q <= 1'b1;
+            error_q  <= buffer_err_code;
+            detail_q <= buffer_err_detail;
+            state_q  <= ST_DRAIN;
+          end else if (vtx_err_valid) begin
+            failed_q <= 1'b1;
+            error_q  <= vtx_err_code;
+            detail_q <= vtx_err_detail;
+            state_q  <= ST_DRAIN;
+          end else if (edg_err_valid) begin
+            failed_q <= 1'b1;
+            error_q  <= edg_err_code;
+            detail_q <= edg_err_detail;
+            state_q  <= ST_DRAIN;
+          end else if (fetch_error) begin
+            failed_q <= 1'b1;
+            error_q  <= MDO_ERR_FETCH;
+            detail_q <= 32'd0;
+            state_q  <= ST_DRAIN;
+          end else if ((phase_q == PH_END) & quiet) begin
+            if (reached_q != vertex_count) begin
+              failed_q <= 1'b1;
+              error_q  <= MDO_ERR_UNREACHED;
+              detail_q <= 32'd0;
+              state_q  <= ST_RELEASE;
+            end else begin
+              state_q <= ST_SCHED;
+            end
+          end
+
+          // advance through the regions
+          if (buffer_fire & buffer_last) begin
+            phase_q <= PH_VERTICES;
+          end else if (vertex_fire & vertex_last) begin
+            phase_q <= (edge_count != {MDO_ECOUNT_W{1'b0}}) ? PH_EDGES : PH_END;
+          end else if (edge_item_fire & edge_last) begin
+            phase_q <= PH_END;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (quiet) begin
+            state_q <= allocated_q ? ST_RELEASE : ST_FINISH;
+          end
+        end
+
+        ST_RELEASE: begin
+          state_q <= ST_FINISH;
+        end
+
+        ST_SCHED: begin
+          if (!sched_valid_q) begin
+            sched_valid_q <= 1'b1;
+            loaded_q[handle_q] <= 1'b1;
+          end else if (sched_fire) begin
+            sched_valid_q <= 1'b0;
+            state_q <= ST_FINISH;
+          end
+        end
+
+        ST_FINISH: begin
+          done_valid_q <= 1'b1;
+          state_q <= ST_IDLE;
+        end
+
+        ST_UNLOAD: begin
+          loaded_q[unload_handle_q] <= 1'b0;
+          unload_done_q <= 1'b1;
+          state_q <= ST_IDLE;
+        end
+
+        ST_REWRITE_READ: begin
+          state_q <= ST_REWRITE;
+        end
+
+        ST_REWRITE: begin
+          if ((rewrite_index_q == rewrite_count_q) & ~cnt_valid_q) begin
+            rewrite_done_q <= 1'b1;
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // beat queue and item counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_offset_q  <= 32'd0;
+      buffer_index_q <= {(MDO_BUFFER_W + 1) {1'b0}};
+      vertex_index_q <= {INDEX_W{1'b0}};
+      edge_index_q   <= 16'd0;
+    end else begin
+      if (load_fire) begin
+        beat_offset_q <= 32'd0;
+      end else if (beat_pop) begin
+        beat_offset_q <= beat_offset_q + 32'd128;
+      end
+
+      if (body_start) begin
+        buffer_index_q <= {(MDO_BUFFER_W + 1) {1'b0}};
+        vertex_index_q <= {INDEX_W{1'b0}};
+        edge_index_q   <= 16'd0;
+      end else begin
+        if (buffer_fire) begin
+          buffer_index_q <= buffer_index_q + 1'b1;
+        end
+        if (vertex_fire) begin
+          vertex_index_q <= vertex_index_q + 1'b1;
+        end
+        if (edge_item_fire) begin
+          edge_index_q <= edge_index_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // block allocation bookkeeping
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_wait_q <= 1'b0;
+      vertex_alloc_index_q <= {MDO_BLOCK_W{1'b0}};
+      edge_alloc_index_q <= {MDO_BLOCK_W{1'b0}};
+      vertex_head_q <= {MDO_BLOCK_W{1'b0}};
+      vertex_tail_q <= {MDO_BLOCK_W{1'b0}};
+      edge_head_q <= {MDO_BLOCK_W{1'b0}};
+      edge_tail_q <= {MDO_BLOCK_W{1'b0}};
+      link_valid_q <= 1'b0;
+      link_block_q <= {MDO_BLOCK_W{1'b0}};
+      link_next_q <= {MDO_BLOCK_W{1'b0}};
+    end else begin
+      alloc_wait_q <= body_start;
+
+      if (body_start) begin
+        vertex_alloc_index_q <= {MDO_BLOCK_W{1'b0}};
+        edge_alloc_index_q   <= {MDO_BLOCK_W{1'b0}};
+      end
+
+      if (vertex_alloc_valid) begin
+        vertex_alloc_index_q <= vertex_alloc_index_q + 1'b1;
+        vertex_tail_q <= vertex_alloc_block;
+        if (vertex_alloc_index_q == {MDO_BLOCK_W{1'b0}}) begin
+          vertex_head_q <= vertex_alloc_block;
+        end
+      end
+
+      // Every edge block after the first is linked from its predecessor,
+      // so a span can run on across a block end in the resolver.
+      if (edge_alloc_valid) begin
+        edge_alloc_index_q <= edge_alloc_index_q + 1'b1;
+        edge_tail_q <= edge_alloc_block;
+        if (edge_alloc_index_q == {MDO_BLOCK_W{1'b0}}) begin
+          edge_head_q <= edge_alloc_block;
+        end
+      end
+
+      if (edge_alloc_valid & (edge_alloc_index_q != {MDO_BLOCK_W{1'b0}})) begin
+        link_valid_q <= 1'b1;
+        link_block_q <= edge_tail_q;
+        link_next_q  <= edge_alloc_block;
+      end else if (link_fire) begin
+        link_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // in-degree acknowledgments
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acks_q <= {MDO_ECOUNT_W{1'b0}};
+      reached_q <= {MDO_VCOUNT_W{1'b0}};
+    end else begin
+      acks_q <= acks_q + {{(MDO_ECOUNT_W - 1) {1'b0}}, edge_fire} -
+          {{(MDO_ECOUNT_W - 1) {1'b0}}, rsv_indeg_ack_valid};
+      if (body_start) begin
+        reached_q <= {MDO_VCOUNT_W{1'b0}};
+      end else if (rsv_indeg_ack_valid & rsv_indeg_ack_first) begin
+        reached_q <= reached_q + 1'b1;
+      end
+    end
+  end
+
+  // counter rewrite walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_block_q <= {MDO_BLOCK_W{1'b0}};
+      rewrite_next_q <= {MDO_BLOCK_W{1'b0}};
+      rewrite_walk_q <= 1'b0;
+      rewrite_index_q <= {MDO_VCOUNT_W{1'b0}};
+      rewrite_count_q <= {MDO_VCOUNT_W{1'b0}};
+      cnt_valid_q <= 1'b0;
+      cnt_vertex_q <= {MDO_VERTEX_W{1'b0}};
+    end else begin
+      rewrite_walk_q <= vertex_walk_valid;
+      if (rewrite_walk_q) begin
+        rewrite_next_q <= vertex_walk_next;
+      end
+
+      if (state_q == ST_REWRITE_READ) begin
+        rewrite_block_q <= sched_rdata[SCH_VHEAD_LSB+:MDO_BLOCK_W];
+        rewrite_index_q <= {MDO_VCOUNT_W{1'b0}};
+        rewrite_count_q <= rewrite_loaded_q ? sched_rdata[SCH_VCOUNT_LSB+:MDO_VCOUNT_W] :
+            {MDO_VCOUNT_W{1'b0}};
+      end else if (cnt_issue) begin
+        rewrite_index_q <= rewrite_index_q + 1'b1;
+        if (rewrite_switch) begin
+          rewrite_block_q <= rewrite_next_q;
+        end
+      end
+
+      if (cnt_issue) begin
+        cnt_valid_q  <= 1'b1;
+        cnt_vertex_q <= {rewrite_block_q, rewrite_index_q[MDO_VBLOCK_SHIFT-1:0]};
+      end else if (cnt_fire) begin
+        cnt_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  wire unused_ok = &{1'b0, vertex_splice_ready, edge_splice_ready, edge_walk_next, beat_queue_count};
 
 endmodule

@@ -6,9 +6,10 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
+# MDO_RTL_DIR and MDO_BUILD_DIR let the mutation runner test a changed copy
+RTL = Path(os.environ.get("MDO_RTL_DIR", ROOT / "rtl")).resolve()
 INCLUDE = RTL / "include"
-BUILD = ROOT / "build"
+BUILD = Path(os.environ.get("MDO_BUILD_DIR", ROOT / "build")).resolve()
 
 # Assertions on, unknown values randomized at start and on X assignments.
 BUILD_ARGS = [
