@@ -1,0 +1,226 @@
+// Transport interface checker
+
+module xport_checker (
+    clk,
+    rst_n,
+    engine_ready,
+    m_axis_wr_tvalid,
+    m_axis_wr_tready,
+    m_axis_wr_tdata,
+    s_axis_cpl_tvalid,
+    s_axis_cpl_tready,
+    s_axis_cpl_tdata,
+    m_axis_ctl_tvalid,
+    m_axis_ctl_tready,
+    m_axis_ctl_tdata,
+    s_axis_ctl_tvalid,
+    s_axis_ctl_tready,
+    s_axis_ctl_tdata,
+    s_axis_ctl_tuser,
+    s_axis_rxd_tvalid,
+    s_axis_rxd_tready,
+    s_axis_rxd_tdata,
+    s_axis_rxd_tuser,
+    s_axis_rxd_tlast,
+    xp_idle,
+    xp_snd_msg_valid,
+    snd_msg_ready,
+    xp_snd_msg_data,
+    xp_rcv_msg_valid,
+    rcv_msg_ready,
+    xp_rcv_msg_data,
+    xp_rxd_valid,
+    mov_rxd_ready,
+    xp_rxd_last,
+    xp_rxd_id,
+    xp_cpl_valid,
+    rsv_xp_cpl_ready,
+    xp_cpl_vertex,
+    ctl_credit,
+    ctl_load,
+    bulk_credit,
+    bulk_load,
+    wr_queued,
+    table_sent,
+    table_orphan,
+    free_pending,
+    beat_count,
+    beat_push,
+    beat_pop
+);
+
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic engine_ready;
+  input logic m_axis_wr_tvalid;
+  input logic m_axis_wr_tready;
+  input logic [255:0] m_axis_wr_tdata;
+  input logic s_axis_cpl_tvalid;
+  input logic s_axis_cpl_tready;
+  input logic [255:0] s_axis_cpl_tdata;
+  input logic m_axis_ctl_tvalid;
+  input logic m_axis_ctl_tready;
+  input logic [511:0] m_axis_ctl_tdata;
+  input logic s_axis_ctl_tvalid;
+  input logic s_axis_ctl_tready;
+  input logic [511:0] s_axis_ctl_tdata;
+  input logic [15:0] s_axis_ctl_tuser;
+  input logic s_axis_rxd_tvalid;
+  input logic s_axis_rxd_tready;
+  input logic [1023:0] s_axis_rxd_tdata;
+  input logic [7:0] s_axis_rxd_tuser;
+  input logic s_axis_rxd_tlast;
+  input logic xp_idle;
+  input logic xp_snd_msg_valid;
+  input logic snd_msg_ready;
+  input logic [MDO_CTL_DATA_W-1:0] xp_snd_msg_data;
+  input logic xp_rcv_msg_valid;
+  input logic rcv_msg_ready;
+  input logic [MDO_CTL_DATA_W-1:0] xp_rcv_msg_data;
+  input logic xp_rxd_valid;
+  input logic mov_rxd_ready;
+  input logic xp_rxd_last;
+  input logic [MDO_SLOT_W-1:0] xp_rxd_id;
+  input logic xp_cpl_valid;
+  input logic rsv_xp_cpl_ready;
+  input logic [MDO_VERTEX_W-1:0] xp_cpl_vertex;
+  input logic [6:0] ctl_credit;
+  input logic [6:0] ctl_load;
+  input logic [7:0] bulk_credit;
+  input logic [7:0] bulk_load;
+  input logic [1:0] wr_queued;
+  input logic [MDO_WR_COUNT-1:0] table_sent;
+  input logic [MDO_WR_COUNT-1:0] table_orphan;
+  input logic free_pending;
+  input logic [2:0] beat_count;
+  input logic beat_push;
+  input logic beat_pop;
+
+  // stream stability, outputs of the unit
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_wr_tvalid && !m_axis_wr_tready |=> m_axis_wr_tvalid && $stable(m_axis_wr_tdata));
+  a_ctl_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_ctl_tvalid && !m_axis_ctl_tready |=> m_axis_ctl_tvalid && $stable(m_axis_ctl_tdata));
+  a_snd_msg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xp_snd_msg_valid && !snd_msg_ready |=> xp_snd_msg_valid && $stable(xp_snd_msg_data));
+  a_rcv_msg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xp_rcv_msg_valid && !rcv_msg_ready |=> xp_rcv_msg_valid && $stable(xp_rcv_msg_data));
+  a_rxd_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xp_rxd_valid && !mov_rxd_ready |=> xp_rxd_valid && $stable(xp_rxd_last) && $stable(xp_rxd_id));
+  a_cpl_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xp_cpl_valid && !rsv_xp_cpl_ready |=> xp_cpl_valid && $stable(xp_cpl_vertex));
+
+  // stream stability, inputs from the transport
+  a_cpl_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_cpl_tvalid && !s_axis_cpl_tready |=> s_axis_cpl_tvalid && $stable(s_axis_cpl_tdata));
+  a_ctl_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_ctl_tvalid && !s_axis_ctl_tready |=> s_axis_ctl_tvalid && $stable(s_axis_ctl_tdata) &&
+      $stable(s_axis_ctl_tuser));
+  a_rxd_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_rxd_tvalid && !s_axis_rxd_tready |=> s_axis_rxd_tvalid && $stable(s_axis_rxd_tdata) &&
+      $stable(s_axis_rxd_tuser) && $stable(s_axis_rxd_tlast));
+
+  // nothing moves before the engine is ready
+  a_quiet_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !engine_ready |=> !s_axis_cpl_tready && !s_axis_ctl_tready && !s_axis_rxd_tready &&
+      !m_axis_wr_tvalid && !m_axis_ctl_tvalid);
+
+  // completions are taken in every cycle once ready
+  a_cpl_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(engine_ready) |-> s_axis_cpl_tready);
+
+  // credits never exceed the load, and loads never exceed the pools
+  a_ctl_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_credit <= ctl_load && ctl_load <= 7'd64);
+  a_bulk_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_credit <= bulk_load && bulk_load <= 8'd192);
+
+  // Every credit in use is a queued request, an outstanding entry or a
+  // completion whose credit returns in the next cycle.
+  wire [9:0] in_use = 10'(ctl_load - ctl_credit) + 10'(bulk_load - bulk_credit);
+  wire [9:0] held = 10'($countones(table_sent)) + 10'(wr_queued) + 10'(free_pending);
+  wire [7:0] ctl_sent = 8'($countones(table_sent[63:0]));
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) in_use == held);
+  a_ctl_pool_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_sent <= 8'(ctl_load));
+  a_orphan_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) (table_orphan & ~table_sent) == '0);
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) xp_idle |-> table_sent == '0 && wr_queued == 2'd0);
+
+  // receive beat queue
+  a_beat_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_count < 3'd3 || beat_pop);
+  a_beat_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_count <= 3'd3);
+
+  c_all_bulk :
+  cover property (@(posedge clk) disable iff (!rst_n) bulk_load == 8'd192 && bulk_credit == 8'd0);
+  c_orphan :
+  cover property (@(posedge clk) disable iff (!rst_n) table_orphan != '0);
+
+endmodule
+
+bind mdo_xport xport_checker u_xport_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .engine_ready(engine_ready),
+    .m_axis_wr_tvalid(m_axis_wr_tvalid),
+    .m_axis_wr_tready(m_axis_wr_tready),
+    .m_axis_wr_tdata(m_axis_wr_tdata),
+    .s_axis_cpl_tvalid(s_axis_cpl_tvalid),
+    .s_axis_cpl_tready(s_axis_cpl_tready),
+    .s_axis_cpl_tdata(s_axis_cpl_tdata),
+    .m_axis_ctl_tvalid(m_axis_ctl_tvalid),
+    .m_axis_ctl_tready(m_axis_ctl_tready),
+    .m_axis_ctl_tdata(m_axis_ctl_tdata),
+    .s_axis_ctl_tvalid(s_axis_ctl_tvalid),
+    .s_axis_ctl_tready(s_axis_ctl_tready),
+    .s_axis_ctl_tdata(s_axis_ctl_tdata),
+    .s_axis_ctl_tuser(s_axis_ctl_tuser),
+    .s_axis_rxd_tvalid(s_axis_rxd_tvalid),
+    .s_axis_rxd_tready(s_axis_rxd_tready),
+    .s_axis_rxd_tdata(s_axis_rxd_tdata),
+    .s_axis_rxd_tuser(s_axis_rxd_tuser),
+    .s_axis_rxd_tlast(s_axis_rxd_tlast),
+    .xp_idle(xp_idle),
+    .xp_snd_msg_valid(xp_snd_msg_valid),
+    .snd_msg_ready(snd_msg_ready),
+    .xp_snd_msg_data(xp_snd_msg_data),
+    .xp_rcv_msg_valid(xp_rcv_msg_valid),
+    .rcv_msg_ready(rcv_msg_ready),
+    .xp_rcv_msg_data(xp_rcv_msg_data),
+    .xp_rxd_valid(xp_rxd_valid),
+    .mov_rxd_ready(mov_rxd_ready),
+    .xp_rxd_last(xp_rxd_last),
+    .xp_rxd_id(xp_rxd_id),
+    .xp_cpl_valid(xp_cpl_valid),
+    .rsv_xp_cpl_ready(rsv_xp_cpl_ready),
+    .xp_cpl_vertex(xp_cpl_vertex),
+    .ctl_credit(u_issue.ctl_credit_q),
+    .ctl_load(u_issue.ctl_load_q),
+    .bulk_credit(u_issue.bulk_credit_q),
+    .bulk_load(u_issue.bulk_load_q),
+    .wr_queued(u_issue.u_wr_out.count_q),
+    .table_sent(table_sent),
+    .table_orphan(table_orphan),
+    .free_pending(free_valid),
+    .beat_count(u_rxd.beat_count),
+    .beat_push(u_rxd.entry_push),
+    .beat_pop(u_rxd.beat_pop)
+);

@@ -1,0 +1,326 @@
+// Transport interface work request table, completions and timeouts
+
+module mdo_xport_table (
+    clk,
+    rst_n,
+    table_enable,
+    csr_wr_timeout,
+    s_axis_cpl_tvalid,
+    s_axis_cpl_tready,
+    s_axis_cpl_tdata,
+    alloc_valid,
+    alloc_tag,
+    alloc_owner,
+    alloc_sched,
+    alloc_id,
+    accept_valid,
+    accept_tag,
+    accept_owner,
+    accept_sched,
+    accept_id,
+    free_valid,
+    free_tag,
+    table_sent,
+    table_orphan,
+    table_busy,
+    rdma_event_valid,
+    rdma_event_context,
+    rdma_event_error,
+    xp_rcv_rd_done_valid,
+    xp_rcv_rd_done_slot,
+    xp_rcv_rd_done_error,
+    xp_abort_valid,
+    xp_abort_sched,
+    xp_abort_error,
+    xp_cnt_timeout
+);
+
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
+
+  localparam OWNER_RECV = 2'd0;
+  localparam OWNER_GET = 2'd1;
+  localparam OWNER_PUT = 2'd2;
+  localparam RDMA_CONTEXT_W = 4;
+  localparam STAMP_W = 32;
+  localparam SWEEP_W = STAMP_W + 2 + MDO_SCHED_W + MDO_SLOT_W;
+  localparam COUNT_W = MDO_WR_TAG_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire table_enable;
+  input wire [31:0] csr_wr_timeout;
+  input wire s_axis_cpl_tvalid;
+  output wire s_axis_cpl_tready;
+  input wire [MDO_CPL_DATA_W-1:0] s_axis_cpl_tdata;
+  input wire alloc_valid;
+  input wire [MDO_WR_TAG_W-1:0] alloc_tag;
+  input wire [1:0] alloc_owner;
+  input wire [MDO_SCHED_W-1:0] alloc_sched;
+  input wire [MDO_SLOT_W-1:0] alloc_id;
+  input wire accept_valid;
+  input wire [MDO_WR_TAG_W-1:0] accept_tag;
+  input wire [1:0] accept_owner;
+  input wire [MDO_SCHED_W-1:0] accept_sched;
+  input wire [MDO_SLOT_W-1:0] accept_id;
+  output reg free_valid;
+  output reg [MDO_WR_TAG_W-1:0] free_tag;
+  output reg [MDO_WR_COUNT-1:0] table_sent;
+  output reg [MDO_WR_COUNT-1:0] table_orphan;
+  output wire [MDO_SCHED_COUNT-1:0] table_busy;
+  output reg rdma_event_valid;
+  output reg [RDMA_CONTEXT_W-1:0] rdma_event_context;
+  output reg rdma_event_error;
+  output reg xp_rcv_rd_done_valid;
+  output reg [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
+  output reg xp_rcv_rd_done_error;
+  output reg xp_abort_valid;
+  output reg [MDO_SCHED_W-1:0] xp_abort_sched;
+  output reg [MDO_ERR_W-1:0] xp_abort_error;
+  output reg xp_cnt_timeout;
+
+  integer i;
+
+  // owner, schedule and id of every tag, read by the completion path
+  reg [1:0] owner_q[0:MDO_WR_COUNT-1];
+  reg [MDO_SCHED_W-1:0] sched_q[0:MDO_WR_COUNT-1];
+  reg [MDO_SLOT_W-1:0] id_q[0:MDO_WR_COUNT-1];
+  reg [COUNT_W-1:0] sched_count_q[0:MDO_SCHED_COUNT-1];
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      owner_q[alloc_tag] <= alloc_owner;
+      sched_q[alloc_tag] <= alloc_sched;
+      id_q[alloc_tag] <= alloc_id;
+    end
+  end
+
+  // Completion path
+
+  reg cpl_valid_q;
+  reg [MDO_WR_TAG_W-1:0] cpl_tag_q;
+  reg cpl_error_q;
+
+  assign s_axis_cpl_tready = table_enable;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid_q <= 1'b0;
+      cpl_tag_q   <= {MDO_WR_TAG_W{1'b0}};
+      cpl_error_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= s_axis_cpl_tvalid & table_enable;
+      if (s_axis_cpl_tvalid) begin
+        cpl_tag_q   <= s_axis_cpl_tdata[MDO_CPL_TAG_LSB+:MDO_WR_TAG_W];
+        cpl_error_q <= (s_axis_cpl_tdata[MDO_CPL_STATUS_LSB+:8] != MDO_CPL_STATUS_OK);
+      end
+    end
+  end
+
+  // A completion for a tag that is not outstanding is dropped. One for an
+  // orphan frees the tag and reports nothing.
+  wire cpl_hit = cpl_valid_q & table_sent[cpl_tag_q];
+  wire cpl_orphan = table_orphan[cpl_tag_q];
+  wire cpl_live = cpl_hit & !cpl_orphan;
+  wire [1:0] cpl_owner = owner_q[cpl_tag_q];
+  wire [MDO_SCHED_W-1:0] cpl_sched = sched_q[cpl_tag_q];
+  wire [MDO_SLOT_W-1:0] cpl_id = id_q[cpl_tag_q];
+  wire cpl_recv = cpl_live & (cpl_owner == OWNER_RECV);
+  wire cpl_rdma = cpl_live & ((cpl_owner == OWNER_GET) | (cpl_owner == OWNER_PUT));
+  wire cpl_abort = cpl_live & cpl_error_q;
+
+  // Timeout sweep
+
+  // The sweep visits one entry per cycle, so every entry is looked at once
+  // in 256 cycles. Stage 0 reads the stamp, stage 1 ages it, stage 2
+  // compares and stage 3 fires. A stage is cancelled when its tag is
+  // accepted again or freed while it is in flight.
+  reg [STAMP_W-1:0] now_q;
+  reg [MDO_WR_TAG_W-1:0] sweep_tag_q;
+  reg s1_valid_q;
+  reg [MDO_WR_TAG_W-1:0] s1_tag_q;
+  reg s2_valid_q;
+  reg [MDO_WR_TAG_W-1:0] s2_tag_q;
+  reg [STAMP_W-1:0] s2_age_q;
+  reg [1:0] s2_owner_q;
+  reg [MDO_SCHED_W-1:0] s2_sched_q;
+  reg [MDO_SLOT_W-1:0] s2_id_q;
+  reg s3_valid_q;
+  reg [MDO_WR_TAG_W-1:0] s3_tag_q;
+  reg [1:0] s3_owner_q;
+  reg [MDO_SCHED_W-1:0] s3_sched_q;
+  reg [MDO_SLOT_W-1:0] s3_id_q;
+
+  wire [SWEEP_W-1:0] sweep_word;
+  wire [STAMP_W-1:0] s1_stamp = sweep_word[SWEEP_W-1-:STAMP_W];
+  wire [1:0] s1_owner = sweep_word[MDO_SCHED_W+MDO_SLOT_W+:2];
+  wire [MDO_SCHED_W-1:0] s1_sched = sweep_word[MDO_SLOT_W+:MDO_SCHED_W];
+  wire [MDO_SLOT_W-1:0] s1_id = sweep_word[MDO_SLOT_W-1:0];
+
+  wire s3_live = s3_valid_q & table_sent[s3_tag_q] & !table_orphan[s3_tag_q] &
+      !(cpl_valid_q & (cpl_tag_q == s3_tag_q));
+  // A timeout waits while a completion reports in the same cycle, because
+  // the done, abort and one-sided ports take one report per cycle.
+  wire sweep_hold = s3_live & cpl_live;
+  wire sweep_fire = s3_live & !cpl_live;
+  wire sweep_move = !sweep_hold;
+  wire sweep_read = table_enable & sweep_move;
+  wire s0_live = table_sent[sweep_tag_q] & !table_orphan[sweep_tag_q] &
+      !(accept_valid & (accept_tag == sweep_tag_q));
+  wire s1_kill = (accept_valid & (accept_tag == s1_tag_q)) | (cpl_hit & (cpl_tag_q == s1_tag_q));
+  wire s2_kill = (accept_valid & (accept_tag == s2_tag_q)) | (cpl_hit & (cpl_tag_q == s2_tag_q));
+  wire s3_kill = (accept_valid & (accept_tag == s3_tag_q)) | (cpl_hit & (cpl_tag_q == s3_tag_q));
+  wire s2_expired = (csr_wr_timeout != 32'd0) & (s2_age_q >= csr_wr_timeout);
+
+  mdo_xport_lvt #(
+      .WIDTH (SWEEP_W),
+      .DEPTH (MDO_WR_COUNT),
+      .ADDR_W(MDO_WR_TAG_W)
+  ) u_stamp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lvt_write(accept_valid),
+      .lvt_write_addr(accept_tag),
+      .lvt_write_data({now_q, accept_owner, accept_sched, accept_id}),
+      .lvt_read(sweep_read),
+      .lvt_read_addr(sweep_tag_q),
+      .lvt_read_data(sweep_word)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= {STAMP_W{1'b0}};
+      sweep_tag_q <= {MDO_WR_TAG_W{1'b0}};
+      s1_valid_q <= 1'b0;
+      s1_tag_q <= {MDO_WR_TAG_W{1'b0}};
+      s2_valid_q <= 1'b0;
+      s2_tag_q <= {MDO_WR_TAG_W{1'b0}};
+      s2_age_q <= {STAMP_W{1'b0}};
+      s2_owner_q <= 2'd0;
+      s2_sched_q <= {MDO_SCHED_W{1'b0}};
+      s2_id_q <= {MDO_SLOT_W{1'b0}};
+      s3_valid_q <= 1'b0;
+      s3_tag_q <= {MDO_WR_TAG_W{1'b0}};
+      s3_owner_q <= 2'd0;
+      s3_sched_q <= {MDO_SCHED_W{1'b0}};
+      s3_id_q <= {MDO_SLOT_W{1'b0}};
+    end else begin
+      now_q <= now_q + 1'b1;
+      if (sweep_move) begin
+        if (sweep_read) begin
+          sweep_tag_q <= sweep_tag_q + 1'b1;
+        end
+        s1_valid_q <= sweep_read & s0_live;
+        s1_tag_q <= sweep_tag_q;
+        s2_valid_q <= s1_valid_q & !s1_kill;
+        s2_tag_q <= s1_tag_q;
+        s2_age_q <= now_q - s1_stamp;
+        s2_owner_q <= s1_owner;
+        s2_sched_q <= s1_sched;
+        s2_id_q <= s1_id;
+        s3_valid_q <= s2_valid_q & !s2_kill & s2_expired;
+        s3_tag_q <= s2_tag_q;
+        s3_owner_q <= s2_owner_q;
+        s3_sched_q <= s2_sched_q;
+        s3_id_q <= s2_id_q;
+      end else begin
+        s1_valid_q <= s1_valid_q & !s1_kill;
+        s2_valid_q <= s2_valid_q & !s2_kill;
+        s3_valid_q <= s3_valid_q & !s3_kill;
+      end
+    end
+  end
+
+  // Table state
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_sent   <= {MDO_WR_COUNT{1'b0}};
+      table_orphan <= {MDO_WR_COUNT{1'b0}};
+    end else begin
+      if (accept_valid) begin
+        table_sent[accept_tag] <= 1'b1;
+      end
+      if (sweep_fire) begin
+        table_orphan[s3_tag_q] <= 1'b1;
+      end
+      if (cpl_hit) begin
+        table_sent[cpl_tag_q]   <= 1'b0;
+        table_orphan[cpl_tag_q] <= 1'b0;
+      end
+    end
+  end
+
+  // Entries per schedule, from allocation to completion, orphans included.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        sched_count_q[i] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        sched_count_q[i] <= sched_count_q[i] +
+            {{(COUNT_W - 1) {1'b0}}, alloc_valid && (alloc_sched == i[MDO_SCHED_W-1:0])} -
+            {{(COUNT_W - 1) {1'b0}}, cpl_hit && (cpl_sched == i[MDO_SCHED_W-1:0])};
+      end
+    end
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_busy
+      assign table_busy[gs] = (sched_count_q[gs] != {COUNT_W{1'b0}});
+    end
+  endgenerate
+
+  // Reports
+
+  // Completions and timeouts never report in the same cycle (sweep_hold).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+      free_tag <= {MDO_WR_TAG_W{1'b0}};
+      rdma_event_valid <= 1'b0;
+      rdma_event_context <= {RDMA_CONTEXT_W{1'b0}};
+      rdma_event_error <= 1'b0;
+      xp_rcv_rd_done_valid <= 1'b0;
+      xp_rcv_rd_done_slot <= {MDO_SLOT_W{1'b0}};
+      xp_rcv_rd_done_error <= 1'b0;
+      xp_abort_valid <= 1'b0;
+      xp_abort_sched <= {MDO_SCHED_W{1'b0}};
+      xp_abort_error <= MDO_ERR_NONE;
+      xp_cnt_timeout <= 1'b0;
+    end else begin
+      free_valid <= cpl_hit;
+      free_tag <= cpl_tag_q;
+      xp_cnt_timeout <= sweep_fire;
+      if (sweep_fire) begin
+        rdma_event_valid <= (s3_owner_q == OWNER_GET) | (s3_owner_q == OWNER_PUT);
+        rdma_event_context <= s3_id_q[RDMA_CONTEXT_W-1:0];
+        rdma_event_error <= 1'b1;
+        xp_rcv_rd_done_valid <= (s3_owner_q == OWNER_RECV);
+        xp_rcv_rd_done_slot <= s3_id_q;
+        xp_rcv_rd_done_error <= 1'b1;
+        xp_abort_valid <= 1'b1;
+        xp_abort_sched <= s3_sched_q;
+        xp_abort_error <= MDO_ERR_WR_TIMEOUT;
+      end else begin
+        rdma_event_valid <= cpl_rdma;
+        rdma_event_context <= cpl_id[RDMA_CONTEXT_W-1:0];
+        rdma_event_error <= cpl_error_q;
+        xp_rcv_rd_done_valid <= cpl_recv;
+        xp_rcv_rd_done_slot <= cpl_id;
+        xp_rcv_rd_done_error <= cpl_error_q;
+        xp_abort_valid <= cpl_abort;
+        xp_abort_sched <= cpl_sched;
+        xp_abort_error <= MDO_ERR_TRANSPORT;
+      end
+    end
+  end
+
+  wire unused_table = |s_axis_cpl_tdata[MDO_CPL_DATA_W-1:MDO_CPL_STATUS_LSB+8] |
+      |s_axis_cpl_tdata[MDO_CPL_TAG_LSB-1:0] | |s3_id_q[MDO_SLOT_W-1:RDMA_CONTEXT_W] |
+      |cpl_id[MDO_SLOT_W-1:RDMA_CONTEXT_W];
+
+endmodule
