@@ -1,0 +1,1854 @@
+=================================
+Murdo-COE interface specification
+=================================
+
+Murdo-COE is a collective offload engine for a 400 Gb/s RDMA NIC. Host
+software places a compiled schedule in host memory and submits it through a
+ring. The engine loads the dependency graph into its own tables, releases each
+operation when all its predecessors have completed, runs sends and receives
+through a rendezvous protocol with its peers, reduces received data against a
+local operand on the way to memory, and reports each command on a completion
+ring. This document specifies everything you can observe at the ports and
+registers. You can write a reference model from it without reading the RTL.
+
+The engine has one clock (``clk``) and one active-low asynchronous reset
+(``rst_n``). Every port is synchronous to ``clk``.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``VARIANT``
+     - 0 or 1
+     - 0 builds COE-A (machine learning formats), 1 builds COE-H (HPC
+       formats). The variants differ only in the reduction formats and
+       operators that the loader accepts and the datapath computes.
+
+Ports
+=====
+
+Handshake rules
+---------------
+
+Every valid and ready pair follows the AXI rules. A transfer takes place in a
+cycle in which both are high. Once valid is high it stays high, with a stable
+payload, until the transfer takes place. Ready may depend on valid, and valid
+never depends on ready. The engine keeps these rules on its outputs and
+relies on them at its inputs. No stream port has TKEEP or TSTRB, and only
+``s_axis_rxd`` has TLAST, so every other stream transfer is one complete item.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Engine clock, 533 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low (see Reset)
+
+Register interface (s_axil)
+---------------------------
+
+AXI4-Lite subordinate with a 16-bit byte address and 32-bit data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Description
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - Write byte address, bits [1:0] ignored
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Byte enables. A byte lane whose strobe is clear is not written.
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - Always OKAY
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - Read byte address, bits [1:0] ignored
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - Always OKAY
+
+The write address and write data may arrive in either order or together. A
+write takes effect once both have been accepted, and its response follows.
+The register interface handles one read and one write at a time, so a second
+request is accepted only after the response of the first has been taken.
+
+Memory manager (m_axi)
+----------------------
+
+AXI4 manager with 1,024-bit data and 64-bit addresses. It carries ring
+fetches, completion and interrupt writes, schedule fetches, operand reads,
+received data, copies and scratchpad traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Description
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``m_axi_awid``
+     - out
+     - 6
+     - Write tag, unique among outstanding write bursts
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - Burst address, 128-byte aligned
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Always 7 (128 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Always INCR (1)
+   * - ``m_axi_awlock``
+     - out
+     - 1
+     - Always 0
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - Always 0b0011 (normal, non-cacheable, bufferable)
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - Always 0
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_wdata``
+     - out
+     - 1,024
+     - Write data, byte 0 in bits [7:0]
+   * - ``m_axi_wstrb``
+     - out
+     - 128
+     - Byte enables
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``m_axi_bid``
+     - in
+     - 6
+     - Write tag of the response
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Anything other than OKAY is an error
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``m_axi_arid``
+     - out
+     - 6
+     - Read tag, unique among outstanding reads
+   * - ``m_axi_araddr``
+     - out
+     - 64
+     - Burst address, 128-byte aligned
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15
+   * - ``m_axi_arsize``, ``m_axi_arburst``, ``m_axi_arlock``,
+       ``m_axi_arcache``, ``m_axi_arprot``
+     - out
+     - 3, 2, 1, 4, 3
+     - Same fixed values as on the write address channel
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``m_axi_rid``
+     - in
+     - 6
+     - Read tag of the beat
+   * - ``m_axi_rdata``
+     - in
+     - 1,024
+     - Read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Anything other than OKAY is an error
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst
+
+The following rules hold for every transaction.
+
+* A burst is at most 2 KB (16 beats) and never crosses a 2 KB address
+  boundary.
+* At most 64 reads and 64 write bursts are outstanding, each with its own ID.
+  Read data of different IDs may interleave and may return in any order.
+* ``m_axi_rready`` and ``m_axi_bready`` are high whenever STATUS.READY is set,
+  so a read response is never back-pressured.
+* Write data follows the order of the write addresses, as AXI4 requires.
+* Bytes that a write does not change have their strobes clear. This applies to
+  the ends of a transfer whose length is not a multiple of 128 bytes, to
+  completion entries and to interrupt messages.
+* A response that is not OKAY on any beat marks the whole transaction as
+  failed. What follows depends on the owner (see Errors and abort and Fatal
+  errors).
+
+The order of transactions, the split of a transfer into bursts within these
+rules and the choice of IDs are free. A reference model compares memory
+contents and ring entries, not the transaction sequence.
+
+Transport streams
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Signal
+     - Direction
+     - Width
+     - Description
+   * - ``m_axis_wr_tvalid``, ``m_axis_wr_tready``
+     - out, in
+     - 1
+     - Work request handshake
+   * - ``m_axis_wr_tdata``
+     - out
+     - 256
+     - One work request (see Work requests)
+   * - ``s_axis_cpl_tvalid``, ``s_axis_cpl_tready``
+     - in, out
+     - 1
+     - Completion handshake
+   * - ``s_axis_cpl_tdata``
+     - in
+     - 256
+     - One work request completion
+   * - ``m_axis_ctl_tvalid``, ``m_axis_ctl_tready``
+     - out, in
+     - 1
+     - Outgoing control message handshake
+   * - ``m_axis_ctl_tdata``
+     - out
+     - 512
+     - Payload of one SEND_INLINE work request (see Control messages)
+   * - ``s_axis_ctl_tvalid``, ``s_axis_ctl_tready``
+     - in, out
+     - 1
+     - Incoming control message handshake
+   * - ``s_axis_ctl_tdata``
+     - in
+     - 512
+     - One control message from a peer
+   * - ``s_axis_ctl_tuser``
+     - in
+     - 16
+     - Transport peer number of the sender
+   * - ``s_axis_rxd_tvalid``, ``s_axis_rxd_tready``
+     - in, out
+     - 1
+     - Receive data handshake
+   * - ``s_axis_rxd_tdata``
+     - in
+     - 1,024
+     - One beat of an RDMA read response, byte 0 in bits [7:0]
+   * - ``s_axis_rxd_tuser``
+     - in
+     - 8
+     - Tag of the RDMA read work request that the beat belongs to
+   * - ``s_axis_rxd_tlast``
+     - in
+     - 1
+     - Last beat of the response
+
+An outgoing control message is one SEND_INLINE work request on
+``m_axis_wr`` together with one beat on ``m_axis_ctl``. They are paired by
+order alone, so the n-th beat accepted on ``m_axis_ctl`` is the message of the
+n-th SEND_INLINE accepted on ``m_axis_wr``. The engine offers the two at the
+same time and neither stream waits for the other, so you may accept them in
+any order and in different cycles.
+
+The transport delivers control messages reliably and in order per peer. It
+returns exactly one completion for every work request, including one that the
+engine has already timed out. The rules for ``s_axis_rxd`` are given under
+Receive data.
+
+Registers
+=========
+
+Every register is 32 bits wide. Addresses not listed read as 0 and ignore
+writes, and every access gets an OKAY response. Fields not listed are reserved,
+read as 0 and ignore writes. Access types are RO (read only), RW (read and
+write), W1 (write 1 to act, reads 0) and CMD (a write starts a command, a read
+returns its status).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 7 12 55
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D444F43
+     - Identification
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00000100 (COE-A), 0x00010100 (COE-H)
+     - [15:0] version 0x0100, [16] variant (0 COE-A, 1 COE-H)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] READY, [1] FATAL, [2] XPORT_IDLE
+   * - 0x00C
+     - CONTROL
+     - RW, W1
+     - 0
+     - [0] ENABLE (RW), [1] CREDIT_LOAD (W1)
+   * - 0x010
+     - INCARNATION
+     - RW
+     - 0
+     - [3:0] upper bits of every slot generation
+   * - 0x014
+     - FATAL_CAUSE
+     - RO
+     - 0
+     - [7:0] cause of the first fatal error
+   * - 0x020
+     - SQ_BASE_LO
+     - RW
+     - 0
+     - [31:12] submission ring base, bits [11:0] read as 0
+   * - 0x024
+     - SQ_BASE_HI
+     - RW
+     - 0
+     - [31:0] submission ring base bits [63:32]
+   * - 0x028
+     - SQ_SIZE
+     - RW
+     - 0
+     - [3:0] log2 of the submission ring entry count
+   * - 0x02C
+     - SQ_TAIL
+     - RW
+     - 0
+     - [15:0] producer index, a write is a doorbell
+   * - 0x030
+     - SQ_HEAD
+     - RO
+     - 0
+     - [15:0] consumer index
+   * - 0x040
+     - CQ_BASE_LO
+     - RW
+     - 0
+     - [31:12] completion ring base, bits [11:0] read as 0
+   * - 0x044
+     - CQ_BASE_HI
+     - RW
+     - 0
+     - [31:0] completion ring base bits [63:32]
+   * - 0x048
+     - CQ_SIZE
+     - RW
+     - 0
+     - [3:0] log2 of the completion ring entry count
+   * - 0x04C
+     - CQ_HEAD
+     - RW
+     - 0
+     - [15:0] consumer index written by software
+   * - 0x050
+     - CQ_TAIL
+     - RO
+     - 0
+     - [15:0] producer index
+   * - 0x060
+     - IRQ_ADDR_LO
+     - RW
+     - 0
+     - [31:2] interrupt message address, bits [1:0] read as 0
+   * - 0x064
+     - IRQ_ADDR_HI
+     - RW
+     - 0
+     - [31:0] interrupt message address bits [63:32]
+   * - 0x068
+     - IRQ_DATA
+     - RW
+     - 0
+     - [31:0] interrupt message data
+   * - 0x06C
+     - IRQ_CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [15:8] COUNT threshold (0 means 1)
+   * - 0x070
+     - IRQ_TIMER
+     - RW
+     - 0
+     - [23:0] coalescing time in cycles (0 means no timer)
+   * - 0x080
+     - CTL_CREDITS
+     - RW
+     - 0
+     - [8:0] control work request credits
+   * - 0x084
+     - BULK_CREDITS
+     - RW
+     - 0
+     - [8:0] bulk work request credits
+   * - 0x088
+     - WR_TIMEOUT
+     - RW
+     - 0
+     - [31:0] work request timeout in cycles (0 means none)
+   * - 0x08C
+     - RUN_TIMEOUT
+     - RW
+     - 0
+     - [31:0] run timeout in cycles (0 means none)
+   * - 0x0A0
+     - SCRATCH_BASE_LO
+     - RW
+     - 0
+     - [31:7] scratchpad pool base, bits [6:0] read as 0
+   * - 0x0A4
+     - SCRATCH_BASE_HI
+     - RW
+     - 0
+     - [31:0] scratchpad pool base bits [63:32]
+   * - 0x0A8
+     - SCRATCH_SLICE
+     - RW
+     - 0
+     - [31:7] bytes of scratchpad per handle, bits [6:0] read as 0
+   * - 0x100
+     - COMM_INDEX
+     - RW
+     - 0
+     - [5:0] communicator table entry for COMM_CMD
+   * - 0x104
+     - COMM_SIZE_RANK
+     - RW
+     - 0
+     - [15:0] SIZE, [31:16] LOCAL_RANK
+   * - 0x108
+     - COMM_BASE
+     - RW
+     - 0
+     - [13:0] rank map BASE, [31] VALID
+   * - 0x10C
+     - COMM_CMD
+     - CMD
+     - 0
+     - Write [1:0] 1 to write the entry, 2 to read it. Read [0] BUSY.
+   * - 0x110
+     - RANKMAP_INDEX
+     - RW
+     - 0
+     - [13:0] rank map entry for RANKMAP_CMD
+   * - 0x114
+     - RANKMAP_PEER
+     - RW
+     - 0
+     - [15:0] transport peer number
+   * - 0x118
+     - RANKMAP_CMD
+     - CMD
+     - 0
+     - Write [1:0] 1 to write the entry, 2 to read it. Read [0] BUSY.
+   * - 0x200
+     - COUNTER_SELECT
+     - RW
+     - 0
+     - [2:0] counter number, a write takes a snapshot
+   * - 0x204
+     - COUNTER_LO
+     - RO
+     - 0
+     - [31:0] snapshot bits [31:0]
+   * - 0x208
+     - COUNTER_HI
+     - RO
+     - 0
+     - [31:0] snapshot bits [63:32]
+
+Register behaviour
+------------------
+
+STATUS.READY is set once the engine has finished clearing its tables after a
+reset. STATUS.FATAL is set by the first fatal error and stays set until reset.
+STATUS.XPORT_IDLE is set while no work request is outstanding, including
+timed-out ones, and reads 0 until READY is set.
+
+CONTROL.ENABLE lets the engine fetch commands from the submission ring.
+Clearing it stops further fetches. Commands already taken run to completion
+and their completions are still written. A write of 1 to CONTROL.CREDIT_LOAD
+loads CTL_CREDITS and BULK_CREDITS into the transport interface if
+STATUS.XPORT_IDLE is set at that moment, and is ignored otherwise. The
+credits in use are 0 after reset, so nothing is sent to the transport until
+you load them. Credits are described under Credits and tags.
+
+INCARNATION is copied into the upper bits of the generation of every slot
+allocated after the write (see Slots and generations).
+
+The communicator table has 64 entries and the rank map 16,384. They are
+reached indirectly. To write an entry, set the index and data registers and
+write 1 to the command register. To read one, set the index, write 2 and read
+the data registers once BUSY is clear. The loader's lookups have priority over
+these commands, so BUSY can stay set for a while during a load. A command
+written while BUSY is set, or with a value other than 1 or 2, is ignored.
+Communicator entries are invalid after reset. Rank map entries hold no defined
+value after reset, so you must write every entry that a valid communicator
+reaches. The loader resolves ranks to peers when it loads a schedule, so a
+later change to either table affects only later loads.
+
+A write to COUNTER_SELECT copies the 64-bit value of the selected counter into
+COUNTER_LO and COUNTER_HI, which keep it until the next write. The counters
+are 64 bits wide, start at 0 after reset and wrap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Counter
+     - Name
+     - Counts
+   * - 0
+     - COMMANDS
+     - Commands taken from the submission ring
+   * - 1
+     - COMPLETIONS
+     - Completion entries written
+   * - 2
+     - RUNS_FINISHED
+     - Runs that finished without an abort
+   * - 3
+     - ABORTS
+     - Aborts completed
+   * - 4
+     - STALE_DROPS
+     - Control messages dropped because a generation did not match
+   * - 5
+     - UNMATCHED_DROPS
+     - SND_RDY, RCV_RDY and ACK messages that matched nothing and were dropped
+   * - 6
+     - WR_TIMEOUTS
+     - Work requests that timed out
+   * - 7
+     - INTERRUPTS
+     - Interrupt messages written
+
+Host rings
+==========
+
+Software talks to the engine through a submission ring of 64-byte entries and
+a completion ring of 32-byte entries, both in host memory. A ring of SIZE n
+has 2^n entries (n from 1 to 15) and starts at a 4 KB aligned base. Entry i of
+the submission ring is at SQ_BASE + 64 i and entry i of the completion ring at
+CQ_BASE + 32 i. Indices run from 0 to 2^n - 1, and the engine uses only their
+low n bits. A ring is empty when head equals tail and full when tail + 1
+equals head modulo the entry count, so it holds at most 2^n - 1 entries.
+
+Write the ring registers after a reset and before you first set ENABLE. While
+either SIZE is 0 the engine fetches nothing. Ring indices and the completion
+phase return to their reset values only on reset, so moving or resizing a
+ring needs an engine reset.
+
+Submission
+----------
+
+To submit commands, write entries at SQ_TAIL onwards and then write the new
+tail to SQ_TAIL. The engine reads entries from SQ_HEAD up to the last tail
+written, while ENABLE is set, READY is set and FATAL is clear. A tail written
+while a fetch is in progress extends the work, and entries already read are
+not read again. An entry must not change until SQ_HEAD has passed it. Moving
+the tail backwards is not supported, because the engine would then run every
+stale entry between the old and the new tail.
+
+Commands are taken in ring order. A command is taken when the engine starts
+it, and SQ_HEAD then points past it. LOAD and UNLOAD run one at a time, and
+the engine takes no further command until the LOAD or UNLOAD has completed.
+RUN and ABORT are taken at once, so a run does not hold up the ring.
+
+.. list-table:: Submission entry (64 bytes)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - OPCODE
+     - 1 LOAD, 2 RUN, 3 UNLOAD, 4 ABORT
+   * - [31:16]
+     - HANDLE
+     - Schedule handle for RUN, UNLOAD and ABORT (0 to 63)
+   * - [63:32]
+     - COOKIE
+     - Returned unchanged in the completion
+   * - [127:64]
+     - IMAGE_ADDR
+     - LOAD only. Address of the schedule image, 128-byte aligned.
+   * - [159:128]
+     - IMAGE_BYTES
+     - LOAD only. Length of the image in bytes.
+   * - [163:160]
+     - WEIGHT
+     - LOAD only. Round-robin weight of the schedule, 0 means 1.
+   * - [188:176]
+     - LIMIT
+     - LOAD only. Outstanding-transfer limit, 0 and values above 4,096
+       mean 4,096.
+
+Every other bit is reserved and ignored. Write it as 0.
+
+Completion
+----------
+
+Every command produces exactly one completion entry. The engine writes it at
+CQ_TAIL with a single write and advances CQ_TAIL once the write response has
+arrived. Completions can be written out of ring order, because a RUN
+completes only when its run ends. The engine never writes an entry while the
+ring is full. Completions then wait inside the engine, in the order they were
+produced, and command fetch pauses until you advance CQ_HEAD.
+
+The phase bit is 1 throughout the first pass over the ring and flips each
+time CQ_TAIL wraps to 0, so you can find new entries without reading CQ_TAIL.
+
+.. list-table:: Completion entry (32 bytes)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - OPCODE
+     - OPCODE of the command
+   * - [15:8]
+     - STATUS
+     - See the status table
+   * - [23:16]
+     - HANDLE
+     - LOAD: the handle it used, or 0 for NO_HANDLE. Other commands:
+       bits [23:16] of the command.
+   * - [31]
+     - PHASE
+     - Phase bit
+   * - [63:32]
+     - COOKIE
+     - COOKIE of the command
+   * - [71:64]
+     - ERROR
+     - Error code for LOAD_FAILED and ABORTED, otherwise 0
+   * - [127:96]
+     - DETAIL
+     - Detail of a LOAD_FAILED completion, otherwise 0
+   * - [143:128]
+     - SQ_HEAD
+     - Value of SQ_HEAD when the entry was written
+
+Every other bit is written as 0.
+
+.. list-table:: Completion status
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - OK
+     - The command succeeded, or a run finished
+   * - 1
+     - BUSY
+     - The handle is running or aborting
+   * - 2
+     - LOAD_FAILED
+     - A load check failed, ERROR and DETAIL give the reason
+   * - 3
+     - ABORTED
+     - A run was aborted, ERROR gives the first error
+   * - 4
+     - BAD_HANDLE
+     - The handle is not loaded, or is 64 or above
+   * - 5
+     - BAD_COMMAND
+     - Unknown OPCODE
+   * - 6
+     - NO_HANDLE
+     - LOAD found no free handle and fetched nothing
+
+Commands and handle states
+--------------------------
+
+A handle is FREE, LOADED (idle), RUNNING or ABORTING. A LOAD takes the lowest
+free handle, fetches and checks the image, and completes OK with the handle
+or LOAD_FAILED with the handle freed again. The table gives the outcome of the
+other commands by the state of the handle they name. The LOADING state is
+never seen by another command, because the ring waits for a LOAD.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 17 25 25 20
+
+   * - Command
+     - FREE
+     - LOADED
+     - RUNNING
+     - ABORTING
+   * - RUN
+     - BAD_HANDLE
+     - The run starts (RUNNING). Its completion is OK when every vertex has
+       completed, or ABORTED when its abort completes.
+     - BUSY
+     - BUSY
+   * - UNLOAD
+     - BAD_HANDLE
+     - Frees the handle and its space. OK once the space is free.
+     - BUSY
+     - BUSY
+   * - ABORT
+     - BAD_HANDLE
+     - OK, nothing to do
+     - Starts a host abort (ABORTING) and completes OK at once. The RUN
+       completes ABORTED with HOST_ABORT later.
+     - OK, the abort in progress keeps its first error
+
+A loaded schedule can be run again as often as you like without a new
+LOAD. An UNLOAD of a LOADED handle waits until the slots and transfers left
+over from its last run have drained. After a completed abort the handle is
+LOADED again and can be rerun.
+
+Interrupts
+----------
+
+An interrupt is a 4-byte write of IRQ_DATA to IRQ_ADDR on ``m_axi``. A
+completion counts as unreported from the moment its write response arrives.
+While IRQ_CTRL.ENABLE is set, the engine writes one interrupt message when the
+number of unreported completions reaches the COUNT threshold, or when IRQ_TIMER
+cycles have passed since the first of them, whichever comes first. The count
+and the timer then restart. The message is written only after the write
+responses of every completion it reports have arrived. It is one beat at IRQ_ADDR rounded down to 128 bytes,
+with the strobes of its four bytes set. While ENABLE is clear
+no message is written and the unreported count stays at 0.
+
+Fatal errors
+------------
+
+Ring and interrupt traffic belongs to no schedule. An error response on it is
+fatal. The engine sets STATUS.FATAL and FATAL_CAUSE, stops fetching commands
+and stops writing completions. If interrupts are enabled and the cause is not
+an interrupt write error, one interrupt message is written at once. Loaded
+schedules keep running, but their completions are not written. Only a reset
+clears FATAL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cause
+     - Meaning
+   * - 1
+     - Error response on a submission ring read
+   * - 2
+     - Error response on a completion write
+   * - 3
+     - Error response on an interrupt message write
+
+Schedule image
+==============
+
+A schedule image is a header, a buffer table, a vertex array and an edge
+array, placed in host memory at a 128-byte aligned address. Every field is
+little-endian, and bit positions count from bit 0 of the first byte of the
+structure. Each vertex is one operation and lists its successors as a span of
+the edge array. The root is not a vertex. The header gives the root successor
+span, which lists the vertices that start the run. The image gives no
+dependency counts, since the loader computes each vertex's in-degree from the
+edges.
+
+Header
+------
+
+The header fills the first 128 bytes. Every field is a 32-bit unsigned word.
+Bytes 44 to 127 are reserved and ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [31:0]
+     - MAGIC
+     - 0x534F444D
+   * - [63:32]
+     - VERSION
+     - 1
+   * - [95:64]
+     - VERTEX_COUNT
+     - Number of vertices, 1 to 16,384
+   * - [127:96]
+     - EDGE_COUNT
+     - Number of edge array entries, root span included, 0 to 65,536
+   * - [159:128]
+     - BUFFER_COUNT
+     - Number of buffer table entries, 0 to 16
+   * - [191:160]
+     - ROOT_START
+     - Start of the root span, must be 0
+   * - [223:192]
+     - ROOT_COUNT
+     - Length of the root span
+   * - [255:224]
+     - SCRATCH_BYTES
+     - Scratchpad size that the schedule needs, a multiple of 128 bytes
+   * - [287:256]
+     - VERTEX_OFFSET
+     - Byte offset of the vertex array, 128-byte aligned
+   * - [319:288]
+     - EDGE_OFFSET
+     - Byte offset of the edge array, 128-byte aligned
+   * - [351:320]
+     - IMAGE_BYTES
+     - Image length, equal to IMAGE_BYTES of the LOAD command
+
+The buffer table starts at byte 128. The arrays may be followed by padding,
+and there may be gaps between them, as long as the layout check passes.
+
+Buffer table
+------------
+
+.. list-table:: Buffer table entry (16 bytes)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [63:0]
+     - ADDR
+     - Base address, 128-byte aligned. With SCRATCH it is an offset into the
+       schedule's scratchpad region.
+   * - [95:64]
+     - SIZE
+     - Size in bytes
+   * - [96]
+     - SCRATCH
+     - The buffer lies in the scratchpad region of the handle
+   * - [97]
+     - REMOTE
+     - ADDR is an address in the peer's memory
+
+The scratchpad region of handle h starts at SCRATCH_BASE + h x
+SCRATCH_SLICE and is SCRATCH_SLICE bytes long. The schedule uses its first
+SCRATCH_BYTES bytes.
+
+Vertex records
+--------------
+
+.. list-table:: Vertex record (32 bytes)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [3:0]
+     - OPCODE
+     - 0 NOP, 1 SEND, 2 RECV, 3 RECV_REDUCE, 4 PUT, 5 GET, 6 COPY
+   * - [6:4]
+     - FORMAT
+     - Element format of RECV_REDUCE
+   * - [10:8]
+     - OPERATOR
+     - Reduction operator of RECV_REDUCE
+   * - [12]
+     - SATURATE
+     - FP8 saturating mode of RECV_REDUCE, ignored for other formats
+   * - [13]
+     - ANY_SOURCE
+     - Receive from any rank of the communicator
+   * - [14]
+     - ANY_TAG
+     - Receive with any tag
+   * - [19:16]
+     - BUFFER_A
+     - Buffer table index of buffer A
+   * - [23:20]
+     - BUFFER_B
+     - Buffer table index of buffer B
+   * - [29:24]
+     - COMM
+     - Communicator
+   * - [47:32]
+     - RANK
+     - Peer rank in the communicator
+   * - [95:64]
+     - TAG
+     - Message tag
+   * - [127:96]
+     - LENGTH
+     - Transfer length in bytes
+   * - [159:128]
+     - OFFSET_A
+     - Byte offset into buffer A, 128-byte aligned
+   * - [191:160]
+     - OFFSET_B
+     - Byte offset into buffer B, 128-byte aligned
+   * - [223:192]
+     - SUCC_START
+     - Start of the successor span in the edge array
+   * - [255:224]
+     - SUCC_COUNT
+     - Length of the successor span
+
+Bits 7, 11, 15, [31:30] and [63:48] are reserved and ignored.
+
+.. list-table:: Formats
+   :header-rows: 1
+   :widths: 10 20 15 55
+
+   * - Code
+     - Format
+     - Element bytes
+     - Variant
+   * - 0
+     - FP32
+     - 4
+     - COE-A, COE-H
+   * - 1
+     - BF16
+     - 2
+     - COE-A
+   * - 2
+     - FP16
+     - 2
+     - COE-A
+   * - 3
+     - FP8 E4M3
+     - 1
+     - COE-A
+   * - 4
+     - FP8 E5M2
+     - 1
+     - COE-A
+   * - 5
+     - INT32
+     - 4
+     - COE-A, COE-H
+   * - 6
+     - FP64
+     - 8
+     - COE-H
+   * - 7
+     - INT64
+     - 8
+     - COE-H
+
+.. list-table:: Operators
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Code
+     - Operator
+     - Legal in
+   * - 0
+     - SUM
+     - Every format of both variants
+   * - 1
+     - PROD
+     - Every COE-H format
+   * - 2
+     - MIN
+     - Every format of both variants
+   * - 3
+     - MAX
+     - Every format of both variants
+   * - 4
+     - AND
+     - COE-H INT32 and INT64
+   * - 5
+     - OR
+     - COE-H INT32 and INT64
+   * - 6
+     - XOR
+     - COE-H INT32 and INT64
+
+Each opcode uses the buffers in the following table. A local buffer must have
+REMOTE clear and a remote buffer must have it set. The address of a buffer
+use is the buffer's ADDR (plus the scratchpad region base if SCRATCH is set)
+plus the offset of the use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 25 35
+
+   * - Opcode
+     - Buffer A
+     - Buffer B
+     - Action
+   * - NOP
+     - none
+     - none
+     - Completes at once
+   * - SEND
+     - Local source
+     - none
+     - Rendezvous send of LENGTH bytes to RANK
+   * - RECV
+     - none
+     - Local destination
+     - Rendezvous receive of at most LENGTH bytes from RANK
+   * - RECV_REDUCE
+     - Local operand
+     - Local result
+     - Receive and combine with the operand element by element
+   * - PUT
+     - Local source
+     - Remote destination
+     - One-sided RDMA write to RANK
+   * - GET
+     - Local destination
+     - Remote source
+     - One-sided RDMA read from RANK
+   * - COPY
+     - Local source
+     - Local destination
+     - Local copy of LENGTH bytes
+
+Buffer A and buffer B of a RECV_REDUCE may be the same memory, which gives an
+in-place reduction.
+
+Edge array and span tiling
+--------------------------
+
+The edge array is EDGE_COUNT 32-bit entries, each the index of a successor
+vertex. The spans must tile the edge array in order. The root span is entries
+0 to ROOT_COUNT - 1. The span of vertex 0 starts at ROOT_COUNT, the span of
+each later vertex starts where the span of the vertex before it ended, and the
+span of the last vertex ends at EDGE_COUNT. Every entry therefore belongs to
+exactly one span. A vertex with SUCC_COUNT 0 has an empty span. An edge that
+appears twice counts twice in the in-degree of its successor.
+
+Load checks
+-----------
+
+The loader reads the image from offset 0 to IMAGE_BYTES in address order.
+Each read ends at the next 2 KB address boundary or at the end of the image.
+It checks the image as it streams, in this order: the header, the buffer
+table entries by index, the vertex records by index, the edge entries by
+index, and finally the reached count. The first check that fails decides the
+error. Within one item the checks apply in the order of the table. The three
+checks of a buffer use run for buffer A first and then for buffer B. Reads may run ahead of
+the checks, and after a failure the data of reads already issued is
+discarded. A failed load releases everything it took.
+
+DETAIL is 0 for header, fetch and reached-count checks. It is the buffer
+index for buffer table checks, the vertex index for vertex checks and the edge
+index for edge checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 18 15 60
+
+   * - Code
+     - Error
+     - Item
+     - Fails when
+   * - 0x03
+     - BAD_LAYOUT
+     - LOAD
+     - IMAGE_ADDR is not 128-byte aligned, or IMAGE_BYTES is below 128.
+       This is checked before any read.
+   * - 0x01
+     - BAD_MAGIC
+     - Header
+     - MAGIC is wrong
+   * - 0x02
+     - BAD_VERSION
+     - Header
+     - VERSION is not 1
+   * - 0x03
+     - BAD_LAYOUT
+     - Header
+     - IMAGE_BYTES differs from the LOAD IMAGE_BYTES, an offset is not
+       128-byte aligned, VERTEX_OFFSET < 128 + 16 BUFFER_COUNT,
+       EDGE_OFFSET < VERTEX_OFFSET + 32 VERTEX_COUNT, or EDGE_OFFSET + 4
+       EDGE_COUNT > IMAGE_BYTES. The sums are computed without overflow.
+   * - 0x04
+     - VERTEX_LIMIT
+     - Header
+     - VERTEX_COUNT is 0 or above 16,384
+   * - 0x05
+     - EDGE_LIMIT
+     - Header
+     - EDGE_COUNT is above 65,536
+   * - 0x12
+     - BAD_BUFFER
+     - Header
+     - BUFFER_COUNT is above 16
+   * - 0x0A
+     - BAD_SPAN
+     - Header
+     - ROOT_START is not 0, or ROOT_COUNT > EDGE_COUNT
+   * - 0x06
+     - NO_VERTEX_SPACE
+     - Header
+     - Fewer free vertex blocks than VERTEX_COUNT / 16, rounded up
+   * - 0x07
+     - NO_EDGE_SPACE
+     - Header
+     - Fewer free edge blocks than EDGE_COUNT / 64, rounded up
+   * - 0x13
+     - NO_SCRATCH
+     - Header
+     - SCRATCH_BYTES is not a multiple of 128 or exceeds SCRATCH_SLICE
+   * - 0x10
+     - BAD_ALIGN
+     - Buffer entry
+     - ADDR is not 128-byte aligned
+   * - 0x12
+     - BAD_BUFFER
+     - Buffer entry
+     - SCRATCH and REMOTE are both set
+   * - 0x13
+     - NO_SCRATCH
+     - Buffer entry
+     - SCRATCH is set and ADDR + SIZE > SCRATCH_BYTES
+   * - 0x0B
+     - BAD_OPCODE
+     - Vertex
+     - OPCODE is above 6, or ANY_SOURCE or ANY_TAG is set on an opcode
+       other than RECV and RECV_REDUCE
+   * - 0x0E
+     - BAD_COMM
+     - Vertex
+     - SEND, RECV, RECV_REDUCE, PUT or GET whose communicator entry is
+       not valid
+   * - 0x0F
+     - BAD_RANK
+     - Vertex
+     - The same opcodes, except a receive with ANY_SOURCE, with RANK not
+       below SIZE, RANK equal to LOCAL_RANK, or BASE + RANK of 16,384 or
+       more
+   * - 0x0C
+     - BAD_FORMAT
+     - Vertex
+     - RECV_REDUCE whose FORMAT is not a format of the variant
+   * - 0x0D
+     - BAD_OPERATOR
+     - Vertex
+     - RECV_REDUCE whose OPERATOR is not legal for FORMAT in the variant
+   * - 0x11
+     - BAD_LENGTH
+     - Vertex
+     - RECV_REDUCE whose LENGTH is not a multiple of the element size
+   * - 0x12
+     - BAD_BUFFER
+     - Vertex, per buffer use
+     - The index is not below BUFFER_COUNT, or the REMOTE flag is not
+       what the use needs
+   * - 0x10
+     - BAD_ALIGN
+     - Vertex, per buffer use
+     - The offset is not 128-byte aligned
+   * - 0x11
+     - BAD_LENGTH
+     - Vertex, per buffer use
+     - LENGTH is 0, or offset + LENGTH > SIZE
+   * - 0x0A
+     - BAD_SPAN
+     - Vertex
+     - SUCC_START is not the end of the previous span, or SUCC_START +
+       SUCC_COUNT > EDGE_COUNT. After the last vertex, the end of its
+       span is not EDGE_COUNT (DETAIL is VERTEX_COUNT - 1).
+   * - 0x08
+     - BAD_SUCCESSOR
+     - Edge
+     - The entry is VERTEX_COUNT or more
+   * - 0x09
+     - SELF_EDGE
+     - Edge
+     - The entry lies in the span of vertex v and equals v
+   * - 0x14
+     - UNREACHED
+     - End
+     - Some vertex has in-degree 0, because no edge names it
+   * - 0x15
+     - FETCH
+     - Any read
+     - A read of the image had an error response. This wins over any
+       check on an item that starts at or after the start of that read.
+
+The loader does not look for cycles. A run of a graph with a cycle never
+finishes, and its run timeout aborts it.
+
+Vertex space is allocated in blocks of 16 vertices and edge space in blocks of
+64 edges. Each pool has 1,088 blocks, so every set of loaded schedules whose
+totals stay within 16,384 vertices and 65,536 edges fits, whatever their
+sizes.
+
+Execution
+=========
+
+A vertex is released when every edge that names it has been counted. The
+edges of the root span are counted when the run starts, and the edges in the
+span of a vertex when that vertex completes. Each vertex is released exactly
+once per run. The run finishes
+when every vertex has completed. A vertex completes as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Opcode
+     - Completes when
+   * - NOP
+     - It is released
+   * - SEND
+     - The FIN for it arrives
+   * - RECV, RECV_REDUCE
+     - The FIN_ACK for it arrives, after every write of its data has its
+       write response
+   * - PUT
+     - The completion of its RDMA write arrives with OK status
+   * - GET
+     - Every piece has been read and written, with its write response
+   * - COPY
+     - Every write of the copy has its write response
+
+Because a vertex completes only after its writes have been acknowledged, a
+successor always reads what its predecessors wrote. Operations with no
+dependency path between them may run in any order and at the same time. If
+they touch the same memory, the result is free.
+
+Released operations of different schedules share the engine by weighted
+round-robin, using the WEIGHT of each LOAD. A schedule never has more than
+LIMIT transfers (sends, receives, PUTs, GETs and copies) outstanding. Note
+that a LIMIT below the concurrency that a schedule needs to make progress
+can stall it, for example when a send waits for a receive that is not yet
+posted because the limit is reached. The run timeout then aborts the run.
+
+A SEND, RECV and RECV_REDUCE each hold one protocol slot from the time they
+start until they are freed. There are 4,096 send slots and 4,096 receive
+slots. An operation that finds no free slot waits until one is freed.
+
+Transport
+=========
+
+Work requests
+-------------
+
+.. list-table:: Work request (256 bits, m_axis_wr)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - OPCODE
+     - 1 SEND_INLINE, 2 RDMA_READ, 3 RDMA_WRITE
+   * - [15:8]
+     - TAG
+     - Work request tag, returned in the completion and in
+       ``s_axis_rxd_tuser``
+   * - [31:16]
+     - PEER
+     - Transport peer number of the remote side
+   * - [63:32]
+     - LENGTH
+     - Bytes. 64 for SEND_INLINE.
+   * - [127:64]
+     - LOCAL_ADDR
+     - Local source of an RDMA_WRITE, or local destination of an RDMA_READ
+       (for information only), 0 for SEND_INLINE
+   * - [191:128]
+     - REMOTE_ADDR
+     - Address in the peer's memory, 0 for SEND_INLINE
+
+Bits [255:192] are 0. A SEND_INLINE carries one control message, whose
+payload is the paired beat on ``m_axis_ctl``. An RDMA_WRITE is read from local
+memory by the transport itself. An RDMA_READ returns its data on
+``s_axis_rxd``, and the engine writes it to memory.
+
+Each RDMA read is at most 2 KB long and never crosses a 2 KB boundary of its
+local destination. A receive, or a GET, splits its local range at every
+2 KB-aligned address and issues one RDMA read per piece, at the matching
+offset of the remote address. A PUT is one RDMA_WRITE of its whole LENGTH.
+
+.. list-table:: Completion (256 bits, s_axis_cpl)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - OPCODE
+     - OPCODE of the work request
+   * - [15:8]
+     - TAG
+     - TAG of the work request
+   * - [23:16]
+     - STATUS
+     - 0 OK, any other value is a transport error
+
+Other completion bits are ignored. A completion whose tag is not outstanding
+is dropped. The engine accepts a completion in every cycle after READY.
+
+Credits and tags
+----------------
+
+The 256 work request tags are split into two pools. Tags 0 to 63 are the
+control pool and carry SEND_INLINE work requests. Tags 64 to 255 are the bulk
+pool and carry RDMA reads and writes. A tag is outstanding from the
+acceptance of its work request until its completion is accepted, and it is
+never reused while outstanding.
+
+The engine sends a work request only while it holds a credit of its class.
+The control credit count is the smaller of CTL_CREDITS and 64, and the bulk
+credit count the smaller of BULK_CREDITS and 192, both taken at the last
+CREDIT_LOAD. A completion returns the credit of its class. Because each class
+is limited to its own pool, bulk reads can never take the tags that control
+messages need. Control work requests go ahead of bulk ones when both are
+ready.
+
+Timeouts
+--------
+
+If WR_TIMEOUT is not 0, a work request still outstanding WR_TIMEOUT cycles
+after its acceptance is declared timed out at some point between WR_TIMEOUT
+and WR_TIMEOUT + 512 cycles after its acceptance. Its schedule is aborted with
+WR_TIMEOUT and counter 6 increments. The tag stays outstanding. Any data beats
+and the completion that arrive for it later are accepted and discarded, and
+only that completion frees the tag and returns the credit.
+
+If RUN_TIMEOUT is not 0, a run still going RUN_TIMEOUT cycles after it
+started is aborted with RUN_TIMEOUT at some point between RUN_TIMEOUT and
+RUN_TIMEOUT + 256 cycles after its start.
+
+Receive data
+------------
+
+The transport must deliver RDMA read responses on ``s_axis_rxd`` as follows.
+
+* Every beat carries the tag of its work request in ``s_axis_rxd_tuser``.
+* A response of LENGTH bytes is exactly LENGTH / 128 beats, rounded up. Beat
+  k holds bytes 128 k to 128 k + 127 of the piece, and bytes past LENGTH in
+  the last beat are ignored.
+* The beats of one response are contiguous, with no beat of another response
+  between its first and its last. Responses of different reads may come in
+  any order.
+* ``s_axis_rxd_tlast`` is set on the last beat of a response and on no other.
+* The completion of an RDMA read comes after its last beat. A read that
+  completes with an error may have delivered all its beats or none.
+
+The engine relies on these rules and does not check them. It may hold
+``s_axis_rxd_tready`` low while it waits for an operand or for the write
+channel. Beats of a timed-out work request, of a tag that is not outstanding
+or of an aborting schedule are accepted and discarded.
+
+Control messages
+================
+
+Every control message is 512 bits. Fields that a message type does not use
+are 0, and so are bits 7, [31:14], [111:108], [127:124], [143:140],
+[159:156] and [511:256].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [3:0]
+     - TYPE
+     - 1 SND_RDY, 2 RCV_RDY, 3 ACK, 4 FIN, 5 FIN_ACK
+   * - [4]
+     - WILDCARD
+     - RCV_RDY of a receive with ANY_SOURCE or ANY_TAG
+   * - [5]
+     - ANY_SOURCE
+     - RCV_RDY of a receive with ANY_SOURCE
+   * - [6]
+     - ANY_TAG
+     - RCV_RDY of a receive with ANY_TAG
+   * - [13:8]
+     - COMM
+     - Communicator
+   * - [47:32]
+     - SRC_RANK
+     - Rank of the sending side of the transfer
+   * - [63:48]
+     - DST_RANK
+     - Rank of the receiving side of the transfer
+   * - [95:64]
+     - TAG
+     - Message tag
+   * - [107:96]
+     - SND_SLOT
+     - Send slot
+   * - [123:112]
+     - SND_GEN
+     - Generation of the send slot
+   * - [139:128]
+     - RCV_SLOT
+     - Receive slot
+   * - [155:144]
+     - RCV_GEN
+     - Generation of the receive slot
+   * - [191:160]
+     - LENGTH
+     - Send length in bytes
+   * - [255:192]
+     - ADDR
+     - Address of the send buffer in the sender's memory
+
+The envelope is COMM, SRC_RANK, DST_RANK and TAG. A communicator must have the
+same number on every member. The next table lists the fields that each type
+carries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Type
+     - From
+     - Fields
+   * - SND_RDY
+     - Sender
+     - Envelope of the send (SRC_RANK is the sender's LOCAL_RANK, DST_RANK
+       the send's RANK), SND_SLOT, SND_GEN, LENGTH, ADDR
+   * - RCV_RDY
+     - Receiver
+     - COMM, SRC_RANK (the receive's RANK), DST_RANK (the receiver's
+       LOCAL_RANK), TAG, RCV_SLOT, RCV_GEN and the three flags. With
+       ANY_SOURCE, SRC_RANK is the rank the copy is sent to. With ANY_TAG,
+       TAG is 0.
+   * - ACK
+     - Sender
+     - Envelope of the send, both slots and generations, LENGTH, ADDR
+   * - FIN
+     - Receiver
+     - Envelope of the matched send, both slots and generations
+   * - FIN_ACK
+     - Sender
+     - Envelope of the send, both slots and generations
+
+A message of any other TYPE is dropped.
+
+Slots and generations
+---------------------
+
+A slot number is 12 bits (0 to 4,095) and a generation is 12 bits. The upper
+4 bits of a generation are the INCARNATION value at the time the slot was
+allocated. The lower 8 bits count reuses of the slot. Their value at the first
+use after a reset is not specified, and each later use of the same slot
+carries the previous value plus one, modulo 256. Slot numbers are allocated
+in no specified order, so a reference model treats them as opaque names
+that the peer echoes.
+
+A message that names one of the engine's own slots is checked against that
+slot. An ACK and a FIN_ACK name a receive slot, and a FIN names a send slot.
+If the slot is free, or its generation differs from the one in the message,
+the message is dropped and counter 4 increments.
+
+Normal exchange
+---------------
+
+A send and a receive meet as follows.
+
+#. A started SEND takes a send slot and sends SND_RDY to the peer of its RANK.
+   It is then unmatched.
+#. A started RECV or RECV_REDUCE takes a receive slot, is posted to the
+   matcher and sends RCV_RDY. A receive with a specific source and tag sends
+   it to that source. A receive with ANY_SOURCE sends a copy to every other
+   member of the communicator. A receive with ANY_TAG and a specific source
+   sends it to that source only.
+#. A receiver that gets SND_RDY or ACK first runs the conflict checks, then
+   looks for the earliest posted receive that the envelope matches. If there
+   is one, that receive is matched and its transfer starts. Otherwise the
+   message is dropped, counter 5 increments and nothing is kept.
+#. A sender that gets a specific RCV_RDY looks for its earliest posted
+   unmatched send with a matching envelope. If there is one, the send is
+   matched to the receive slot and answers with ACK. A wildcard RCV_RDY is
+   answered by sending SND_RDY again for the earliest matching unmatched
+   send, never by ACK, so that the receiver makes the choice. A RCV_RDY that
+   finds no send is dropped and counter 5 increments.
+#. The receive reads the data with RDMA reads and writes it, reduced if it
+   is a RECV_REDUCE, to its destination. When every piece has completed and
+   every write has its write response, it sends FIN to the sender.
+#. The sender completes the send on FIN, answers with FIN_ACK and frees its
+   slot once the FIN_ACK has left.
+#. The receiver completes the receive on FIN_ACK and frees its slot.
+
+A message matches a receive when COMM is equal, SRC_RANK equals the receive's
+RANK or the receive has ANY_SOURCE, and TAG equals the receive's TAG or the
+receive has ANY_TAG. DST_RANK is not checked. The engine replies to the peer
+given by ``s_axis_ctl_tuser``.
+
+If the sender's LENGTH is not above the receive's LENGTH, the receive moves
+exactly the sender's LENGTH bytes and leaves the rest of its destination
+unchanged. A sender LENGTH above the receive LENGTH, or for a RECV_REDUCE a
+sender LENGTH that is not a multiple of the element size, moves no data. The
+receiver still sends FIN, so the send completes normally, and the receiving
+schedule is aborted with TRUNCATED.
+
+Every reply or announcement that the engine owes is recorded against its slot
+and sent when control credit allows. A slot that owes a message is not freed
+until the message has left. When a FIN arrives for a send, any SND_RDY or ACK
+that the send still owes is cancelled. When a receive starts its transfer,
+any RCV_RDY that it still owes is cancelled. Without this rule an
+announcement that leaves after the transfer has started could get the send
+matched a second time.
+
+Protocol rules
+--------------
+
+.. The rules decided by the message-level protocol model are kept in this
+   section: restarts, re-announcements, wildcard RCV_RDY handling, duplicate
+   messages, pending-work cancellation and slot freeing during an abort.
+
+The receiver keeps the conflict checks of the collective offload unit
+thesis, section 3.7.3. Before a SND_RDY or ACK may remove a receive from the
+matcher, the receiver checks that no started receive, and no message still in
+its own pipeline, holds the same peer, send slot and send generation. A
+message that fails is dropped and not counted. SND_RDY and ACK messages from one peer reach
+the matcher in arrival order, and the receive slot named by an ACK is only a
+hint, since the earliest eligible receive always wins.
+
+On a FIN, the sender checks whether the finished send was matched to the
+receive slot that the FIN names. Sends that were matched to that receive slot
+but are not the finished send go back to unmatched and are announced again
+with SND_RDY. Unmatched sends with the same envelope as the finished send are
+also announced again.
+
+During an abort, a slot of the aborting schedule is freed as soon as its own
+work requests, AXI transactions and owed messages have drained. It does not
+wait for FIN or FIN_ACK, and its generation advances, so a late message from
+the peer is dropped as stale.
+
+Reduction numerics
+==================
+
+A RECV_REDUCE combines every received element with the element at the same
+byte position of its operand, and writes the result to the same position of
+its result buffer. A beat holds 128 one-byte, 64 two-byte, 32 four-byte or 16
+eight-byte elements, and element i occupies bytes i x size to
+(i + 1) x size - 1, little-endian. Every operator in use is commutative, so
+the order of the two inputs does not matter.
+
+COE-A
+-----
+
+Every floating-point element is converted to FP32, which is exact, combined
+in FP32 and converted back to its own format. FP32 operations and every
+conversion round to nearest, ties to even. Subnormal inputs and results are
+kept and never flushed to zero. A reference model therefore computes SUM as
+``convert(fp32(a) + fp32(b))`` with a single FP32 addition. For FP32 elements
+the conversion is the identity.
+
+Conversion to BF16 and FP16 follows IEEE 754. A result too large for the
+format becomes infinity of its sign. The SATURATE bit has no effect on these
+formats.
+
+Conversion to FP8 depends on SATURATE, as the next table shows. The largest
+finite value is 448 in E4M3 and 57,344 in E5M2. E4M3 has no infinity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 18 17 17
+
+   * - FP32 result
+     - E4M3
+     - E4M3 saturating
+     - E5M2
+     - E5M2 saturating
+   * - Finite, magnitude rounds above the largest finite value
+     - NaN
+     - Largest finite value, with the sign of the result
+     - Infinity, with the sign of the result
+     - Largest finite value, with the sign of the result
+   * - Infinity
+     - NaN
+     - NaN
+     - Infinity
+     - Infinity
+   * - NaN
+     - NaN
+     - NaN
+     - NaN
+     - NaN
+
+"Rounds above" means that rounding to nearest even with an unbounded
+exponent range gives a magnitude above the largest finite value. An E4M3
+magnitude of exactly 464 therefore rounds to 448, and in E5M2 a magnitude of
+61,440 rounds to infinity. An infinite result can only come from an infinite
+E5M2 input, because the sum of two finite FP8 values is always finite in
+FP32. In saturating mode an input infinity therefore stays infinity in E5M2.
+
+INT32 elements are combined as signed 32-bit integers without going through
+FP32.
+
+COE-H
+-----
+
+FP64 and FP32 elements are combined in their own format with IEEE 754
+arithmetic, rounding to nearest even, with subnormals kept. INT32 and INT64
+elements are combined as signed integers. The SATURATE bit has no effect.
+
+Special values
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Result
+   * - A NaN result of SUM or PROD, or MIN and MAX with two NaN inputs
+     - The canonical quiet NaN of the destination format, positive, whatever
+       the input payloads. FP64 0x7FF8000000000000, FP32 0x7FC00000, BF16
+       0x7FC0, FP16 0x7E00, E4M3 0x7F, E5M2 0x7E.
+   * - MIN or MAX with exactly one NaN input
+     - The other input (IEEE 754-2019 minimumNumber and maximumNumber),
+       signalling or quiet NaN alike
+   * - MIN or MAX of -0 and +0
+     - -0 is less than +0, so MIN gives -0 and MAX gives +0
+   * - MIN or MAX of finite or infinite inputs
+     - One of the inputs, bit for bit
+   * - Integer SUM and PROD
+     - The low 32 or 64 bits of the exact result (wrap modulo 2^32 or 2^64)
+   * - Integer MIN and MAX
+     - Signed comparison
+   * - AND, OR, XOR
+     - Bitwise
+
+Errors and abort
+================
+
+An error in a run aborts only the schedule that owns it. Every AXI transaction,
+work request and slot carries its schedule for this reason. The first error of
+a run decides the ERROR code of its ABORTED completion. An error charged to a
+schedule that is not running is dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 18 75
+
+   * - Code
+     - Error
+     - Raised by
+   * - 0x20
+     - AXI_READ
+     - An error response on an operand or copy read
+   * - 0x21
+     - AXI_WRITE
+     - An error response on a write of received data, a result or a copy
+   * - 0x22
+     - TRANSPORT
+     - A completion with a status other than OK
+   * - 0x23
+     - WR_TIMEOUT
+     - A work request timeout
+   * - 0x24
+     - RUN_TIMEOUT
+     - The run timeout
+   * - 0x25
+     - INDEX_FULL
+     - An insert into a hashed protocol index found no room
+   * - 0x26
+     - HOST_ABORT
+     - An ABORT command
+   * - 0x27
+     - TRUNCATED
+     - A matched send longer than the receive (see Normal exchange)
+
+While a schedule aborts, the engine releases none of its vertices, hands out
+none of its operations, frees its idle slots and discards its received data
+beats. Transfers already started and outstanding reads and writes finish or
+time out. The abort completes when the schedule has no slot, work request
+(timed-out ones included), AXI transaction, reserved operand space, queued
+completion or handed-out operation left. The RUN then completes ABORTED, the
+handle returns to LOADED, and counter 3 increments. Memory that the aborted
+run was writing holds no defined value.
+
+Sends with one envelope share a single entry of the engine's hashed index of
+unmatched sends, so any number of them fits. INDEX_FULL is raised only when
+more distinct keys collide in one place than the index holds.
+
+Reset
+=====
+
+There is one clock domain, so a reset covers the whole engine.
+
+* Asserting ``rst_n`` clears all control state at once. Every valid and ready
+  output is low while ``rst_n`` is low.
+* The release of ``rst_n`` is synchronized inside the engine. ``s_axil`` is
+  served from the first cycle after the synchronized release, which comes two
+  clock edges after ``rst_n`` rises.
+* After the release the engine clears the valid bits of its RAM-resident
+  tables, which takes up to 4,096 cycles. Until it has finished, STATUS.READY
+  is 0, every stream ready output and valid output is low and no ``m_axi``
+  request is issued. No RAM content is relied on.
+* Every register returns to its reset value, every handle is FREE, the
+  counters are 0 and the credits in use are 0.
+
+Requests outstanding at the time of a reset are lost. You must make the
+transport and the memory system flush every request that was outstanding
+before the reset, so that no completion, data beat, read response or write
+response from before the reset reaches the engine afterwards. You must also
+write INCARNATION with a value different from the one in use before the
+reset, before you set ENABLE. Messages from peers that still name slots of
+the earlier incarnation then fail the generation check and are dropped. A
+peer whose transfer with the reset engine is lost is aborted by its own
+timeouts.
+
+Concurrent requests
+===================
+
+The table gives the outcome wherever two requests meet on one address, slot,
+handle or resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two commands on one handle
+     - They take effect in ring order, each in the state left by the one
+       before.
+   * - RUN, UNLOAD or ABORT while the handle aborts
+     - RUN and UNLOAD complete BUSY, ABORT completes OK and the first error
+       stays.
+   * - ABORT and the end of the run meet
+     - Whichever the engine sees first wins. If the run has finished, the
+       RUN completes OK and the ABORT completes OK with nothing to do.
+       Otherwise the RUN completes ABORTED with HOST_ABORT.
+   * - Two errors in one run
+     - The first one seen decides ERROR. The order of errors raised in the
+       same cycle is free.
+   * - SQ_TAIL written during a fetch
+     - The fetch continues up to the new tail. No entry is read twice or
+       skipped.
+   * - A register written and read in the same cycle
+     - The read returns the value before the write.
+   * - COUNTER_SELECT written while the counter moves
+     - The snapshot includes every event before the cycle of the write.
+       Whether it includes events in that cycle is free.
+   * - COMM_CMD or RANKMAP_CMD during a load
+     - The loader's lookup goes first. A load in progress may see the old or
+       the new entry.
+   * - CREDIT_LOAD while a work request is outstanding
+     - Ignored
+   * - Two messages for one slot
+     - Each engine handles its incoming messages in arrival order. A
+       message for the send side and one for the receive side may be
+       handled in either order.
+   * - Two receives eligible for one message
+     - The one posted first wins. A receive that depends on another through
+       the graph is posted after it. The posting order of receives with no
+       dependency path between them is free.
+   * - Two sends eligible for one RCV_RDY
+     - The one posted first wins, with the same posting rule.
+   * - The same send announced twice
+     - At most one receive is matched. The second SND_RDY or ACK fails the
+       conflict check and is dropped.
+   * - A message after its slot was freed or reused
+     - Dropped by the generation check, counter 4 increments.
+   * - A data beat or completion after its work request timed out
+     - Discarded. The completion frees the tag.
+   * - Two operations without a dependency path on the same memory
+     - The order is free.
+   * - Two runs finishing in the same cycle
+     - The order of their completion entries is free.
