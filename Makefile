@@ -55,7 +55,7 @@ elab:
 	done
 
 model:
-	bash dv/protocol/run.sh
+	bash dv/protocol/run.sh $(BUILD)/protocol
 
 regs:
 	$(PYTHON) sw/gen_regs.py

@@ -1452,7 +1452,7 @@ are 0, and so are bits 7, [31:14], [111:108], [127:124], [143:140],
      - Meaning
    * - [3:0]
      - TYPE
-     - 1 SND_RDY, 2 RCV_RDY, 3 ACK, 4 FIN, 5 FIN_ACK
+     - 1 SND_RDY, 2 RCV_RDY, 3 ACK, 4 FIN, 5 FIN_ACK, 6 RCV_CANCEL
    * - [4]
      - WILDCARD
      - RCV_RDY of a receive with ANY_SOURCE or ANY_TAG
@@ -1523,6 +1523,10 @@ carries.
    * - FIN_ACK
      - Sender
      - Envelope of the send, both slots and generations
+   * - RCV_CANCEL
+     - Receiver
+     - RCV_SLOT and RCV_GEN of a posted receive aborted after its RCV_RDY
+       left
 
 A message of any other TYPE is dropped.
 
@@ -1594,28 +1598,71 @@ matched a second time.
 Protocol rules
 --------------
 
-.. The rules decided by the message-level protocol model are kept in this
-   section: restarts, re-announcements, wildcard RCV_RDY handling, duplicate
-   messages, pending-work cancellation and slot freeing during an abort.
+The rules in this section were fixed with the message-level protocol model
+(``make model``, ``dv/protocol/rendezvous.m``). They extend the conflict
+checks of the collective offload unit thesis, section 3.7.3. The engine records
+every reply or announcement as pending work, one entry per slot and message
+type, and the entries leave in any order when control credit allows. Every
+rule below holds whatever that order is.
 
-The receiver keeps the conflict checks of the collective offload unit
-thesis, section 3.7.3. Before a SND_RDY or ACK may remove a receive from the
-matcher, the receiver checks that no started receive, and no message still in
-its own pipeline, holds the same peer, send slot and send generation. A
-message that fails is dropped and not counted. SND_RDY and ACK messages from one peer reach
-the matcher in arrival order, and the receive slot named by an ACK is only a
-hint, since the earliest eligible receive always wins.
+A send slot is free, unmatched, matched (it answered a RCV_RDY and holds that
+receive slot and generation) or done (its FIN arrived and FIN_ACK is owed). A
+receive slot is free, posted, started or waiting for FIN_ACK. A slot's
+generation advances when the slot is freed, and a message that names a free
+slot is dropped whatever its generation.
 
-On a FIN, the sender checks whether the finished send was matched to the
-receive slot that the FIN names. Sends that were matched to that receive slot
-but are not the finished send go back to unmatched and are announced again
-with SND_RDY. Unmatched sends with the same envelope as the finished send are
-also announced again.
+The sender follows these rules.
 
-During an abort, a slot of the aborting schedule is freed as soon as its own
-work requests, AXI transactions and owed messages have drained. It does not
-wait for FIN or FIN_ACK, and its generation advances, so a late message from
-the peer is dropped as stale.
+#. A posted send records SND_RDY.
+#. A RCV_RDY is answered by the earliest unmatched send whose envelope the
+   request accepts. That send becomes matched to the receive slot and
+   generation of the request and keeps the request's flags. A specific
+   RCV_RDY is answered with ACK and a wildcard RCV_RDY with a new SND_RDY. A
+   RCV_RDY that no unmatched send accepts is dropped.
+#. A FIN that names send slot S and receive slot R is handled in this order.
+   First, every other send matched to R at the FIN's receive generation is
+   restarted: it becomes unmatched, any ACK it owes is cancelled and it
+   records SND_RDY. Second, if S is live at the FIN's send generation, S is
+   done, any SND_RDY or ACK it owes is cancelled and FIN_ACK is recorded. This
+   holds even when S was unmatched or matched to another receive, because the
+   receiver has read its data. Third, if S was matched to a receive R' other
+   than R, the request of R' was never served, so it is answered again as in
+   rule 2 with the flags that S kept. A FIN at another send generation runs
+   only the first step and gets no FIN_ACK.
+#. A RCV_CANCEL restarts every send matched to its receive slot and
+   generation.
+#. A done send is freed when its FIN_ACK has left.
+
+The receiver follows these rules.
+
+#. A posted receive enters the matcher and records RCV_RDY, with WILDCARD set
+   when the receive has ANY_SOURCE or ANY_TAG.
+#. SND_RDY and ACK from one peer are handled in arrival order. The started
+   transfers, and the messages still in the engine's own pipeline, are checked
+   first by peer, send slot and send generation. A hit is a duplicate and is
+   dropped before the matcher is asked, so a duplicate never removes a
+   receive. A message that passes starts the earliest-posted eligible receive.
+   The receive slot named by an ACK is only a hint.
+#. A receive that starts cancels any RCV_RDY it still owes.
+#. FIN is recorded when every RDMA read of the transfer has completed and
+   every write of its data has its write response.
+#. A FIN_ACK at the slot's generation completes and frees the receive.
+
+A slot of an aborting schedule is handled as follows. The slot never waits
+for FIN or FIN_ACK, and its generation advances when it is freed, so a late
+message from the peer is dropped.
+
+* An aborting send cancels any SND_RDY or ACK it owes and is freed once an owed
+  FIN_ACK has left. If it was matched, the request it held is answered again by
+  another unmatched send as in sender rule 3.
+* An aborting posted receive leaves the matcher. If its RCV_RDY has not left,
+  the entry is cancelled and the slot is freed at once. Otherwise the slot owes
+  a RCV_CANCEL and is freed when the RCV_CANCEL has left.
+* An aborting started receive waits for its RDMA reads to end, records FIN and
+  is freed when the FIN has left.
+
+A receive whose send was aborted after the transfer started never gets
+FIN_ACK. It ends when the run timeout of its own schedule aborts it.
 
 Reduction numerics
 ==================

@@ -55,7 +55,8 @@ module mdo_xport_inbox (
   // The held message leaves for its own inbox only, and a message of an
   // unknown type leaves at once and is dropped. Ready comes from flops.
   wire [MDO_MSG_TYPE_W-1:0] in_type = s_axis_ctl_tdata[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W];
-  wire in_send = (in_type == MDO_MSG_RCV_RDY) | (in_type == MDO_MSG_FIN);
+  wire in_send = (in_type == MDO_MSG_RCV_RDY) | (in_type == MDO_MSG_FIN) |
+      (in_type == MDO_MSG_RCV_CANCEL);
   wire in_recv = (in_type == MDO_MSG_SND_RDY) | (in_type == MDO_MSG_ACK) |
       (in_type == MDO_MSG_FIN_ACK);
   wire held_leave = held_valid_q & (held_send_q ? send_room : (held_recv_q ? recv_room : 1'b1));

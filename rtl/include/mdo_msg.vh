@@ -26,6 +26,7 @@ localparam MDO_MSG_RCV_RDY = 4'd2;
 localparam MDO_MSG_ACK = 4'd3;
 localparam MDO_MSG_FIN = 4'd4;
 localparam MDO_MSG_FIN_ACK = 4'd5;
+localparam MDO_MSG_RCV_CANCEL = 4'd6;
 localparam MDO_MSG_TYPE_LSB = 0;
 localparam MDO_MSG_WILDCARD_BIT = 4;
 localparam MDO_MSG_ANY_SOURCE_BIT = 5;
