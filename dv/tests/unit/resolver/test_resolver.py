@@ -1,0 +1,39 @@
+"""Dependency resolver unit bench, one simulation per test so that a stop on one
+assertion does not hide the others."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[2] / "lib"))
+
+from mdo_build import ROOT, file_list, run  # noqa: E402
+
+SOURCES = [
+    path for path in file_list("a") if path.name.startswith("mdo_resolver") or path.name == "mdo_ram_sp.v"
+] + [ROOT / "dv" / "sva" / "resolver_checker.sv"]
+
+TESTS = [
+    "small_graphs",
+    "completion_beside_run_start",
+    "random_graphs",
+    "epoch_wrap",
+    "abort_during_wide_walk",
+    "abort_and_rerun_beside_wide_walk",
+    "release_latency",
+    "update_rate",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_resolver(testcase):
+    run(
+        name=f"verify2/resolver_{testcase}",
+        toplevel="mdo_resolver",
+        sources=SOURCES,
+        test_module="resolver_tb",
+        test_dir=HERE,
+        testcase=testcase,
+    )
