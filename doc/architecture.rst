@@ -210,7 +210,17 @@ removed in the same decision. Each communicator's sequence space is split
 into four quarters with a count of live receives in each, which keeps the
 comparison unambiguous across wrap. A receive that cannot be posted, because
 its next quarter still holds live receives or the store is full, goes back
-to the dispatcher, and posts of other schedules carry on.
+to the dispatcher, and posts of other schedules carry on. A post is handed
+back only when its sequence number would open a quarter that still holds live
+receives, so every live number stays within the last 2^24 issued.
+
+Posts, matches and removals share one issue slot every 4 cycles, taken in
+turn, and each takes effect in the order it was accepted. Its result comes 5
+cycles after acceptance. Every RAM access of one operation falls within
+pipeline stages 2 to 5, so two operations never meet on a single-port RAM,
+and each operation reads what the previous one wrote. Receives are doubly
+linked, so a removal from the head, middle or tail of a FIFO takes one issue
+slot. A removal of a slot that is not posted is ignored.
 
 Transport interface
 -------------------
@@ -495,9 +505,11 @@ completes, and falls in the cycle of ``abt_done_valid`` for s.
    * - ``dsp_snd``, ``dsp_rcv``, ``dsp_rdma``, ``dsp_local``
      - dispatcher to engines
      - valid, ready
-     - Descriptor of a SEND, a receive, a PUT or GET, or a COPY. A transfer
-       is outstanding from hand-out until its completion is taken or it is
-       handed back.
+     - Descriptor of a SEND, a receive, a PUT or GET, or a COPY, with the
+       fields of ``mdo_msg.vh`` (``MDO_DSC_*``). It carries the local rank of
+       the operation's communicator, which the engines put into the rank
+       fields of their control messages. A transfer is outstanding from
+       hand-out until its completion is taken or it is handed back.
    * - ``rcv_back``
      - receive engine to dispatcher
      - valid-only

@@ -1542,9 +1542,10 @@ in no specified order, so a reference model treats them as opaque names
 that the peer echoes.
 
 A message that names one of the engine's own slots is checked against that
-slot. An ACK and a FIN_ACK name a receive slot, and a FIN names a send slot.
-If the slot is free, or its generation differs from the one in the message,
-the message is dropped and counter 4 increments.
+slot. A FIN_ACK names a receive slot and a FIN names a send slot. If the
+slot is free, or its generation differs from the one in the message, the
+message is dropped and counter 4 increments. The receive slot in an ACK is
+only a hint and is not checked.
 
 Normal exchange
 ---------------

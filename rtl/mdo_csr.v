@@ -203,8 +203,11 @@ module mdo_csr #(
     input [3:0] strobe;
     integer b;
     begin
+      merge_bytes = old_value;
       for (b = 0; b < 4; b = b + 1) begin
-        merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+        if (strobe[b]) begin
+          merge_bytes[8*b+:8] = new_value[8*b+:8];
+        end
       end
     end
   endfunction
@@ -212,64 +215,64 @@ module mdo_csr #(
   // register value at an address
   function [31:0] register_value;
     input [MDO_AXIL_ADDR_W-1:2] address;
-    reg [31:0] read_value;
+    reg [31:0] value;
     begin
-      read_value = 32'd0;
+      value = 32'd0;
       case ({
         address, 2'b00
       })
-        MDO_REG_ID: read_value = MDO_ID_VALUE;
-        MDO_REG_VERSION: read_value = {15'd0, VARIANT == MDO_VARIANT_H, MDO_VERSION_VALUE};
+        MDO_REG_ID: value = MDO_ID_VALUE;
+        MDO_REG_VERSION: value = {15'd0, VARIANT == MDO_VARIANT_H, MDO_VERSION_VALUE};
         MDO_REG_STATUS: begin
-          read_value[MDO_STATUS_READY_BIT] = engine_ready;
-          read_value[MDO_STATUS_FATAL_BIT] = hq_fatal;
-          read_value[MDO_STATUS_XPORT_IDLE_BIT] = xp_idle;
+          value[MDO_STATUS_READY_BIT] = engine_ready;
+          value[MDO_STATUS_FATAL_BIT] = hq_fatal;
+          value[MDO_STATUS_XPORT_IDLE_BIT] = xp_idle;
         end
-        MDO_REG_CONTROL: read_value[MDO_CONTROL_ENABLE_BIT] = enable_q;
-        MDO_REG_INCARNATION: read_value[MDO_INCARNATION_W-1:0] = incarnation_q;
-        MDO_REG_FATAL_CAUSE: read_value[7:0] = hq_fatal_cause;
-        MDO_REG_SQ_BASE_LO: read_value = {sq_base_q[31:12], 12'd0};
-        MDO_REG_SQ_BASE_HI: read_value = sq_base_q[63:32];
-        MDO_REG_SQ_SIZE: read_value[3:0] = sq_size_q;
-        MDO_REG_SQ_TAIL: read_value[15:0] = sq_tail_q;
-        MDO_REG_SQ_HEAD: read_value[15:0] = hq_sq_head;
-        MDO_REG_CQ_BASE_LO: read_value = {cq_base_q[31:12], 12'd0};
-        MDO_REG_CQ_BASE_HI: read_value = cq_base_q[63:32];
-        MDO_REG_CQ_SIZE: read_value[3:0] = cq_size_q;
-        MDO_REG_CQ_HEAD: read_value[15:0] = cq_head_q;
-        MDO_REG_CQ_TAIL: read_value[15:0] = hq_cq_tail;
-        MDO_REG_IRQ_ADDR_LO: read_value = {irq_addr_q[31:2], 2'd0};
-        MDO_REG_IRQ_ADDR_HI: read_value = irq_addr_q[63:32];
-        MDO_REG_IRQ_DATA: read_value = irq_data_q;
+        MDO_REG_CONTROL: value[MDO_CONTROL_ENABLE_BIT] = enable_q;
+        MDO_REG_INCARNATION: value[MDO_INCARNATION_W-1:0] = incarnation_q;
+        MDO_REG_FATAL_CAUSE: value[7:0] = hq_fatal_cause;
+        MDO_REG_SQ_BASE_LO: value = {sq_base_q[31:12], 12'd0};
+        MDO_REG_SQ_BASE_HI: value = sq_base_q[63:32];
+        MDO_REG_SQ_SIZE: value[3:0] = sq_size_q;
+        MDO_REG_SQ_TAIL: value[15:0] = sq_tail_q;
+        MDO_REG_SQ_HEAD: value[15:0] = hq_sq_head;
+        MDO_REG_CQ_BASE_LO: value = {cq_base_q[31:12], 12'd0};
+        MDO_REG_CQ_BASE_HI: value = cq_base_q[63:32];
+        MDO_REG_CQ_SIZE: value[3:0] = cq_size_q;
+        MDO_REG_CQ_HEAD: value[15:0] = cq_head_q;
+        MDO_REG_CQ_TAIL: value[15:0] = hq_cq_tail;
+        MDO_REG_IRQ_ADDR_LO: value = {irq_addr_q[31:2], 2'd0};
+        MDO_REG_IRQ_ADDR_HI: value = irq_addr_q[63:32];
+        MDO_REG_IRQ_DATA: value = irq_data_q;
         MDO_REG_IRQ_CTRL: begin
-          read_value[MDO_IRQ_CTRL_ENABLE_BIT] = irq_enable_q;
-          read_value[MDO_IRQ_CTRL_COUNT_LSB+:MDO_IRQ_COUNT_W] = irq_count_q;
+          value[MDO_IRQ_CTRL_ENABLE_BIT] = irq_enable_q;
+          value[MDO_IRQ_CTRL_COUNT_LSB+:MDO_IRQ_COUNT_W] = irq_count_q;
         end
-        MDO_REG_IRQ_TIMER: read_value[MDO_IRQ_TIMER_W-1:0] = irq_timer_q;
-        MDO_REG_CTL_CREDITS: read_value[MDO_CREDIT_W-1:0] = ctl_credits_q;
-        MDO_REG_BULK_CREDITS: read_value[MDO_CREDIT_W-1:0] = bulk_credits_q;
-        MDO_REG_WR_TIMEOUT: read_value = wr_timeout_q;
-        MDO_REG_RUN_TIMEOUT: read_value = run_timeout_q;
+        MDO_REG_IRQ_TIMER: value[MDO_IRQ_TIMER_W-1:0] = irq_timer_q;
+        MDO_REG_CTL_CREDITS: value[MDO_CREDIT_W-1:0] = ctl_credits_q;
+        MDO_REG_BULK_CREDITS: value[MDO_CREDIT_W-1:0] = bulk_credits_q;
+        MDO_REG_WR_TIMEOUT: value = wr_timeout_q;
+        MDO_REG_RUN_TIMEOUT: value = run_timeout_q;
         MDO_REG_SCRATCH_BASE_LO:
-        read_value = {scratch_base_q[31:MDO_ALIGN_SHIFT], {MDO_ALIGN_SHIFT{1'b0}}};
-        MDO_REG_SCRATCH_BASE_HI: read_value = scratch_base_q[63:32];
-        MDO_REG_SCRATCH_SLICE: read_value = {scratch_slice_q, {MDO_ALIGN_SHIFT{1'b0}}};
-        MDO_REG_COMM_INDEX: read_value[MDO_COMM_W-1:0] = comm_index_q;
-        MDO_REG_COMM_SIZE_RANK: read_value = {comm_rank_q, comm_size_q};
+        value = {scratch_base_q[31:MDO_ALIGN_SHIFT], {MDO_ALIGN_SHIFT{1'b0}}};
+        MDO_REG_SCRATCH_BASE_HI: value = scratch_base_q[63:32];
+        MDO_REG_SCRATCH_SLICE: value = {scratch_slice_q, {MDO_ALIGN_SHIFT{1'b0}}};
+        MDO_REG_COMM_INDEX: value[MDO_COMM_W-1:0] = comm_index_q;
+        MDO_REG_COMM_SIZE_RANK: value = {comm_rank_q, comm_size_q};
         MDO_REG_COMM_BASE: begin
-          read_value[MDO_RANKMAP_W-1:0] = comm_base_q;
-          read_value[MDO_COMM_BASE_VALID_BIT] = comm_valid_q;
+          value[MDO_RANKMAP_W-1:0] = comm_base_q;
+          value[MDO_COMM_BASE_VALID_BIT] = comm_valid_q;
         end
-        MDO_REG_COMM_CMD: read_value[MDO_TABLE_CMD_BUSY_BIT] = comm_cmd_q != 2'd0;
-        MDO_REG_RANKMAP_INDEX: read_value[MDO_RANKMAP_W-1:0] = rankmap_index_q;
-        MDO_REG_RANKMAP_PEER: read_value[MDO_PEER_W-1:0] = rankmap_peer_q;
-        MDO_REG_RANKMAP_CMD: read_value[MDO_TABLE_CMD_BUSY_BIT] = rankmap_cmd_q != 2'd0;
-        MDO_REG_COUNTER_SELECT: read_value[2:0] = counter_select_q;
-        MDO_REG_COUNTER_LO: read_value = snapshot_lo_q;
-        MDO_REG_COUNTER_HI: read_value = snapshot_hi_q;
-        default: read_value = 32'd0;
+        MDO_REG_COMM_CMD: value[MDO_TABLE_CMD_BUSY_BIT] = comm_cmd_q != 2'd0;
+        MDO_REG_RANKMAP_INDEX: value[MDO_RANKMAP_W-1:0] = rankmap_index_q;
+        MDO_REG_RANKMAP_PEER: value[MDO_PEER_W-1:0] = rankmap_peer_q;
+        MDO_REG_RANKMAP_CMD: value[MDO_TABLE_CMD_BUSY_BIT] = rankmap_cmd_q != 2'd0;
+        MDO_REG_COUNTER_SELECT: value[2:0] = counter_select_q;
+        MDO_REG_COUNTER_LO: value = snapshot_lo_q;
+        MDO_REG_COUNTER_HI: value = snapshot_hi_q;
+        default: value = 32'd0;
       endcase
-      register_value = read_value;
+      register_value = value;
     end
   endfunction
 

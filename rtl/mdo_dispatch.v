@@ -585,6 +585,7 @@ module mdo_dispatch (
   assign d1_desc[MDO_DSC_ADDR_B_LSB+:MDO_ADDR_W] = {
     op_rdata[MDO_OPR_ADDR_B_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
   };
+  assign d1_desc[MDO_DSC_LOCAL_RANK_LSB+:MDO_RANK_W] = op_rdata[MDO_OPR_LOCAL_RANK_LSB+:MDO_RANK_W];
 
   // ---------------------------------------------------------------
   // Output buffers

@@ -339,6 +339,8 @@ module mdo_loader_vertex #(
   reg any_tag_s4;
   reg [MDO_COMM_W-1:0] comm_s4;
   reg [MDO_RANK_W-1:0] rank_s4;
+  reg [MDO_RANK_W-1:0] local_rank_s3;
+  reg [MDO_RANK_W-1:0] local_rank_s4;
   reg [31:0] tag_s4;
   reg [31:0] length_s4;
   reg [INDEX_W-1:0] index_s4;
@@ -366,6 +368,7 @@ module mdo_loader_vertex #(
     op_record[MDO_OPR_ANY_TAG_BIT] = any_tag_s4;
     op_record[MDO_OPR_COMM_LSB+:MDO_COMM_W] = comm_s4;
     op_record[MDO_OPR_RANK_LSB+:MDO_RANK_W] = rank_s4;
+    op_record[MDO_OPR_LOCAL_RANK_LSB+:MDO_RANK_W] = local_rank_s4;
     op_record[MDO_OPR_PEER_LSB+:MDO_PEER_W] = peer;
     op_record[MDO_OPR_TAG_LSB+:MDO_TAG_W] = tag_s4;
     op_record[MDO_OPR_LENGTH_LSB+:MDO_LEN_W] = length_s4;
@@ -541,6 +544,7 @@ module mdo_loader_vertex #(
     any_source_s3 <= any_source_s2;
     any_tag_s3 <= any_tag_s2;
     comm_s3 <= comm_s2;
+    local_rank_s3 <= need_comm_s2 ? csr_comm_rd_rank : {MDO_RANK_W{1'b0}};
     rank_s3 <= rank_s2;
     tag_s3 <= tag_s2;
     length_s3 <= length_s2;
@@ -567,6 +571,7 @@ module mdo_loader_vertex #(
     any_tag_s4 <= any_tag_s3;
     comm_s4 <= comm_s3;
     rank_s4 <= rank_s3;
+    local_rank_s4 <= local_rank_s3;
     tag_s4 <= tag_s3;
     length_s4 <= length_s3;
     index_s4 <= index_s3;

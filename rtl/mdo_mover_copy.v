@@ -115,7 +115,10 @@ module mdo_mover_copy (
   wire [MDO_CHUNK_BEAT_W-1:0] head_len;
   wire [1:0] head_len_unused_high;
   wire [6:0] head_len_unused_low;
-  wire desc_unused = |dsp_local_desc[MDO_DSC_LENGTH_LSB-1:MDO_DSC_OPCODE_LSB];
+  wire desc_unused = |{
+    dsp_local_desc[MDO_DSC_W-1:MDO_DSC_LOCAL_RANK_LSB],
+    dsp_local_desc[MDO_DSC_LENGTH_LSB-1:MDO_DSC_OPCODE_LSB]
+  };
   wire head_last = (beat_q == head_len);
   wire head_ready = piece_valid && copy_chunk_done[head_chunk];
   wire head_skip = head_ready && (beat_q == {MDO_CHUNK_BEAT_W{1'b0}}) &&

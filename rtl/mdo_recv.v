@@ -1,4 +1,4 @@
-// Receive protocol engine, placeholder
+// Receive protocol engine
 
 module mdo_recv (
     clk,
@@ -86,9 +86,9 @@ module mdo_recv (
     rcv_cnt_unmatched
 );
 
-`include "mdo_limits.vh"
-`include "mdo_formats.vh"
-`include "mdo_msg.vh"
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
 
   input wire clk;
   input wire rst_n;
@@ -174,58 +174,1055 @@ module mdo_recv (
   output wire rcv_cnt_stale;
   output wire rcv_cnt_unmatched;
 
-  // Not built yet: every output is tied off and no request is accepted.
-  assign rcv_init_done = 1'b1;
-  assign rcv_dsp_ready = 0;
-  assign rcv_back_valid = 0;
-  assign rcv_back_sched = 0;
-  assign rcv_back_vertex = 0;
-  assign rcv_post_valid = 0;
-  assign rcv_post_slot = 0;
-  assign rcv_post_sched = 0;
-  assign rcv_post_comm = 0;
-  assign rcv_post_rank = 0;
-  assign rcv_post_tag = 0;
-  assign rcv_post_any_source = 0;
-  assign rcv_post_any_tag = 0;
-  assign rcv_match_valid = 0;
-  assign rcv_match_comm = 0;
-  assign rcv_match_rank = 0;
-  assign rcv_match_tag = 0;
-  assign rcv_match_id = 0;
-  assign rcv_unpost_valid = 0;
-  assign rcv_unpost_slot = 0;
-  assign rcv_msg_ready = 0;
-  assign rcv_ctl_valid = 0;
-  assign rcv_ctl_peer = 0;
-  assign rcv_ctl_sched = 0;
-  assign rcv_ctl_data = 0;
-  assign rcv_rd_valid = 0;
-  assign rcv_rd_peer = 0;
-  assign rcv_rd_sched = 0;
-  assign rcv_rd_slot = 0;
-  assign rcv_rd_remote_addr = 0;
-  assign rcv_rd_local_addr = 0;
-  assign rcv_rd_bytes = 0;
-  assign rcv_rd_reduce = 0;
-  assign rcv_rd_chunk = 0;
-  assign rcv_rd_format = 0;
-  assign rcv_rd_operator = 0;
-  assign rcv_rd_saturate = 0;
-  assign rcv_chunk_valid = 0;
-  assign rcv_chunk_sched = 0;
-  assign rcv_chunk_addr = 0;
-  assign rcv_chunk_bytes = 0;
-  assign rcv_chunk_free_valid = 0;
-  assign rcv_chunk_free_id = 0;
-  assign rcv_cpl_valid = 0;
-  assign rcv_cpl_sched = 0;
-  assign rcv_cpl_vertex = 0;
-  assign rcv_busy = 0;
-  assign rcv_abort_valid = 0;
-  assign rcv_abort_sched = 0;
-  assign rcv_abort_error = 0;
-  assign rcv_cnt_stale = 0;
-  assign rcv_cnt_unmatched = 0;
+  // slot pipeline operations
+  localparam OP_INIT = 4'd0;
+  localparam OP_POST = 4'd1;
+  localparam OP_POST_DONE = 4'd2;
+  localparam OP_START = 4'd3;
+  localparam OP_FIN_ACK = 4'd4;
+  localparam OP_FULL = 4'd5;
+  localparam OP_READ_DONE = 4'd6;
+  localparam OP_WRITE_DONE = 4'd7;
+  localparam OP_END = 4'd8;
+  localparam OP_UNPOSTED = 4'd9;
+  localparam OP_DRAIN = 4'd10;
+  localparam OP_SWEEP = 4'd11;
+
+  // index updates
+  localparam IDX_INSERT = 2'd1;
+  localparam IDX_DELETE = 2'd2;
+  localparam IDX_RETIRE = 2'd3;
+
+  // slot word
+  localparam SW_ST = 0;
+  localparam SW_SCHED = 5;
+  localparam SW_VERTEX = 11;
+  localparam SW_GEN = 26;
+  localparam SW_SPEER = 54;
+  localparam SW_SSLOT = 176;
+  localparam SW_SGEN = 188;
+  localparam SLOT_WORD_W = 237;
+
+  // transfer words read by the piece sequencer
+  localparam DESC_WORD_W = MDO_SCHED_W + 1 + MDO_FMT_W + MDO_ROP_W + 1 + 2 * MDO_ADDR_W;
+  localparam XFER_WORD_W = MDO_ADDR_W + MDO_LEN_W + MDO_PEER_W;
+
+  localparam KEY_W = MDO_PEER_W + MDO_SLOT_W + MDO_GEN_W;
+  localparam INDEX_W = 2 + KEY_W + MDO_SLOT_W + MDO_GEN_W + 3;
+  localparam CTL_W = MDO_PEER_W + MDO_SCHED_W + 256;
+  localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
+  localparam UNPOST_W = MDO_SLOT_W + MDO_GEN_W;
+  localparam FENCE_W = MDO_SLOT_W + MDO_GEN_W + 8;
+  localparam DONE_W = MDO_SLOT_W + 1;
+  localparam FULL_W = MDO_SLOT_W + MDO_GEN_W;
+
+  // Initialization sweep of the slot words
+
+  reg init_active_q;
+  reg [MDO_SLOT_W-1:0] init_index_q;
+  wire front_init_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_index_q  <= {MDO_SLOT_W{1'b0}};
+    end else if (init_active_q) begin
+      init_index_q <= init_index_q + 1'b1;
+      if (init_index_q == {MDO_SLOT_W{1'b1}}) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  wire ready_all = ~init_active_q & front_init_done;
+  assign rcv_init_done = ready_all;
+
+  // Descriptor fields
+
+  wire [MDO_SCHED_W-1:0] dsc_sched = dsp_rcv_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W];
+  wire [MDO_VERTEX_W-1:0] dsc_vertex = dsp_rcv_desc[MDO_DSC_VERTEX_LSB+:MDO_VERTEX_W];
+  wire [MDO_OPC_W-1:0] dsc_opcode = dsp_rcv_desc[MDO_DSC_OPCODE_LSB+:MDO_OPC_W];
+  wire [MDO_FMT_W-1:0] dsc_format = dsp_rcv_desc[MDO_DSC_FORMAT_LSB+:MDO_FMT_W];
+  wire [MDO_ROP_W-1:0] dsc_operator = dsp_rcv_desc[MDO_DSC_OPERATOR_LSB+:MDO_ROP_W];
+  wire dsc_saturate = dsp_rcv_desc[MDO_DSC_SATURATE_BIT];
+  wire dsc_any_source = dsp_rcv_desc[MDO_DSC_ANY_SOURCE_BIT];
+  wire dsc_any_tag = dsp_rcv_desc[MDO_DSC_ANY_TAG_BIT];
+  wire [MDO_COMM_W-1:0] dsc_comm = dsp_rcv_desc[MDO_DSC_COMM_LSB+:MDO_COMM_W];
+  wire [MDO_RANK_W-1:0] dsc_local_rank = dsp_rcv_desc[MDO_DSC_LOCAL_RANK_LSB+:MDO_RANK_W];
+  wire [MDO_RANK_W-1:0] dsc_rank = dsp_rcv_desc[MDO_DSC_RANK_LSB+:MDO_RANK_W];
+  wire [MDO_PEER_W-1:0] dsc_peer = dsp_rcv_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W];
+  wire [MDO_TAG_W-1:0] dsc_tag = dsp_rcv_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W];
+  wire [MDO_LEN_W-1:0] dsc_length = dsp_rcv_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W];
+  wire [MDO_ADDR_W-1:0] dsc_addr_a = dsp_rcv_desc[MDO_DSC_ADDR_A_LSB+:MDO_ADDR_W];
+  wire [MDO_ADDR_W-1:0] dsc_addr_b = dsp_rcv_desc[MDO_DSC_ADDR_B_LSB+:MDO_ADDR_W];
+  wire dsc_reduce = (dsc_opcode == MDO_OPC_RECV_REDUCE);
+  wire dsc_wild = dsc_any_source | dsc_any_tag;
+
+  // Queues into the slot pipeline
+
+  wire start_valid;
+  wire start_ready;
+  wire [MDO_SLOT_W-1:0] start_slot;
+  wire [2:0] start_entry;
+  wire [MDO_PEER_W-1:0] start_peer;
+  wire [MDO_SLOT_W-1:0] start_send_slot;
+  wire [MDO_GEN_W-1:0] start_send_gen;
+  wire [MDO_RANK_W-1:0] start_dst_rank;
+  wire [MDO_LEN_W-1:0] start_length;
+  wire [MDO_ADDR_W-1:0] start_addr;
+  wire finack_valid;
+  wire finack_ready;
+  wire [MDO_SLOT_W-1:0] finack_slot;
+  wire [MDO_GEN_W-1:0] finack_gen;
+  wire [MDO_SLOT_W-1:0] finack_send_slot;
+  wire [MDO_GEN_W-1:0] finack_send_gen;
+  wire index_valid;
+  wire index_ready;
+  wire [INDEX_W-1:0] index_word;
+  wire full_valid;
+  wire [MDO_SLOT_W-1:0] full_slot;
+  wire [MDO_GEN_W-1:0] full_gen;
+  wire front_busy;
+  wire front_cnt_unmatched;
+
+  // read completions and write responses wait here for the slot pipeline
+  wire read_valid;
+  wire read_ready;
+  wire [DONE_W-1:0] read_word;
+  wire read_in_ready;
+  wire [5:0] read_count;
+  wire write_valid;
+  wire write_ready;
+  wire [DONE_W-1:0] write_word;
+  wire write_in_ready;
+  wire [5:0] write_count;
+  wire fullq_valid;
+  wire fullq_ready;
+  wire [FULL_W-1:0] fullq_word;
+  wire fullq_in_ready;
+  wire [2:0] fullq_count;
+
+  mdo_fifo #(
+      .WIDTH (DONE_W),
+      .DEPTH (32),
+      .ADDR_W(5)
+  ) u_read_done (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(xp_rcv_rd_done_valid),
+      .fifo_in_ready(read_in_ready),
+      .fifo_in_data({xp_rcv_rd_done_slot, xp_rcv_rd_done_error}),
+      .fifo_out_valid(read_valid),
+      .fifo_out_ready(read_ready),
+      .fifo_out_data(read_word),
+      .fifo_count(read_count)
+  );
+
+  wire write_event = mov_wdone_valid & ~mov_wdone_owner;
+
+  mdo_fifo #(
+      .WIDTH (DONE_W),
+      .DEPTH (32),
+      .ADDR_W(5)
+  ) u_write_done (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(write_event),
+      .fifo_in_ready(write_in_ready),
+      .fifo_in_data({mov_wdone_id, mov_wdone_error}),
+      .fifo_out_valid(write_valid),
+      .fifo_out_ready(write_ready),
+      .fifo_out_data(write_word),
+      .fifo_count(write_count)
+  );
+
+  mdo_fifo #(
+      .WIDTH (FULL_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_full (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(full_valid),
+      .fifo_in_ready(fullq_in_ready),
+      .fifo_in_data({full_slot, full_gen}),
+      .fifo_out_valid(fullq_valid),
+      .fifo_out_ready(fullq_ready),
+      .fifo_out_data(fullq_word),
+      .fifo_count(fullq_count)
+  );
+
+  // Inbound checks and matcher requests
+
+  mdo_recv_front u_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .front_enable(ready_all),
+      .front_init_done(front_init_done),
+      .xp_rcv_msg_valid(xp_rcv_msg_valid),
+      .rcv_msg_ready(rcv_msg_ready),
+      .xp_rcv_msg_data(xp_rcv_msg_data),
+      .xp_rcv_msg_peer(xp_rcv_msg_peer),
+      .rcv_match_valid(rcv_match_valid),
+      .mat_match_ready(mat_match_ready),
+      .rcv_match_comm(rcv_match_comm),
+      .rcv_match_rank(rcv_match_rank),
+      .rcv_match_tag(rcv_match_tag),
+      .rcv_match_id(rcv_match_id),
+      .mat_decision_valid(mat_decision_valid),
+      .mat_decision_found(mat_decision_found),
+      .mat_decision_slot(mat_decision_slot),
+      .mat_decision_id(mat_decision_id),
+      .start_valid(start_valid),
+      .start_ready(start_ready),
+      .start_slot(start_slot),
+      .start_entry(start_entry),
+      .start_peer(start_peer),
+      .start_send_slot(start_send_slot),
+      .start_send_gen(start_send_gen),
+      .start_dst_rank(start_dst_rank),
+      .start_length(start_length),
+      .start_addr(start_addr),
+      .finack_valid(finack_valid),
+      .finack_ready(finack_ready),
+      .finack_slot(finack_slot),
+      .finack_gen(finack_gen),
+      .finack_send_slot(finack_send_slot),
+      .finack_send_gen(finack_send_gen),
+      .index_valid(index_valid),
+      .index_ready(index_ready),
+      .index_op(index_word[INDEX_W-1-:2]),
+      .index_key(index_word[INDEX_W-3-:KEY_W]),
+      .index_slot(index_word[MDO_SLOT_W+MDO_GEN_W+3-1-:MDO_SLOT_W]),
+      .index_gen(index_word[MDO_GEN_W+3-1-:MDO_GEN_W]),
+      .index_entry(index_word[2:0]),
+      .full_valid(full_valid),
+      .full_slot(full_slot),
+      .full_gen(full_gen),
+      .front_busy(front_busy),
+      .front_cnt_unmatched(front_cnt_unmatched)
+  );
+
+  // Bitmaps of free slots, owed messages and transfers to sequence
+
+  wire free_pick_valid;
+  wire [MDO_SLOT_W-1:0] free_pick_slot;
+  wire free_any;
+  reg free_set_s1;
+  reg [MDO_SLOT_W-1:0] free_set_slot_s1;
+  wire post_take;
+
+  mdo_recv_bitmap #(
+      .RESET_ONES(1)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_set_valid(free_set_s1),
+      .map_set_index(free_set_slot_s1),
+      .map_clear_valid(post_take),
+      .map_clear_index(free_pick_slot),
+      .map_pick_valid(free_pick_valid),
+      .map_pick_index(free_pick_slot),
+      .map_any(free_any)
+  );
+
+  wire owe_pick_valid;
+  wire [MDO_SLOT_W-1:0] owe_pick_slot;
+  wire owe_any;
+
+  wire issue_pick_valid;
+  wire [MDO_SLOT_W-1:0] issue_pick_slot;
+  wire issue_any;
+  wire issue_pick_take;
+
+  // Slot pipeline: one operation per cycle reads its slot word in stage 0
+  // and writes it back in stage 1. The word written in the cycle of a read
+  // is forwarded to the next operation.
+
+  reg op_valid_s0;
+  reg [3:0] op_s0;
+  reg [MDO_SLOT_W-1:0] slot_s0;
+  reg op_valid_s1;
+  reg [3:0] op_s1;
+  reg [MDO_SLOT_W-1:0] slot_s1;
+  wire [SLOT_WORD_W-1:0] word_rdata;
+  reg [SLOT_WORD_W-1:0] word_s1;
+  wire [SLOT_WORD_W-1:0] word_new_s1;
+  reg write_fwd_q;
+  reg [MDO_SLOT_W-1:0] write_fwd_slot_q;
+  reg [SLOT_WORD_W-1:0] write_fwd_word_q;
+
+  mdo_xport_lvt #(
+      .WIDTH (SLOT_WORD_W),
+      .DEPTH (MDO_SLOT_COUNT),
+      .ADDR_W(MDO_SLOT_W)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lvt_write(op_valid_s1),
+      .lvt_write_addr(slot_s1),
+      .lvt_write_data(word_new_s1),
+      .lvt_read(op_valid_s0 & (op_s0 != OP_INIT)),
+      .lvt_read_addr(slot_s0),
+      .lvt_read_data(word_rdata)
+  );
+
+  // output queues filled by stage 1
+  wire [2:0] ctl_count;
+  wire [2:0] cpl_count;
+  wire [2:0] index_count;
+  wire [2:0] unpost_count;
+  wire unpost_in_ready;
+  wire ctl_room = (ctl_count <= 3'd2);
+  wire cpl_room = (cpl_count <= 3'd2);
+  wire index_room = (index_count <= 3'd2);
+
+  // unpost fence
+  reg [7:0] match_count_q;
+  reg [7:0] decision_count_q;
+  wire fence_valid;
+  wire [FENCE_W-1:0] fence_word;
+  wire [7:0] fence_wait = fence_word[7:0] - decision_count_q;
+  wire fence_due = fence_valid & (fence_wait == 8'd0 | fence_wait[7]);
+  wire fence_ready;
+
+  // pacing of bitmap picks, which lag their updates by two cycles
+  reg [1:0] post_hold_q;
+  reg [1:0] drain_hold_q;
+  reg [MDO_SLOT_W-1:0] sweep_index_q;
+  wire sweeping = |abt_aborting;
+
+  // post register toward the matcher
+  reg post_valid_q;
+  wire back_from_s1;
+
+  // descriptor RAM port use
+  wire end_valid;
+  wire end_ready;
+  wire [MDO_SLOT_W-1:0] end_slot;
+  wire [MDO_SLOT_W-1:0] end_issued;
+
+  wire post_slot_ok = free_pick_valid & (post_hold_q == 2'd0) & ~post_valid_q;
+  wire wild_back = ready_all & dsp_rcv_valid & dsc_wild & ~back_from_s1;
+
+  // choose the operation of this cycle
+  reg grant_post_done;
+  reg grant_start;
+  reg grant_finack;
+  reg grant_full;
+  reg grant_read;
+  reg grant_write;
+  reg grant_end;
+  reg grant_unposted;
+  reg grant_post;
+  reg grant_drain;
+  reg grant_sweep;
+  always @(*) begin
+    grant_post_done = 1'b0;
+    grant_start = 1'b0;
+    grant_finack = 1'b0;
+    grant_full = 1'b0;
+    grant_read = 1'b0;
+    grant_write = 1'b0;
+    grant_end = 1'b0;
+    grant_unposted = 1'b0;
+    grant_post = 1'b0;
+    grant_drain = 1'b0;
+    grant_sweep = 1'b0;
+    if (init_active_q) begin
+      grant_post_done = 1'b0;
+    end else if (mat_post_done_valid) begin
+      grant_post_done = 1'b1;
+    end else if (start_valid & index_room) begin
+      grant_start = 1'b1;
+    end else if (finack_valid & index_room & cpl_room) begin
+      grant_finack = 1'b1;
+    end else if (fullq_valid) begin
+      grant_full = 1'b1;
+    end else if (read_valid) begin
+      grant_read = 1'b1;
+    end else if (write_valid) begin
+      grant_write = 1'b1;
+    end else if (end_valid) begin
+      grant_end = 1'b1;
+    end else if (fence_due) begin
+      grant_unposted = 1'b1;
+    end else if (ready_all & dsp_rcv_valid & ~dsc_wild & post_slot_ok) begin
+      grant_post = 1'b1;
+    end else if (owe_pick_valid & (drain_hold_q == 2'd0) & ctl_room & index_room) begin
+      grant_drain = 1'b1;
+    end else if (sweeping) begin
+      grant_sweep = 1'b1;
+    end
+  end
+
+  assign start_ready = grant_start;
+  assign finack_ready = grant_finack;
+  assign fullq_ready = grant_full;
+  assign read_ready = grant_read;
+  assign write_ready = grant_write;
+  assign end_ready = grant_end;
+  assign fence_ready = grant_unposted;
+  assign post_take = grant_post;
+  assign rcv_dsp_ready = grant_post | wild_back;
+
+  always @(*) begin
+    op_valid_s0 = 1'b1;
+    op_s0 = OP_SWEEP;
+    slot_s0 = sweep_index_q;
+    if (init_active_q) begin
+      op_s0   = OP_INIT;
+      slot_s0 = init_index_q;
+    end else if (grant_post_done) begin
+      op_s0   = OP_POST_DONE;
+      slot_s0 = mat_post_done_slot;
+    end else if (grant_start) begin
+      op_s0   = OP_START;
+      slot_s0 = start_slot;
+    end else if (grant_finack) begin
+      op_s0   = OP_FIN_ACK;
+      slot_s0 = finack_slot;
+    end else if (grant_full) begin
+      op_s0   = OP_FULL;
+      slot_s0 = fullq_word[FULL_W-1-:MDO_SLOT_W];
+    end else if (grant_read) begin
+      op_s0   = OP_READ_DONE;
+      slot_s0 = read_word[DONE_W-1-:MDO_SLOT_W];
+    end else if (grant_write) begin
+      op_s0   = OP_WRITE_DONE;
+      slot_s0 = write_word[DONE_W-1-:MDO_SLOT_W];
+    end else if (grant_end) begin
+      op_s0   = OP_END;
+      slot_s0 = end_slot;
+    end else if (grant_unposted) begin
+      op_s0   = OP_UNPOSTED;
+      slot_s0 = fence_word[FENCE_W-1-:MDO_SLOT_W];
+    end else if (grant_post) begin
+      op_s0   = OP_POST;
+      slot_s0 = free_pick_slot;
+    end else if (grant_drain) begin
+      op_s0   = OP_DRAIN;
+      slot_s0 = owe_pick_slot;
+    end else if (!grant_sweep) begin
+      op_valid_s0 = 1'b0;
+    end
+  end
+
+  // operation payloads
+  reg [MDO_SCHED_W-1:0] pay_sched_s1;
+  reg [MDO_VERTEX_W-1:0] pay_vertex_s1;
+  reg [MDO_PEER_W-1:0] pay_peer_s1;
+  reg [MDO_COMM_W-1:0] pay_comm_s1;
+  reg [MDO_RANK_W-1:0] pay_rank_s1;
+  reg [MDO_TAG_W-1:0] pay_tag_s1;
+  reg [MDO_LEN_W-1:0] pay_length_s1;
+  reg pay_reduce_s1;
+  reg [MDO_FMT_W-1:0] pay_format_s1;
+  reg pay_ok_s1;
+  reg [2:0] pay_entry_s1;
+  reg [MDO_SLOT_W-1:0] pay_send_slot_s1;
+  reg [MDO_GEN_W-1:0] pay_gen_s1;
+  reg [MDO_GEN_W-1:0] pay_send_gen_s1;
+  reg [MDO_RANK_W-1:0] pay_dst_s1;
+  reg [MDO_SLOT_W-1:0] pay_issued_s1;
+  reg [MDO_ADDR_W-1:0] start_addr_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s1 <= 1'b0;
+      op_s1 <= OP_INIT;
+      slot_s1 <= {MDO_SLOT_W{1'b0}};
+      write_fwd_q <= 1'b0;
+      write_fwd_slot_q <= {MDO_SLOT_W{1'b0}};
+    end else begin
+      op_valid_s1 <= op_valid_s0;
+      op_s1 <= op_s0;
+      slot_s1 <= slot_s0;
+      write_fwd_q <= op_valid_s1;
+      write_fwd_slot_q <= slot_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_fwd_word_q <= word_new_s1;
+    pay_sched_s1 <= dsc_sched;
+    pay_vertex_s1 <= dsc_vertex;
+    pay_comm_s1 <= dsc_comm;
+    pay_rank_s1 <= dsc_rank;
+    pay_tag_s1 <= dsc_tag;
+    pay_length_s1 <= grant_start ? start_length : dsc_length;
+    pay_reduce_s1 <= dsc_reduce;
+    pay_format_s1 <= dsc_format;
+    pay_ok_s1 <= grant_read ? read_word[0] : grant_write ? write_word[0] : mat_post_done_ok;
+    pay_entry_s1 <= start_entry;
+    pay_send_slot_s1 <= grant_finack ? finack_send_slot : start_send_slot;
+    pay_send_gen_s1 <= grant_finack ? finack_send_gen : start_send_gen;
+    pay_gen_s1 <= grant_finack ? finack_gen : grant_full ? fullq_word[MDO_GEN_W-1:0] :
+        fence_word[8+:MDO_GEN_W];
+    pay_peer_s1 <= grant_start ? start_peer : dsc_peer;
+    pay_dst_s1 <= grant_start ? start_dst_rank : dsc_local_rank;
+    pay_issued_s1 <= end_issued;
+    start_addr_s1 <= start_addr;
+  end
+
+  // Stage 1: update the slot word
+
+  always @(*) begin
+    if (write_fwd_q && (write_fwd_slot_q == slot_s1)) begin
+      word_s1 = write_fwd_word_q;
+    end else begin
+      word_s1 = word_rdata;
+    end
+  end
+
+  wire [2:0] old_st = word_s1[SW_ST+:3];
+  wire [MDO_SCHED_W-1:0] old_sched = word_s1[SW_SCHED+:MDO_SCHED_W];
+  wire [MDO_GEN_W-1:0] old_gen = word_s1[SW_GEN+:MDO_GEN_W];
+  wire [MDO_SLOT_W-1:0] old_send_slot = word_s1[SW_SSLOT+:MDO_SLOT_W];
+  wire [MDO_GEN_W-1:0] old_send_gen = word_s1[SW_SGEN+:MDO_GEN_W];
+  wire [MDO_PEER_W-1:0] old_speer = word_s1[SW_SPEER+:MDO_PEER_W];
+  wire do_free;
+  wire do_delete;
+  wire do_back;
+  wire do_cpl;
+  wire do_stale;
+  wire do_abort;
+  wire [MDO_ERR_W-1:0] abort_code;
+  wire do_insert;
+  wire do_retire;
+  wire do_unpost;
+  wire do_ctl;
+  wire do_xfer_write;
+  wire owe_set_s1;
+  wire owe_clear_s1;
+  wire issue_set_s1;
+  wire [255:0] ctl_data_s1;
+  wire [MDO_PEER_W-1:0] ctl_peer_s1;
+
+  mdo_recv_update u_update (
+      .op_s1(op_s1),
+      .slot_s1(slot_s1),
+      .word_s1(word_s1),
+      .abt_aborting(abt_aborting),
+      .csr_incarnation(csr_incarnation),
+      .pay_sched_s1(pay_sched_s1),
+      .pay_vertex_s1(pay_vertex_s1),
+      .pay_peer_s1(pay_peer_s1),
+      .pay_comm_s1(pay_comm_s1),
+      .pay_rank_s1(pay_rank_s1),
+      .pay_tag_s1(pay_tag_s1),
+      .pay_length_s1(pay_length_s1),
+      .pay_reduce_s1(pay_reduce_s1),
+      .pay_format_s1(pay_format_s1),
+      .pay_ok_s1(pay_ok_s1),
+      .pay_send_slot_s1(pay_send_slot_s1),
+      .pay_gen_s1(pay_gen_s1),
+      .pay_send_gen_s1(pay_send_gen_s1),
+      .pay_dst_s1(pay_dst_s1),
+      .pay_issued_s1(pay_issued_s1),
+      .unpost_in_ready(unpost_in_ready),
+      .index_count(index_count),
+      .word_new_s1(word_new_s1),
+      .do_free(do_free),
+      .do_delete(do_delete),
+      .do_back(do_back),
+      .do_cpl(do_cpl),
+      .do_stale(do_stale),
+      .do_abort(do_abort),
+      .abort_code(abort_code),
+      .do_insert(do_insert),
+      .do_retire(do_retire),
+      .do_unpost(do_unpost),
+      .do_ctl(do_ctl),
+      .do_xfer_write(do_xfer_write),
+      .owe_set_s1(owe_set_s1),
+      .owe_clear_s1(owe_clear_s1),
+      .issue_set_s1(issue_set_s1),
+      .ctl_data_s1(ctl_data_s1),
+      .ctl_peer_s1(ctl_peer_s1)
+  );
+
+  wire s1_live = op_valid_s1;
+
+  always @(*) begin
+    free_set_s1 = s1_live & do_free;
+    free_set_slot_s1 = slot_s1;
+  end
+
+  mdo_recv_bitmap #(
+      .RESET_ONES(0)
+  ) u_owe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_set_valid(s1_live & owe_set_s1),
+      .map_set_index(slot_s1),
+      .map_clear_valid(s1_live & owe_clear_s1),
+      .map_clear_index(slot_s1),
+      .map_pick_valid(owe_pick_valid),
+      .map_pick_index(owe_pick_slot),
+      .map_any(owe_any)
+  );
+
+  mdo_recv_bitmap #(
+      .RESET_ONES(0)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_set_valid(s1_live & issue_set_s1),
+      .map_set_index(slot_s1),
+      .map_clear_valid(issue_pick_take),
+      .map_clear_index(issue_pick_slot),
+      .map_pick_valid(issue_pick_valid),
+      .map_pick_index(issue_pick_slot),
+      .map_any(issue_any)
+  );
+
+  // Outgoing control messages
+
+  wire ctl_out_valid;
+  wire [CTL_W-1:0] ctl_out;
+  wire ctl_in_ready;
+  wire ctl_push = s1_live & do_ctl;
+
+  mdo_fifo #(
+      .WIDTH (CTL_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(ctl_push),
+      .fifo_in_ready(ctl_in_ready),
+      .fifo_in_data({ctl_peer_s1, old_sched, ctl_data_s1}),
+      .fifo_out_valid(ctl_out_valid),
+      .fifo_out_ready(xp_rcv_ctl_ready),
+      .fifo_out_data(ctl_out),
+      .fifo_count(ctl_count)
+  );
+
+  assign rcv_ctl_valid = ctl_out_valid;
+  assign rcv_ctl_peer  = ctl_out[CTL_W-1-:MDO_PEER_W];
+  assign rcv_ctl_sched = ctl_out[256+:MDO_SCHED_W];
+  assign rcv_ctl_data  = {{(MDO_CTL_DATA_W - 256) {1'b0}}, ctl_out[255:0]};
+
+  // Completions to the resolver
+
+  wire cpl_out_valid;
+  wire [CPL_W-1:0] cpl_out;
+  wire cpl_in_ready;
+  wire cpl_push = s1_live & do_cpl;
+
+  mdo_fifo #(
+      .WIDTH (CPL_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_cpl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(cpl_push),
+      .fifo_in_ready(cpl_in_ready),
+      .fifo_in_data({old_sched, word_s1[SW_VERTEX+:MDO_VERTEX_W]}),
+      .fifo_out_valid(cpl_out_valid),
+      .fifo_out_ready(rsv_rcv_cpl_ready),
+      .fifo_out_data(cpl_out),
+      .fifo_count(cpl_count)
+  );
+
+  assign rcv_cpl_valid  = cpl_out_valid;
+  assign rcv_cpl_sched  = cpl_out[CPL_W-1-:MDO_SCHED_W];
+  assign rcv_cpl_vertex = cpl_out[MDO_VERTEX_W-1:0];
+
+  // Started index updates
+
+  wire index_in_ready;
+  wire index_push = s1_live & (do_insert | do_delete | do_retire);
+  wire [1:0] index_kind = do_insert ? IDX_INSERT : do_delete ? IDX_DELETE : IDX_RETIRE;
+  wire [KEY_W-1:0] index_key_s1 = do_insert ? {pay_peer_s1, pay_send_slot_s1, pay_send_gen_s1} :
+      {old_speer, old_send_slot, old_send_gen};
+
+  mdo_fifo #(
+      .WIDTH (INDEX_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_index (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(index_push),
+      .fifo_in_ready(index_in_ready),
+      .fifo_in_data({index_kind, index_key_s1, slot_s1, old_gen, pay_entry_s1}),
+      .fifo_out_valid(index_valid),
+      .fifo_out_ready(index_ready),
+      .fifo_out_data(index_word),
+      .fifo_count(index_count)
+  );
+
+  // Unposts and their fence behind earlier match requests
+
+  wire unpost_out_valid;
+  wire [UNPOST_W-1:0] unpost_out;
+  wire unpost_push = s1_live & do_unpost;
+  wire fence_in_ready;
+  wire [2:0] fence_count;
+
+  mdo_fifo #(
+      .WIDTH (UNPOST_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_unpost (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(unpost_push),
+      .fifo_in_ready(unpost_in_ready),
+      .fifo_in_data({slot_s1, old_gen}),
+      .fifo_out_valid(unpost_out_valid),
+      .fifo_out_ready(rcv_unpost_valid & mat_unpost_ready),
+      .fifo_out_data(unpost_out),
+      .fifo_count(unpost_count)
+  );
+
+  assign rcv_unpost_valid = unpost_out_valid & fence_in_ready;
+  assign rcv_unpost_slot  = unpost_out[UNPOST_W-1-:MDO_SLOT_W];
+
+  // A decision for a match request taken before the unpost may still start
+  // the receive, so the slot is settled only after those decisions.
+  wire match_take = rcv_match_valid & mat_match_ready;
+  wire unpost_take = rcv_unpost_valid & mat_unpost_ready;
+
+  mdo_fifo #(
+      .WIDTH (FENCE_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_fence (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(unpost_take),
+      .fifo_in_ready(fence_in_ready),
+      .fifo_in_data({unpost_out, match_count_q + {7'd0, match_take}}),
+      .fifo_out_valid(fence_valid),
+      .fifo_out_ready(fence_ready),
+      .fifo_out_data(fence_word),
+      .fifo_count(fence_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_count_q <= 8'd0;
+      decision_count_q <= 8'd0;
+    end else begin
+      match_count_q <= match_count_q + {7'd0, match_take};
+      decision_count_q <= decision_count_q + {7'd0, mat_decision_valid};
+    end
+  end
+
+  // Posts toward the matcher
+
+  reg [ MDO_SLOT_W-1:0] post_slot_q;
+  reg [MDO_SCHED_W-1:0] post_sched_q;
+  reg [ MDO_COMM_W-1:0] post_comm_q;
+  reg [ MDO_RANK_W-1:0] post_rank_q;
+  reg [  MDO_TAG_W-1:0] post_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_valid_q  <= 1'b0;
+      post_hold_q   <= 2'd0;
+      drain_hold_q  <= 2'd0;
+      sweep_index_q <= {MDO_SLOT_W{1'b0}};
+    end else begin
+      if (grant_post) begin
+        post_valid_q <= 1'b1;
+      end else if (mat_post_ready) begin
+        post_valid_q <= 1'b0;
+      end
+      post_hold_q  <= grant_post ? 2'd2 : (post_hold_q != 2'd0) ? post_hold_q - 2'd1 : 2'd0;
+      drain_hold_q <= grant_drain ? 2'd3 : (drain_hold_q != 2'd0) ? drain_hold_q - 2'd1 : 2'd0;
+      if (grant_sweep) begin
+        sweep_index_q <= sweep_index_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_post) begin
+      post_slot_q  <= free_pick_slot;
+      post_sched_q <= dsc_sched;
+      post_comm_q  <= dsc_comm;
+      post_rank_q  <= dsc_rank;
+      post_tag_q   <= dsc_tag;
+    end
+  end
+
+  assign rcv_post_valid = post_valid_q;
+  assign rcv_post_slot = post_slot_q;
+  assign rcv_post_sched = post_sched_q;
+  assign rcv_post_comm = post_comm_q;
+  assign rcv_post_rank = post_rank_q;
+  assign rcv_post_tag = post_tag_q;
+  // Wildcard receives are handed back before posting; only specific source
+  // and tag receives are taken.
+  assign rcv_post_any_source = 1'b0;
+  assign rcv_post_any_tag = 1'b0;
+
+  // Hand-backs, aborts and counters
+
+  reg back_valid_q;
+  reg [MDO_SCHED_W-1:0] back_sched_q;
+  reg [MDO_VERTEX_W-1:0] back_vertex_q;
+  reg abort_valid_q;
+  reg [MDO_SCHED_W-1:0] abort_sched_q;
+  reg [MDO_ERR_W-1:0] abort_error_q;
+  reg stale_q;
+
+  assign back_from_s1 = s1_live & do_back;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_valid_q <= 1'b0;
+      back_sched_q <= {MDO_SCHED_W{1'b0}};
+      back_vertex_q <= {MDO_VERTEX_W{1'b0}};
+      abort_valid_q <= 1'b0;
+      abort_sched_q <= {MDO_SCHED_W{1'b0}};
+      abort_error_q <= MDO_ERR_NONE;
+      stale_q <= 1'b0;
+    end else begin
+      back_valid_q <= back_from_s1 | wild_back;
+      if (back_from_s1) begin
+        back_sched_q  <= old_sched;
+        back_vertex_q <= word_s1[SW_VERTEX+:MDO_VERTEX_W];
+      end else begin
+        back_sched_q  <= dsc_sched;
+        back_vertex_q <= dsc_vertex;
+      end
+      abort_valid_q <= s1_live & do_abort;
+      abort_sched_q <= old_sched;
+      abort_error_q <= abort_code;
+      stale_q <= s1_live & do_stale;
+    end
+  end
+
+  assign rcv_back_valid = back_valid_q;
+  assign rcv_back_sched = back_sched_q;
+  assign rcv_back_vertex = back_vertex_q;
+  assign rcv_abort_valid = abort_valid_q;
+  assign rcv_abort_sched = abort_sched_q;
+  assign rcv_abort_error = abort_error_q;
+  assign rcv_cnt_stale = stale_q;
+  assign rcv_cnt_unmatched = front_cnt_unmatched;
+
+  // Transfer words for the piece sequencer
+
+  wire issue_read;
+  wire [MDO_SLOT_W-1:0] issue_read_slot;
+  wire desc_write = grant_post;
+  wire xfer_write = s1_live & do_xfer_write;
+  wire issue_grant = issue_read & ~desc_write & ~xfer_write;
+  wire [DESC_WORD_W-1:0] desc_rdata;
+  wire [XFER_WORD_W-1:0] xfer_rdata;
+
+  mdo_ram_sp #(
+      .WIDTH (DESC_WORD_W),
+      .DEPTH (MDO_SLOT_COUNT),
+      .ADDR_W(MDO_SLOT_W)
+  ) u_desc (
+      .clk(clk),
+      .ram_en(desc_write | issue_grant),
+      .ram_we(desc_write),
+      .ram_addr(desc_write ? free_pick_slot : issue_read_slot),
+      .ram_wdata({
+        dsc_sched, dsc_reduce, dsc_format, dsc_operator, dsc_saturate, dsc_addr_a, dsc_addr_b
+      }),
+      .ram_rdata(desc_rdata)
+  );
+
+  mdo_ram_sp #(
+      .WIDTH (XFER_WORD_W),
+      .DEPTH (MDO_SLOT_COUNT),
+      .ADDR_W(MDO_SLOT_W)
+  ) u_xfer (
+      .clk(clk),
+      .ram_en(xfer_write | issue_grant),
+      .ram_we(xfer_write),
+      .ram_addr(xfer_write ? slot_s1 : issue_read_slot),
+      .ram_wdata({start_addr_s1, pay_length_s1, pay_peer_s1}),
+      .ram_rdata(xfer_rdata)
+  );
+
+  wire issue_active;
+  wire [MDO_SCHED_W-1:0] issue_sched;
+  wire issue_chunk_req;
+  wire issue_chunk_grant;
+  wire [MDO_SCHED_W-1:0] issue_chunk_sched;
+  wire [MDO_ADDR_W-1:0] issue_chunk_addr;
+  wire [MDO_PIECE_BYTES_W:0] issue_chunk_bytes;
+  wire issue_free_valid;
+  wire [MDO_CHUNK_W-1:0] issue_free_id;
+  wire issue_free_next;
+  wire pf_lookup_wait;
+  wire pf_lookup_have;
+  wire [MDO_CHUNK_W-1:0] pf_lookup_id;
+  wire pf_consume;
+  wire pf_release;
+  wire pf_req_room;
+  wire pf_chunk_req;
+  wire pf_chunk_grant;
+  wire [MDO_SCHED_W-1:0] pf_chunk_sched;
+  wire [MDO_ADDR_W-1:0] pf_chunk_addr;
+  wire [MDO_PIECE_BYTES_W:0] pf_chunk_bytes;
+  wire pf_free_valid;
+  wire [MDO_CHUNK_W-1:0] pf_free_id;
+  wire [MDO_SCHED_COUNT-1:0] pf_busy;
+
+  mdo_recv_issue u_issue_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .abt_aborting(abt_aborting),
+      .pick_valid(issue_pick_valid),
+      .pick_slot(issue_pick_slot),
+      .pick_take(issue_pick_take),
+      .sw_read(issue_read),
+      .sw_read_slot(issue_read_slot),
+      .sw_grant(issue_grant),
+      .sw_sched(desc_rdata[DESC_WORD_W-1-:MDO_SCHED_W]),
+      .sw_peer(xfer_rdata[MDO_PEER_W-1:0]),
+      .sw_reduce(desc_rdata[DESC_WORD_W-MDO_SCHED_W-1]),
+      .sw_format(desc_rdata[DESC_WORD_W-MDO_SCHED_W-2-:MDO_FMT_W]),
+      .sw_operator(desc_rdata[2*MDO_ADDR_W+1+:MDO_ROP_W]),
+      .sw_saturate(desc_rdata[2*MDO_ADDR_W]),
+      .sw_operand_addr(desc_rdata[MDO_ADDR_W+:MDO_ADDR_W]),
+      .sw_local_addr(desc_rdata[MDO_ADDR_W-1:0]),
+      .sw_remote_addr(xfer_rdata[XFER_WORD_W-1-:MDO_ADDR_W]),
+      .sw_length(xfer_rdata[MDO_PEER_W+:MDO_LEN_W]),
+      .rcv_rd_valid(rcv_rd_valid),
+      .xp_rcv_rd_ready(xp_rcv_rd_ready),
+      .rcv_rd_peer(rcv_rd_peer),
+      .rcv_rd_sched(rcv_rd_sched),
+      .rcv_rd_slot(rcv_rd_slot),
+      .rcv_rd_remote_addr(rcv_rd_remote_addr),
+      .rcv_rd_local_addr(rcv_rd_local_addr),
+      .rcv_rd_bytes(rcv_rd_bytes),
+      .rcv_rd_reduce(rcv_rd_reduce),
+      .rcv_rd_chunk(rcv_rd_chunk),
+      .rcv_rd_format(rcv_rd_format),
+      .rcv_rd_operator(rcv_rd_operator),
+      .rcv_rd_saturate(rcv_rd_saturate),
+      .rcv_chunk_valid(issue_chunk_req),
+      .mov_chunk_ready(issue_chunk_grant),
+      .mov_chunk_id(mov_chunk_id),
+      .rcv_chunk_sched(issue_chunk_sched),
+      .rcv_chunk_addr(issue_chunk_addr),
+      .rcv_chunk_bytes(issue_chunk_bytes),
+      .rcv_chunk_free_valid(issue_free_valid),
+      .rcv_chunk_free_id(issue_free_id),
+      .chunk_free_next(issue_free_next),
+      .pf_lookup_wait(pf_lookup_wait),
+      .pf_lookup_have(pf_lookup_have),
+      .pf_lookup_id(pf_lookup_id),
+      .pf_consume(pf_consume),
+      .pf_release(pf_release),
+      .end_valid(end_valid),
+      .end_ready(end_ready),
+      .end_slot(end_slot),
+      .end_issued(end_issued),
+      .issue_active(issue_active),
+      .issue_sched(issue_sched)
+  );
+
+  // Operand prefetch of reduce receives at post
+
+  mdo_recv_prefetch u_prefetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .abt_aborting(abt_aborting),
+      .pf_req_valid(grant_post & dsc_reduce),
+      .pf_req_room(pf_req_room),
+      .pf_req_slot(free_pick_slot),
+      .pf_req_sched(dsc_sched),
+      .pf_req_operand_addr(dsc_addr_a),
+      .pf_req_local_addr(dsc_addr_b),
+      .pf_req_length(dsc_length),
+      .pf_chunk_req(pf_chunk_req),
+      .pf_chunk_grant(pf_chunk_grant),
+      .pf_chunk_sched(pf_chunk_sched),
+      .pf_chunk_addr(pf_chunk_addr),
+      .pf_chunk_bytes(pf_chunk_bytes),
+      .mov_chunk_id(mov_chunk_id),
+      .pf_lookup_slot(issue_read_slot),
+      .pf_lookup_wait(pf_lookup_wait),
+      .pf_lookup_have(pf_lookup_have),
+      .pf_lookup_id(pf_lookup_id),
+      .pf_consume(pf_consume),
+      .pf_release_a_valid(pf_release),
+      .pf_release_a_slot(issue_read_slot),
+      .pf_release_b_valid(free_set_s1),
+      .pf_release_b_slot(free_set_slot_s1),
+      .pf_free_hold(issue_free_next),
+      .pf_free_valid(pf_free_valid),
+      .pf_free_id(pf_free_id),
+      .pf_busy(pf_busy)
+  );
+
+  // Share the chunk port: a request keeps the port until it is taken.
+  reg  chunk_owner_q;
+  reg  chunk_locked_q;
+  wire chunk_owner = chunk_locked_q ? chunk_owner_q : ~issue_chunk_req & pf_chunk_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_locked_q <= 1'b0;
+      chunk_owner_q  <= 1'b0;
+    end else begin
+      chunk_locked_q <= rcv_chunk_valid & ~mov_chunk_ready;
+      chunk_owner_q  <= chunk_owner;
+    end
+  end
+
+  assign rcv_chunk_valid = chunk_owner ? pf_chunk_req : issue_chunk_req;
+  assign rcv_chunk_sched = chunk_owner ? pf_chunk_sched : issue_chunk_sched;
+  assign rcv_chunk_addr = chunk_owner ? pf_chunk_addr : issue_chunk_addr;
+  assign rcv_chunk_bytes = chunk_owner ? pf_chunk_bytes : issue_chunk_bytes;
+  assign issue_chunk_grant = ~chunk_owner & mov_chunk_ready;
+  assign pf_chunk_grant = chunk_owner & mov_chunk_ready;
+  assign rcv_chunk_free_valid = issue_free_valid | pf_free_valid;
+  assign rcv_chunk_free_id = issue_free_valid ? issue_free_id : pf_free_id;
+
+  // Per-schedule holdings: slots, queued messages and completions
+
+  reg [MDO_SLOT_W:0] held_q[0:MDO_SCHED_COUNT-1];
+  wire ctl_pop = rcv_ctl_valid & xp_rcv_ctl_ready;
+  wire cpl_pop = rcv_cpl_valid & rsv_rcv_cpl_ready;
+  reg [MDO_SCHED_COUNT-1:0] busy;
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < MDO_SCHED_COUNT; s = s + 1) begin
+        held_q[s] <= {(MDO_SLOT_W + 1) {1'b0}};
+      end
+    end else begin
+      for (s = 0; s < MDO_SCHED_COUNT; s = s + 1) begin
+        held_q[s] <= held_q[s]
+            + {{MDO_SLOT_W{1'b0}}, grant_post && (dsc_sched == s[MDO_SCHED_W-1:0])}
+            + {{MDO_SLOT_W{1'b0}}, ctl_push && (old_sched == s[MDO_SCHED_W-1:0])}
+            + {{MDO_SLOT_W{1'b0}}, cpl_push && (old_sched == s[MDO_SCHED_W-1:0])}
+            - {{MDO_SLOT_W{1'b0}}, free_set_s1 && (old_sched == s[MDO_SCHED_W-1:0])}
+            - {{MDO_SLOT_W{1'b0}}, ctl_pop && (rcv_ctl_sched == s[MDO_SCHED_W-1:0])}
+            - {{MDO_SLOT_W{1'b0}}, cpl_pop && (rcv_cpl_sched == s[MDO_SCHED_W-1:0])};
+      end
+    end
+  end
+
+  always @(*) begin
+    for (s = 0; s < MDO_SCHED_COUNT; s = s + 1) begin
+      busy[s] = (held_q[s] != {(MDO_SLOT_W + 1) {1'b0}}) | pf_busy[s] |
+          (issue_active && (issue_sched == s[MDO_SCHED_W-1:0]));
+    end
+  end
+
+  assign rcv_busy = busy;
+
+  wire unused_recv = (|read_count) | (|write_count) | (|fullq_count) | read_in_ready |
+      write_in_ready | fullq_in_ready | ctl_in_ready | cpl_in_ready | index_in_ready |
+      (|unpost_count) | (|fence_count) | free_any | owe_any | issue_any | front_busy |
+      (|dsc_opcode[0]) | pf_req_room | (|old_st);
 
 endmodule

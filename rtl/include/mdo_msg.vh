@@ -57,7 +57,8 @@ localparam MDO_OPR_TAG_LSB = 51;
 localparam MDO_OPR_LENGTH_LSB = 83;
 localparam MDO_OPR_ADDR_A_LSB = 115;
 localparam MDO_OPR_ADDR_B_LSB = 172;
-localparam MDO_OPR_W = 229;
+localparam MDO_OPR_LOCAL_RANK_LSB = 229;
+localparam MDO_OPR_W = 245;
 
 // descriptor handed from the dispatcher to an engine
 localparam MDO_DSC_SCHED_LSB = 0;
@@ -75,4 +76,5 @@ localparam MDO_DSC_TAG_LSB = 72;
 localparam MDO_DSC_LENGTH_LSB = 104;
 localparam MDO_DSC_ADDR_A_LSB = 136;
 localparam MDO_DSC_ADDR_B_LSB = 200;
-localparam MDO_DSC_W = 264;
+localparam MDO_DSC_LOCAL_RANK_LSB = 264;
+localparam MDO_DSC_W = 280;

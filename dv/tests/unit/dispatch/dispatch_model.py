@@ -47,6 +47,7 @@ def pack_op(op):
     word = _put(word, op["length"], C["MDO_OPR_LENGTH_LSB"], C["MDO_LEN_W"])
     word = _put(word, op["addr_a"] >> 7, C["MDO_OPR_ADDR_A_LSB"], C["MDO_ALIGNED_ADDR_W"])
     word = _put(word, op["addr_b"] >> 7, C["MDO_OPR_ADDR_B_LSB"], C["MDO_ALIGNED_ADDR_W"])
+    word = _put(word, op.get("local_rank", 0), C["MDO_OPR_LOCAL_RANK_LSB"], C["MDO_RANK_W"])
     return word
 
 
@@ -68,6 +69,7 @@ def expected_desc(sched, vertex, op):
     word = _put(word, op["length"], C["MDO_DSC_LENGTH_LSB"], C["MDO_LEN_W"])
     word = _put(word, op["addr_a"], C["MDO_DSC_ADDR_A_LSB"], C["MDO_ADDR_W"])
     word = _put(word, op["addr_b"], C["MDO_DSC_ADDR_B_LSB"], C["MDO_ADDR_W"])
+    word = _put(word, op.get("local_rank", 0), C["MDO_DSC_LOCAL_RANK_LSB"], C["MDO_RANK_W"])
     return word
 
 
@@ -87,6 +89,7 @@ def random_op(rng, opcode):
         "length": rng.randrange(1 << 32),
         "addr_a": rng.randrange(1 << 57) << 7,
         "addr_b": rng.randrange(1 << 57) << 7,
+        "local_rank": rng.randrange(1 << 16),
     }
 
 

@@ -22,6 +22,7 @@ BLOCKS = D.BLOCK_COUNT
 SCRATCH_BASE = 0x40_0000_0000
 SCRATCH_SLICE = 0x10000
 LOCAL_RANK = 2
+COMM_OPCODES = (D.OPC_SEND, D.OPC_RECV, D.OPC_RECV_REDUCE, D.OPC_PUT, D.OPC_GET)
 
 # Header words in order, each 32 bits
 HEADER_ORDER = (
@@ -718,6 +719,7 @@ class LoaderBench:
                 | operation.length << D.OPR_LENGTH_LSB
                 | (operation.addr_a >> 7) << D.OPR_ADDR_A_LSB
                 | (operation.addr_b >> 7) << D.OPR_ADDR_B_LSB
+                | (LOCAL_RANK if operation.opcode in COMM_OPCODES else 0) << D.OPR_LOCAL_RANK_LSB
             )
             assert record == expected, f"vertex {index} operation record {record:#x} expected {expected:#x}"
 

@@ -1,0 +1,231 @@
+// Tag matcher checker
+
+module matcher_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic mat_init_done,
+    input logic rcv_post_valid,
+    input logic mat_post_ready,
+    input logic [11:0] rcv_post_slot,
+    input logic [5:0] rcv_post_sched,
+    input logic [5:0] rcv_post_comm,
+    input logic [15:0] rcv_post_rank,
+    input logic [31:0] rcv_post_tag,
+    input logic rcv_post_any_source,
+    input logic rcv_post_any_tag,
+    input logic mat_post_done_valid,
+    input logic mat_post_done_ok,
+    input logic [11:0] mat_post_done_slot,
+    input logic rcv_match_valid,
+    input logic mat_match_ready,
+    input logic [5:0] rcv_match_comm,
+    input logic [15:0] rcv_match_rank,
+    input logic [31:0] rcv_match_tag,
+    input logic [7:0] rcv_match_id,
+    input logic mat_decision_valid,
+    input logic mat_decision_found,
+    input logic [11:0] mat_decision_slot,
+    input logic [7:0] mat_decision_id,
+    input logic rcv_unpost_valid,
+    input logic mat_unpost_ready,
+    input logic [11:0] rcv_unpost_slot,
+    input logic mat_init_active,
+    input logic mat_issue_s0,
+    input logic mat_valid_s3,
+    input logic [7:0] mat_way_hit_s3,
+    input logic mat_bin_read,
+    input logic mat_bin_write_s5,
+    input logic mat_slot_read,
+    input logic mat_record_write_s5,
+    input logic mat_next_write_s5,
+    input logic mat_prev_write_s5,
+    input logic mat_comm_read,
+    input logic mat_comm_write_s5
+);
+
+  localparam int ISSUE_GAP = 4;
+  localparam int DECISION_BOUND = 24;
+  localparam int INIT_BOUND = 4096;
+  localparam int QUEUE_DEPTH = 8;
+
+  wire post_take = rcv_post_valid && mat_post_ready;
+  wire match_take = rcv_match_valid && mat_match_ready;
+  wire unpost_take = rcv_unpost_valid && mat_unpost_ready;
+
+  // cycle count, init time and issue spacing
+  logic [31:0] now_q;
+  logic [31:0] init_cycles_q;
+  logic [31:0] last_issue_q;
+  logic issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+      init_cycles_q <= '0;
+      last_issue_q <= '0;
+      issued_q <= 1'b0;
+    end else begin
+      now_q <= now_q + 1;
+      if (!mat_init_done) init_cycles_q <= init_cycles_q + 1;
+      if (mat_issue_s0) begin
+        last_issue_q <= now_q;
+        issued_q <= 1'b1;
+      end
+    end
+  end
+
+  // Track when the current match request was first presented, and queue
+  // each accepted request with that time for the latency bound.
+  logic match_waiting_q;
+  logic [31:0] match_arrive_q;
+  wire [31:0] match_arrive = match_waiting_q ? match_arrive_q : now_q;
+
+  logic [7:0] match_id_q[QUEUE_DEPTH];
+  logic [31:0] match_time_q[QUEUE_DEPTH];
+  logic [2:0] match_wr_q;
+  logic [2:0] match_rd_q;
+  logic [3:0] match_open_q;
+
+  logic [11:0] post_slot_q[QUEUE_DEPTH];
+  logic [2:0] post_wr_q;
+  logic [2:0] post_rd_q;
+  logic [3:0] post_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_waiting_q <= 1'b0;
+      match_arrive_q <= '0;
+      match_wr_q <= '0;
+      match_rd_q <= '0;
+      match_open_q <= '0;
+      post_wr_q <= '0;
+      post_rd_q <= '0;
+      post_open_q <= '0;
+    end else begin
+      match_waiting_q <= rcv_match_valid && !match_take && mat_init_done;
+      match_arrive_q  <= match_arrive;
+      if (match_take) begin
+        match_id_q[match_wr_q] <= rcv_match_id;
+        match_time_q[match_wr_q] <= match_arrive;
+        match_wr_q <= match_wr_q + 1;
+      end
+      if (mat_decision_valid) match_rd_q <= match_rd_q + 1;
+      match_open_q <= match_open_q + {3'd0, match_take} - {3'd0, mat_decision_valid};
+      if (post_take) begin
+        post_slot_q[post_wr_q] <= rcv_post_slot;
+        post_wr_q <= post_wr_q + 1;
+      end
+      if (mat_post_done_valid) post_rd_q <= post_rd_q + 1;
+      post_open_q <= post_open_q + {3'd0, post_take} - {3'd0, mat_post_done_valid};
+    end
+  end
+
+  // requests held until taken
+  a_post_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_post_valid && !mat_post_ready |=> rcv_post_valid && $stable(
+      rcv_post_slot
+  ) && $stable(
+      rcv_post_sched
+  ) && $stable(
+      rcv_post_comm
+  ) && $stable(
+      rcv_post_rank
+  ) && $stable(
+      rcv_post_tag
+  ) && $stable(
+      rcv_post_any_source
+  ) && $stable(
+      rcv_post_any_tag
+  ));
+  a_match_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_match_valid && !mat_match_ready |=> rcv_match_valid && $stable(
+      rcv_match_comm
+  ) && $stable(
+      rcv_match_rank
+  ) && $stable(
+      rcv_match_tag
+  ) && $stable(
+      rcv_match_id
+  ));
+  a_unpost_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_unpost_valid && !mat_unpost_ready |=> rcv_unpost_valid && $stable(
+      rcv_unpost_slot
+  ));
+
+  // nothing accepted or answered before the sweep ends
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mat_init_done |-> !mat_post_ready && !mat_match_ready && !mat_unpost_ready);
+  a_results_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mat_init_done |-> !mat_post_done_valid && !mat_decision_valid);
+  a_init_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) mat_init_done |=> mat_init_done);
+  a_init_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) init_cycles_q <= INIT_BOUND);
+  a_init_matches_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) mat_init_done == !mat_init_active);
+
+  // at most one issue every 4 cycles
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {post_take, match_take, unpost_take}
+  ));
+  a_issue_is_take :
+  assert property (@(posedge clk) disable iff (!rst_n) mat_issue_s0 == (post_take || match_take || unpost_take));
+  a_issue_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mat_issue_s0 && issued_q |-> now_q - last_issue_q >= ISSUE_GAP);
+
+  // one decision per match request, in request order, within the bound
+  a_decision_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) mat_decision_valid |-> match_open_q != 0);
+  a_decision_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mat_decision_valid |-> mat_decision_id == match_id_q[match_rd_q]);
+  a_decision_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mat_decision_valid |-> now_q - match_time_q[match_rd_q] <= DECISION_BOUND);
+  a_decision_pending_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_open_q != 0 |-> now_q - match_time_q[match_rd_q] <= DECISION_BOUND);
+  a_match_waiting_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_match_valid && mat_init_done |-> now_q - match_arrive <= DECISION_BOUND);
+  a_match_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) match_open_q <= 2);
+
+  // one post result per post, in order
+  a_post_done_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) mat_post_done_valid |-> post_open_q != 0);
+  a_post_done_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mat_post_done_valid |-> mat_post_done_slot == post_slot_q[post_rd_q]);
+  a_post_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) post_open_q <= 2);
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mat_post_done_valid && mat_decision_valid));
+
+  // an envelope sits in at most one way
+  a_one_way_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) mat_valid_s3 |-> $onehot0(mat_way_hit_s3));
+
+  // a single-port table never sees a read and a write together
+  a_bin_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mat_bin_read && mat_bin_write_s5));
+  a_slot_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mat_slot_read && (mat_record_write_s5 || mat_next_write_s5 || mat_prev_write_s5)));
+  a_comm_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mat_comm_read && mat_comm_write_s5));
+  a_sweep_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mat_init_active |-> !mat_bin_read && !mat_bin_write_s5 && !mat_slot_read && !mat_record_write_s5
+      && !mat_next_write_s5 && !mat_prev_write_s5 && !mat_comm_read && !mat_comm_write_s5);
+
+endmodule
+
+bind mdo_matcher matcher_checker u_matcher_checker (.*);

@@ -1,0 +1,159 @@
+// Receive protocol engine checker
+
+module recv_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic rcv_init_done,
+    input logic dsp_rcv_valid,
+    input logic rcv_dsp_ready,
+    input logic rcv_post_valid,
+    input logic mat_post_ready,
+    input logic [11:0] rcv_post_slot,
+    input logic [5:0] rcv_post_sched,
+    input logic [5:0] rcv_post_comm,
+    input logic [15:0] rcv_post_rank,
+    input logic [31:0] rcv_post_tag,
+    input logic rcv_match_valid,
+    input logic mat_match_ready,
+    input logic [5:0] rcv_match_comm,
+    input logic [15:0] rcv_match_rank,
+    input logic [31:0] rcv_match_tag,
+    input logic [7:0] rcv_match_id,
+    input logic rcv_unpost_valid,
+    input logic mat_unpost_ready,
+    input logic [11:0] rcv_unpost_slot,
+    input logic xp_rcv_msg_valid,
+    input logic rcv_msg_ready,
+    input logic rcv_ctl_valid,
+    input logic xp_rcv_ctl_ready,
+    input logic [15:0] rcv_ctl_peer,
+    input logic [5:0] rcv_ctl_sched,
+    input logic [511:0] rcv_ctl_data,
+    input logic rcv_rd_valid,
+    input logic xp_rcv_rd_ready,
+    input logic [15:0] rcv_rd_peer,
+    input logic [5:0] rcv_rd_sched,
+    input logic [11:0] rcv_rd_slot,
+    input logic [63:0] rcv_rd_remote_addr,
+    input logic [63:0] rcv_rd_local_addr,
+    input logic [12:0] rcv_rd_bytes,
+    input logic rcv_rd_reduce,
+    input logic [5:0] rcv_rd_chunk,
+    input logic rcv_chunk_valid,
+    input logic mov_chunk_ready,
+    input logic [5:0] rcv_chunk_sched,
+    input logic [63:0] rcv_chunk_addr,
+    input logic [12:0] rcv_chunk_bytes,
+    input logic rcv_cpl_valid,
+    input logic rsv_rcv_cpl_ready,
+    input logic [5:0] rcv_cpl_sched,
+    input logic [14:0] rcv_cpl_vertex,
+    input logic xp_rcv_rd_done_valid,
+    input logic write_event,
+    input logic full_valid,
+    input logic read_in_ready,
+    input logic write_in_ready,
+    input logic fullq_in_ready,
+    input logic ctl_push,
+    input logic ctl_in_ready,
+    input logic cpl_push,
+    input logic cpl_in_ready,
+    input logic index_push,
+    input logic index_in_ready,
+    input logic unpost_push,
+    input logic unpost_in_ready,
+    input logic op_valid_s1,
+    input logic [3:0] op_s1,
+    input logic [2:0] old_st,
+    input logic do_retire,
+    input logic do_free,
+    input logic [7:0] match_count_q,
+    input logic [7:0] decision_count_q
+);
+
+  localparam int INIT_BOUND = 4096 + 1;
+  localparam logic [3:0] OP_POST = 4'd1;
+  localparam logic [3:0] OP_START = 4'd3;
+  localparam logic [2:0] ST_FREE = 3'd0;
+
+  logic [31:0] init_cycles_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_cycles_q <= '0;
+    else if (!rcv_init_done) init_cycles_q <= init_cycles_q + 1;
+  end
+
+  // nothing moves before the clearing pass ends
+  a_init_bound : assert property (@(posedge clk) disable iff (!rst_n) init_cycles_q <= INIT_BOUND);
+  a_init_holds : assert property (@(posedge clk) disable iff (!rst_n) rcv_init_done |=> rcv_init_done);
+  a_quiet_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rcv_init_done |-> !rcv_dsp_ready && !rcv_msg_ready && !rcv_post_valid && !rcv_match_valid
+      && !rcv_unpost_valid && !rcv_ctl_valid && !rcv_rd_valid && !rcv_chunk_valid && !rcv_cpl_valid);
+
+  // valid held until ready, payload stable
+  a_post_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_post_valid && !mat_post_ready |=> rcv_post_valid && $stable(rcv_post_slot)
+      && $stable(rcv_post_sched) && $stable(rcv_post_comm) && $stable(rcv_post_rank) && $stable(rcv_post_tag));
+  a_match_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_match_valid && !mat_match_ready |=> rcv_match_valid && $stable(rcv_match_comm)
+      && $stable(rcv_match_rank) && $stable(rcv_match_tag) && $stable(rcv_match_id));
+  a_unpost_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_unpost_valid && !mat_unpost_ready |=> rcv_unpost_valid && $stable(rcv_unpost_slot));
+  a_ctl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_ctl_valid && !xp_rcv_ctl_ready |=> rcv_ctl_valid && $stable(rcv_ctl_peer) && $stable(rcv_ctl_sched)
+      && $stable(rcv_ctl_data));
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_rd_valid && !xp_rcv_rd_ready |=> rcv_rd_valid && $stable(rcv_rd_peer) && $stable(rcv_rd_sched)
+      && $stable(rcv_rd_slot) && $stable(rcv_rd_remote_addr) && $stable(rcv_rd_local_addr)
+      && $stable(rcv_rd_bytes) && $stable(rcv_rd_reduce) && $stable(rcv_rd_chunk));
+  a_chunk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_chunk_valid && !mov_chunk_ready |=> rcv_chunk_valid && $stable(rcv_chunk_sched)
+      && $stable(rcv_chunk_addr) && $stable(rcv_chunk_bytes));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_cpl_valid && !rsv_rcv_cpl_ready |=> rcv_cpl_valid && $stable(rcv_cpl_sched) && $stable(rcv_cpl_vertex));
+
+  // queues never overflow
+  a_read_done_room : assert property (@(posedge clk) disable iff (!rst_n) xp_rcv_rd_done_valid |-> read_in_ready);
+  a_write_done_room : assert property (@(posedge clk) disable iff (!rst_n) write_event |-> write_in_ready);
+  a_full_room : assert property (@(posedge clk) disable iff (!rst_n) full_valid |-> fullq_in_ready);
+  a_ctl_room : assert property (@(posedge clk) disable iff (!rst_n) ctl_push |-> ctl_in_ready);
+  a_cpl_room : assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> cpl_in_ready);
+  a_index_room : assert property (@(posedge clk) disable iff (!rst_n) index_push |-> index_in_ready);
+  a_unpost_room : assert property (@(posedge clk) disable iff (!rst_n) unpost_push |-> unpost_in_ready);
+
+  // pieces are 1 to 2,048 bytes inside one 2 KB block of the local buffer
+  a_piece_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_rd_valid |-> rcv_rd_bytes != 0 && rcv_rd_bytes <= 13'd2048);
+  a_piece_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_rd_valid |-> {2'b00, rcv_rd_local_addr[10:0]} + rcv_rd_bytes <= 13'd2048);
+  a_chunk_piece_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_chunk_valid |-> rcv_chunk_bytes != 0 && rcv_chunk_bytes <= 13'd2048);
+  a_no_chunk_and_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rcv_chunk_valid && rcv_rd_valid));
+
+  // a post takes a free slot, and the matcher only starts receives it holds
+  a_post_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s1 && op_s1 == OP_POST |-> old_st == ST_FREE);
+  a_start_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s1 && op_s1 == OP_START |-> !do_retire);
+  a_decisions_follow_requests :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (match_count_q - decision_count_q) <= 8'd8);
+
+  wire unused_checker = dsp_rcv_valid | xp_rcv_msg_valid | do_free;
+
+endmodule
+
+bind mdo_recv recv_checker u_recv_checker (.*);

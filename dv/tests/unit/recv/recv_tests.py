@@ -1,0 +1,378 @@
+"""Receive engine unit tests against the receiver rules and the port models in recv_env."""
+
+import cocotb
+
+from mdo_defs import D
+from recv_env import ABORT_BOUND, Env, Recv, message, pieces_of
+
+PEER = 0x0123
+COMM = 5
+
+
+async def bench(dut, seed):
+    env = Env(dut, seed=seed)
+    await env.start()
+    return env
+
+
+def recv(vertex, tag, length, addr_b, sched=1, rank=3, peer=PEER, **kw):
+    return Recv(sched=sched, vertex=vertex, comm=COMM, rank=rank, peer=peer, tag=tag, length=length,
+                addr_b=addr_b, **kw)
+
+
+def snd(sslot, sgen, tag, length, addr, rank=3, dst=9):
+    return dict(comm=COMM, src=rank, dst=dst, tag=tag, sslot=sslot, sgen=sgen, length=length, addr=addr)
+
+
+async def finish(env, r):
+    """Wait for FIN, check the transfer, answer FIN_ACK and expect exactly one completion."""
+    fin = await env.wait_fin(r)
+    env.check_transfer(r, fin, since=r.post_cycle)
+    env.check_rcv_rdy(r, fin["rgen"])
+    count = len([c for c in env.cpls if c[2] == r.vertex])
+    await env.fin_ack(r, fin)
+    await env.wait_for(lambda: len([c for c in env.cpls if c[2] == r.vertex]) > count, what="completion")
+    assert [c[1] for c in env.cpls if c[2] == r.vertex][-1] == r.sched
+    env.rules.finish(r)
+    return fin
+
+
+def no_aborts(env):
+    assert not env.aborts, f"unexpected abort reports {env.aborts}"
+
+
+@cocotb.test()
+async def test_post_and_rcv_rdy(dut):
+    """Posts reach the matcher with the descriptor fields and each records one RCV_RDY."""
+    env = await bench(dut, 1)
+    recvs = [recv(10 + i, 0x100 + i, 512, 0x10000 + 0x1000 * i, sched=i % 3, rank=2 + i) for i in range(6)]
+    for r in recvs:
+        await env.post(r)
+    for r, post in zip(recvs, env.posts):
+        assert (post["sched"], post["comm"], post["rank"], post["tag"]) == (r.sched, r.comm, r.rank, r.tag)
+        assert post["any_source"] == 0 and post["any_tag"] == 0
+    await env.wait_for(lambda: len(env.ctl_of(D.MSG_RCV_RDY)) == 6, what="six RCV_RDY")
+    for r in recvs:
+        (rdy,) = env.ctl_of(D.MSG_RCV_RDY, r.slot)
+        assert rdy["rgen"] >> 8 == env.incarnation
+        env.check_rcv_rdy(r, rdy["rgen"])
+    dut._log.info("six posts with RCV_RDY checked")
+
+    # wildcard receives are handed back unposted
+    wild = recv(40, 0x200, 64, 0x40000, sched=4, any_source=1)
+    env.dsp_queue.append(wild)
+    await env.wait_for(lambda: any(b[2] == 40 for b in env.backs), what="wildcard hand-back")
+    assert [b[1] for b in env.backs if b[2] == 40] == [4]
+    assert len(env.posts) == 6
+
+    # a post refused by the matcher frees its slot and goes back; the slot's next use advances the count
+    env.mat_refuse_tags.add(0xBAD)
+    refused = recv(41, 0xBAD, 64, 0x50000, sched=5)
+    await env.post(refused)
+    await env.wait_for(lambda: any(b[2] == 41 for b in env.backs), what="refused hand-back")
+    await env.cycles(10)
+    assert not (env.busy >> 5) & 1, "refused post still holds its slot"
+    again = recv(42, 0x300, 64, 0x60000, sched=5)
+    await env.post(again)
+    assert again.slot == refused.slot, "lowest free slot expected for the reuse check"
+    await env.wait_for(lambda: env.ctl_of(D.MSG_RCV_RDY, again.slot), what="RCV_RDY after reuse")
+    first = [p for p in env.posts if p["slot"] == refused.slot]
+    assert len(first) == 2
+    dut._log.info("hand-backs checked, slot %d reused", again.slot)
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_snd_rdy_before_and_after_post(dut):
+    """A SND_RDY that matches nothing is dropped and counted; after the post it starts the receive."""
+    env = await bench(dut, 2)
+    m = snd(7, 0x123, 0x77, 5000, 0x9000_0100)
+    outcome = await env.announce(PEER, **m)
+    assert outcome == "unmatched"
+    await env.wait_for(lambda: env.unmatched == 1, what="unmatched count")
+    r = recv(20, 0x77, 8192, 0x20080)
+    await env.post(r)
+    assert not env.reads
+    outcome = await env.announce(PEER, **m)
+    assert outcome is r
+    await finish(env, r)
+    await env.wait_for(lambda: env.busy == 0, what="busy low", limit=ABORT_BOUND)
+    assert env.unmatched == 1
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_ack_takes_earliest(dut):
+    """An ACK's receive slot is a hint: the earliest posted receive of the envelope starts."""
+    env = await bench(dut, 3)
+    r1 = recv(30, 0x55, 4096, 0x30000)
+    r2 = recv(31, 0x55, 4096, 0x38000)
+    await env.post(r1)
+    await env.post(r2)
+    outcome = await env.announce(PEER, kind=D.MSG_ACK, rslot=r2.slot, rgen=0, **snd(3, 0x10, 0x55, 3000, 0x7000))
+    assert outcome is r1
+    await finish(env, r1)
+    outcome = await env.announce(PEER, kind=D.MSG_ACK, rslot=r2.slot, rgen=0, **snd(4, 0x11, 0x55, 100, 0x8000))
+    assert outcome is r2
+    await finish(env, r2)
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_duplicate_announcements(dut):
+    """A second SND_RDY of one send, within the pipeline latency or after it, removes no receive."""
+    env = await bench(dut, 4)
+    r1 = recv(50, 0x66, 6000, 0x50000)
+    r2 = recv(51, 0x66, 6000, 0x60000)
+    await env.post(r1)
+    await env.post(r2)
+    m = snd(9, 0x201, 0x66, 4500, 0xA000)
+    env.auto_complete = False
+    first = env.rules.announce(PEER, dict(m, type=D.MSG_SND_RDY))
+    second = env.rules.announce(PEER, dict(m, type=D.MSG_SND_RDY))
+    assert first is r1 and second == "duplicate"
+    env.msg_queue.append((message(D.MSG_SND_RDY, **m), PEER))
+    env.msg_queue.append((message(D.MSG_SND_RDY, **m), PEER))
+    await env.wait_for(lambda: len(env.msg_taken) == 2, what="both messages taken")
+    await env.cycles(60)
+    assert {p["slot"] for p in env.reads} == {r1.slot}
+    assert [p["slot"] for p in env.mat_posted] == [r2.slot], "duplicate removed the second receive"
+    assert env.unmatched == 0
+    dut._log.info("duplicate inside the latency dropped")
+
+    # after the start, with its reads still out
+    outcome = await env.announce(PEER, **m)
+    assert outcome == "duplicate"
+    await env.cycles(60)
+    assert [p["slot"] for p in env.mat_posted] == [r2.slot]
+    assert {p["slot"] for p in env.reads} == {r1.slot}
+    env.auto_complete = True
+    env.release_held()
+    await finish(env, r1)
+    dut._log.info("duplicate after the start dropped")
+
+    outcome = await env.announce(PEER, **snd(10, 0x202, 0x66, 2000, 0xB000))
+    assert outcome is r2
+    await finish(env, r2)
+    assert env.unmatched == 0
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_piece_cutting(dut):
+    """Lengths of 1 to 9,000 bytes at offsets that cross 2 KB boundaries, several receives at once."""
+    env = await bench(dut, 5)
+    cases = [(1, 0), (127, 128), (128, 1920), (129, 1920), (2047, 0), (2048, 0), (2048, 128), (2049, 1920),
+             (4096, 384), (6000, 1664), (9000, 1920), (9000, 0), (7777, 640)]
+    batch = []
+    for index, (length, offset) in enumerate(cases):
+        r = recv(100 + index, 0x1000 + index, 9216, 0x100000 * (index + 1) + offset, sched=index % 4)
+        await env.post(r)
+        batch.append((r, length))
+    sslot = 100
+    for r, length in batch:
+        outcome = await env.announce(PEER, **snd(sslot, 0x300 + sslot, r.tag, length, 0x7700_0000 + 0x40 * sslot))
+        assert outcome is r
+        sslot += 1
+    for r, length in batch:
+        await finish(env, r)
+        dut._log.info("length %d at local 0x%x: %d pieces", length, r.addr_b,
+                      len(pieces_of(r.addr_b, 0, length)))
+    await env.wait_for(lambda: env.busy == 0, what="busy low", limit=ABORT_BOUND)
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_fin_waits_for_reads_and_writes(dut):
+    """FIN is recorded only after the last read completion and the last write response."""
+    env = await bench(dut, 6)
+    env.auto_complete = False
+    r = recv(60, 0x88, 8000, 0x80400)
+    await env.post(r)
+    await env.announce(PEER, **snd(12, 0x44, 0x88, 7000, 0xC000))
+    expected = len(pieces_of(r.addr_b, 0, 7000))
+    await env.wait_for(lambda: len(env.held_pieces) == expected, what="all pieces issued")
+    await env.cycles(100)
+    assert not env.ctl_of(D.MSG_FIN, r.slot)
+    env.auto_complete = True
+    env.release_held(delay=5)
+    await finish(env, r)
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_stale_fin_ack(dut):
+    """A FIN_ACK at another generation, or after the slot was freed, is dropped and counted."""
+    env = await bench(dut, 7)
+    r = recv(70, 0x99, 300, 0x90000)
+    await env.post(r)
+    await env.announce(PEER, **snd(13, 0x45, 0x99, 300, 0xD000))
+    fin = await env.wait_fin(r)
+    await env.fin_ack(r, fin, gen=(fin["rgen"] + 1) & 0xFFF)
+    await env.wait_for(lambda: env.stale == 1, what="stale count")
+    await env.cycles(20)
+    assert not env.cpls
+    await env.fin_ack(r, fin)
+    await env.wait_for(lambda: len(env.cpls) == 1, what="completion")
+    await env.fin_ack(r, fin)
+    await env.wait_for(lambda: env.stale == 2, what="second stale count")
+    await env.cycles(20)
+    assert len(env.cpls) == 1
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_reduce_chunks(dut):
+    """A reduce receive reserves a chunk and reads its operand before each piece's RDMA read."""
+    env = await bench(dut, 8)
+    a = recv(80, 0xA1, 9000, 0x200300, reduce=True, fmt=D.FMT_BF16, op=2, sat=1, addr_a=0x300780)
+    b = recv(81, 0xA2, 4096, 0x210000, reduce=True, fmt=D.FMT_FP32, op=0, sat=0, addr_a=0x320000, sched=2)
+    await env.post(a)
+    await env.post(b)
+    await env.announce(PEER, **snd(20, 0x50, 0xA1, 8998, 0xE000))
+    await env.announce(PEER, **snd(21, 0x51, 0xA2, 4096, 0xF000))
+    await finish(env, a)
+    await finish(env, b)
+    assert len(env.chunks) == len(pieces_of(a.addr_b, 0, 8998)) + len(pieces_of(b.addr_b, 0, 4096))
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_truncation(dut):
+    """A longer send, or a reduce send of a partial element, moves no data and aborts with TRUNCATED."""
+    env = await bench(dut, 9)
+    r = recv(90, 0xB1, 1000, 0xA0000, sched=7)
+    await env.post(r)
+    await env.announce(PEER, **snd(22, 0x60, 0xB1, 1001, 0x1000))
+    fin = await env.wait_fin(r)
+    assert env.aborts and env.aborts[0][1:] == (7, D.ERR_TRUNCATED)
+    assert not env.reads_of(r.slot)
+    assert fin["sslot"] == 22
+    env.aborting = 1 << 7
+    await env.wait_for(lambda: not (env.busy >> 7) & 1, what="truncated slot freed", limit=ABORT_BOUND)
+    env.aborting = 0
+    assert not env.cpls
+
+    q = recv(91, 0xB2, 1000, 0xB0000, sched=8, reduce=True, fmt=D.FMT_FP32, addr_a=0xC0000)
+    await env.post(q)
+    await env.announce(PEER, **snd(23, 0x61, 0xB2, 998, 0x2000))
+    await env.wait_fin(q)
+    assert env.aborts[-1][1:] == (8, D.ERR_TRUNCATED)
+    assert not env.reads_of(q.slot)
+    env.aborting = 1 << 8
+    await env.wait_for(lambda: not (env.busy >> 8) & 1, what="truncated reduce freed", limit=ABORT_BOUND)
+    env.aborting = 0
+    assert sorted(c["id"] for c in env.chunks) == sorted(f[1] for f in env.chunk_frees), \
+        "prefetched operand chunks of a truncated receive must be freed"
+    dut._log.info("truncation checked")
+
+
+@cocotb.test()
+async def test_abort_posted(dut):
+    """An aborting posted receive leaves the matcher; it owes RCV_CANCEL only if its RCV_RDY left."""
+    env = await bench(dut, 10)
+    left = recv(110, 0xC1, 64, 0xD0000, sched=3)
+    await env.post(left)
+    await env.wait_for(lambda: env.ctl_of(D.MSG_RCV_RDY, left.slot), what="RCV_RDY left")
+    gen = env.ctl_of(D.MSG_RCV_RDY, left.slot)[0]["rgen"]
+    env.aborting = 1 << 3
+    await env.wait_for(lambda: env.ctl_of(D.MSG_RCV_CANCEL, left.slot), what="RCV_CANCEL", limit=ABORT_BOUND)
+    (cancel,) = env.ctl_of(D.MSG_RCV_CANCEL, left.slot)
+    assert cancel["rgen"] == gen and cancel["peer"] == left.peer
+    assert (left.slot,) in [(u[1],) for u in env.unposts]
+    assert not any(p["slot"] == left.slot for p in env.mat_posted)
+    await env.wait_for(lambda: not (env.busy >> 3) & 1, what="busy low", limit=ABORT_BOUND)
+    env.aborting = 0
+    dut._log.info("posted receive with RCV_RDY gone cancelled")
+
+    # fill the control queue so the last RCV_RDY stays pending, then abort its schedule
+    env.ctl_ready_p = 0.0
+    others = [recv(120 + i, 0xD0 + i, 64, 0xE0000 + 0x1000 * i, sched=4) for i in range(4)]
+    for r in others:
+        await env.post(r)
+    pending = recv(130, 0xE1, 64, 0xF0000, sched=6)
+    await env.post(pending)
+    await env.cycles(30)
+    env.aborting = 1 << 6
+    await env.wait_for(lambda: not (env.busy >> 6) & 1, what="busy low", limit=ABORT_BOUND)
+    env.aborting = 0
+    env.ctl_ready_p = 0.8
+    await env.wait_for(lambda: len(env.ctl_of(D.MSG_RCV_RDY)) >= 5, what="queued RCV_RDY drained")
+    await env.cycles(50)
+    sent = env.ctl_of(D.MSG_RCV_RDY, pending.slot)
+    cancels = env.ctl_of(D.MSG_RCV_CANCEL, pending.slot)
+    assert len(cancels) == len(sent), "RCV_CANCEL must follow exactly a RCV_RDY that left"
+    for c, s in zip(cancels, sent):
+        assert s["cycle"] < c["cycle"]
+    assert any(u[1] == pending.slot for u in env.unposts)
+    dut._log.info("pending RCV_RDY %s", "cancelled" if not sent else "left first")
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_abort_started(dut):
+    """An aborting started receive stops issuing, waits for its reads, sends FIN and frees its slot."""
+    env = await bench(dut, 11)
+    env.auto_complete = False
+    env.credits = 2
+    r = recv(140, 0xF1, 9000, 0x400000, sched=9)
+    await env.post(r)
+    await env.announce(PEER, **snd(30, 0x70, 0xF1, 9000, 0x5000))
+    await env.wait_for(lambda: len(env.held_pieces) == 2, what="two pieces out")
+    env.aborting = 1 << 9
+    await env.cycles(50)
+    env.credits = 24
+    env.auto_complete = True
+    env.release_held(delay=10)
+    fin = await env.wait_fin(r)
+    issued = env.reads_of(r.slot)
+    assert len(issued) <= 3 < len(pieces_of(r.addr_b, 0, 9000))
+    last_rd = max(p["rd_cycle"] for p in issued)
+    assert fin["cycle"] > last_rd
+    await env.wait_for(lambda: not (env.busy >> 9) & 1, what="slot freed", limit=ABORT_BOUND)
+    env.aborting = 0
+    assert not env.cpls
+    dut._log.info("aborted after %d of %d pieces", len(issued), len(pieces_of(r.addr_b, 0, 9000)))
+
+    # the slot is free again: a later FIN_ACK for it is stale
+    await env.fin_ack(r, fin)
+    await env.wait_for(lambda: env.stale == 1, what="stale FIN_ACK")
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_prefetch_limit(dut):
+    """Reduce receives prefetch the operands of their first 8 pieces at post, 32 chunks at most in all."""
+    env = await bench(dut, 12)
+    group = [recv(150 + i, 0x400 + i, 9 * 2048, 0x800000 + 0x10000 * i, sched=10 + (i > 0), reduce=True,
+                  fmt=D.FMT_FP32, addr_a=0xA00000 + 0x10000 * i + 0x80) for i in range(6)]
+    for r in group:
+        await env.post(r)
+    await env.cycles(300)
+    assert len(env.chunks) == 32, f"{len(env.chunks)} chunks prefetched"
+    for r in group[:4]:
+        mine = [c for c in env.chunks if c["sched"] == r.sched and r.addr_a <= c["addr"] < r.addr_a + r.length]
+        expected = pieces_of(r.addr_b, 0, r.length)[:8]
+        assert [(c["addr"] - r.addr_a, c["bytes"]) for c in mine] == \
+            [(local - r.addr_b, size) for local, _, size in expected]
+    dut._log.info("prefetch stopped at 32 chunks")
+
+    first = group[0]
+    before = len(env.chunks)
+    await env.announce(PEER, **snd(40, 0x90, first.tag, first.length, 0x3000))
+    await finish(env, first)
+    assert len(env.chunks) == before + 1, "only the ninth piece reserves at issue time"
+    dut._log.info("prefetched chunks used by the first receive")
+
+    # aborting the posted receives frees their prefetched chunks at once
+    env.aborting = 1 << 11
+    await env.wait_for(lambda: not (env.busy >> 11) & 1, what="busy low", limit=ABORT_BOUND)
+    env.aborting = 0
+    assert len(env.chunk_frees) == 24, f"{len(env.chunk_frees)} chunks freed"
+    held = {c["id"] for c in env.chunks} - {p["chunk"] for p in env.reads}
+    assert held == {f[1] for f in env.chunk_frees}
+    late = recv(160, 0x4F0, 9 * 2048, 0x900000, sched=12, reduce=True, fmt=D.FMT_FP32, addr_a=0xB00000)
+    await env.post(late)
+    await env.cycles(200)
+    assert len(env.chunks) == before + 1 + 8, "freed chunks go back to the pool for new prefetches"
+    no_aborts(env)

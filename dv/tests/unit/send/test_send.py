@@ -1,0 +1,15 @@
+"""Send protocol engine unit testbench."""
+
+from pathlib import Path
+
+from mdo_build import ROOT, rtl_files, run
+
+HERE = Path(__file__).resolve().parent
+SOURCES = rtl_files(["mdo_ram_sp", "mdo_fifo", "mdo_hash_index", "mdo_send_list", "mdo_send"]) + [
+    ROOT / "dv" / "sva" / "hash_index_checker.sv",
+    ROOT / "dv" / "sva" / "send_checker.sv",
+]
+
+
+def test_send():
+    run("send/unit", "mdo_send", SOURCES, "send_tests", HERE)

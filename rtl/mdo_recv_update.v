@@ -1,0 +1,418 @@
+// Receive slot word update
+
+module mdo_recv_update (
+    op_s1,
+    slot_s1,
+    word_s1,
+    abt_aborting,
+    csr_incarnation,
+    pay_sched_s1,
+    pay_vertex_s1,
+    pay_peer_s1,
+    pay_comm_s1,
+    pay_rank_s1,
+    pay_tag_s1,
+    pay_length_s1,
+    pay_reduce_s1,
+    pay_format_s1,
+    pay_ok_s1,
+    pay_send_slot_s1,
+    pay_gen_s1,
+    pay_send_gen_s1,
+    pay_dst_s1,
+    pay_issued_s1,
+    unpost_in_ready,
+    index_count,
+    word_new_s1,
+    do_free,
+    do_delete,
+    do_back,
+    do_cpl,
+    do_stale,
+    do_abort,
+    abort_code,
+    do_insert,
+    do_retire,
+    do_unpost,
+    do_ctl,
+    do_xfer_write,
+    owe_set_s1,
+    owe_clear_s1,
+    issue_set_s1,
+    ctl_data_s1,
+    ctl_peer_s1
+);
+
+  `include "mdo_limits.vh"
+  `include "mdo_formats.vh"
+  `include "mdo_msg.vh"
+
+  // slot states
+  localparam ST_FREE = 3'd0;
+  localparam ST_POSTING = 3'd1;
+  localparam ST_POSTED = 3'd2;
+  localparam ST_UNPOSTING = 3'd3;
+  localparam ST_STARTED = 3'd4;
+  localparam ST_FINWAIT = 3'd5;
+
+  // pending message of a slot
+  localparam OWE_NONE = 2'd0;
+  localparam OWE_RCV_RDY = 2'd1;
+  localparam OWE_FIN = 2'd2;
+  localparam OWE_CANCEL = 2'd3;
+
+  // slot pipeline operations
+  localparam OP_INIT = 4'd0;
+  localparam OP_POST = 4'd1;
+  localparam OP_POST_DONE = 4'd2;
+  localparam OP_START = 4'd3;
+  localparam OP_FIN_ACK = 4'd4;
+  localparam OP_FULL = 4'd5;
+  localparam OP_READ_DONE = 4'd6;
+  localparam OP_WRITE_DONE = 4'd7;
+  localparam OP_END = 4'd8;
+  localparam OP_UNPOSTED = 4'd9;
+  localparam OP_DRAIN = 4'd10;
+  localparam OP_SWEEP = 4'd11;
+
+  // slot word
+  localparam SW_ST = 0;
+  localparam SW_OWE = 3;
+  localparam SW_SCHED = 5;
+  localparam SW_VERTEX = 11;
+  localparam SW_GEN = 26;
+  localparam SW_PEER = 38;
+  localparam SW_SPEER = 54;
+  localparam SW_COMM = 70;
+  localparam SW_RANK = 76;
+  localparam SW_DST = 92;
+  localparam SW_TAG = 108;
+  localparam SW_LENGTH = 140;
+  localparam SW_REDUCE = 172;
+  localparam SW_FORMAT = 173;
+  localparam SW_SSLOT = 176;
+  localparam SW_SGEN = 188;
+  localparam SW_ISSUED = 200;
+  localparam SW_END = 212;
+  localparam SW_RDONE = 213;
+  localparam SW_WDONE = 225;
+  localparam SLOT_WORD_W = 237;
+
+  input wire [3:0] op_s1;
+  input wire [MDO_SLOT_W-1:0] slot_s1;
+  input wire [SLOT_WORD_W-1:0] word_s1;
+  input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input wire [MDO_INCARNATION_W-1:0] csr_incarnation;
+  input wire [MDO_SCHED_W-1:0] pay_sched_s1;
+  input wire [MDO_VERTEX_W-1:0] pay_vertex_s1;
+  input wire [MDO_PEER_W-1:0] pay_peer_s1;
+  input wire [MDO_COMM_W-1:0] pay_comm_s1;
+  input wire [MDO_RANK_W-1:0] pay_rank_s1;
+  input wire [MDO_TAG_W-1:0] pay_tag_s1;
+  input wire [MDO_LEN_W-1:0] pay_length_s1;
+  input wire pay_reduce_s1;
+  input wire [MDO_FMT_W-1:0] pay_format_s1;
+  input wire pay_ok_s1;
+  input wire [MDO_SLOT_W-1:0] pay_send_slot_s1;
+  input wire [MDO_GEN_W-1:0] pay_gen_s1;
+  input wire [MDO_GEN_W-1:0] pay_send_gen_s1;
+  input wire [MDO_RANK_W-1:0] pay_dst_s1;
+  input wire [MDO_SLOT_W-1:0] pay_issued_s1;
+  input wire unpost_in_ready;
+  input wire [2:0] index_count;
+  output reg [SLOT_WORD_W-1:0] word_new_s1;
+  output reg do_free;
+  output reg do_delete;
+  output reg do_back;
+  output reg do_cpl;
+  output reg do_stale;
+  output reg do_abort;
+  output reg [MDO_ERR_W-1:0] abort_code;
+  output reg do_insert;
+  output reg do_retire;
+  output reg do_unpost;
+  output reg do_ctl;
+  output reg do_xfer_write;
+  output reg owe_set_s1;
+  output reg owe_clear_s1;
+  output reg issue_set_s1;
+  output reg [255:0] ctl_data_s1;
+  output reg [MDO_PEER_W-1:0] ctl_peer_s1;
+
+  wire [2:0] old_st = word_s1[SW_ST+:3];
+  wire [1:0] old_owe = word_s1[SW_OWE+:2];
+  wire [MDO_SCHED_W-1:0] old_sched = word_s1[SW_SCHED+:MDO_SCHED_W];
+  wire [MDO_GEN_W-1:0] old_gen = word_s1[SW_GEN+:MDO_GEN_W];
+  wire [MDO_LEN_W-1:0] old_length = word_s1[SW_LENGTH+:MDO_LEN_W];
+  wire old_reduce = word_s1[SW_REDUCE];
+  wire [MDO_FMT_W-1:0] old_format = word_s1[SW_FORMAT+:MDO_FMT_W];
+  wire [MDO_SLOT_W-1:0] old_send_slot = word_s1[SW_SSLOT+:MDO_SLOT_W];
+  wire [MDO_GEN_W-1:0] old_send_gen = word_s1[SW_SGEN+:MDO_GEN_W];
+  wire [MDO_PEER_W-1:0] old_speer = word_s1[SW_SPEER+:MDO_PEER_W];
+  wire old_aborting = abt_aborting[old_sched];
+
+  // A sender length above the receive length, or not a whole number of
+  // elements of a reduce, moves no data and aborts the receiving schedule.
+  reg misaligned;
+  always @(*) begin
+    case (old_format)
+      MDO_FMT_BF16, MDO_FMT_FP16: misaligned = pay_length_s1[0];
+      MDO_FMT_FP32, MDO_FMT_INT32: misaligned = |pay_length_s1[1:0];
+      MDO_FMT_FP64, MDO_FMT_INT64: misaligned = |pay_length_s1[2:0];
+      default: misaligned = 1'b0;
+    endcase
+  end
+  wire truncated = (pay_length_s1 > old_length) | (old_reduce & misaligned);
+
+  // effects of stage 1
+  reg [2:0] new_st;
+  reg [1:0] new_owe;
+  reg [MDO_GEN_W-1:0] new_gen;
+  reg [MDO_SLOT_W-1:0] new_issued;
+  reg new_end;
+  reg [MDO_SLOT_W-1:0] new_rdone;
+  reg [MDO_SLOT_W-1:0] new_wdone;
+  reg [1:0] ctl_kind;
+  reg live_slot;
+
+  always @(*) begin
+    word_new_s1 = word_s1;
+    new_st = old_st;
+    new_owe = old_owe;
+    new_gen = old_gen;
+    new_issued = word_s1[SW_ISSUED+:MDO_SLOT_W];
+    new_end = word_s1[SW_END];
+    new_rdone = word_s1[SW_RDONE+:MDO_SLOT_W];
+    new_wdone = word_s1[SW_WDONE+:MDO_SLOT_W];
+    do_free = 1'b0;
+    do_delete = 1'b0;
+    do_back = 1'b0;
+    do_cpl = 1'b0;
+    do_stale = 1'b0;
+    do_abort = 1'b0;
+    abort_code = MDO_ERR_TRUNCATED;
+    do_insert = 1'b0;
+    do_retire = 1'b0;
+    do_unpost = 1'b0;
+    do_ctl = 1'b0;
+    ctl_kind = OWE_NONE;
+    do_xfer_write = 1'b0;
+    owe_set_s1 = 1'b0;
+    owe_clear_s1 = 1'b0;
+    issue_set_s1 = 1'b0;
+    live_slot = 1'b1;
+
+    case (op_s1)
+      OP_INIT: begin
+        word_new_s1 = {SLOT_WORD_W{1'b0}};
+        new_st = ST_FREE;
+        new_owe = OWE_NONE;
+        new_gen = {MDO_GEN_W{1'b0}};
+        new_end = 1'b0;
+        new_issued = {MDO_SLOT_W{1'b0}};
+        new_rdone = {MDO_SLOT_W{1'b0}};
+        new_wdone = {MDO_SLOT_W{1'b0}};
+        live_slot = 1'b0;
+      end
+
+      OP_POST: begin
+        new_st = ST_POSTING;
+        new_owe = OWE_NONE;
+        new_gen = {csr_incarnation, old_gen[MDO_GEN_COUNT_W-1:0]};
+        word_new_s1[SW_SCHED+:MDO_SCHED_W] = pay_sched_s1;
+        word_new_s1[SW_VERTEX+:MDO_VERTEX_W] = pay_vertex_s1;
+        word_new_s1[SW_PEER+:MDO_PEER_W] = pay_peer_s1;
+        word_new_s1[SW_COMM+:MDO_COMM_W] = pay_comm_s1;
+        word_new_s1[SW_RANK+:MDO_RANK_W] = pay_rank_s1;
+        word_new_s1[SW_TAG+:MDO_TAG_W] = pay_tag_s1;
+        word_new_s1[SW_DST+:MDO_RANK_W] = pay_dst_s1;
+        word_new_s1[SW_LENGTH+:MDO_LEN_W] = pay_length_s1;
+        word_new_s1[SW_REDUCE] = pay_reduce_s1;
+        word_new_s1[SW_FORMAT+:MDO_FMT_W] = pay_format_s1;
+        new_end = 1'b0;
+        new_issued = {MDO_SLOT_W{1'b0}};
+        new_rdone = {MDO_SLOT_W{1'b0}};
+        new_wdone = {MDO_SLOT_W{1'b0}};
+        live_slot = 1'b0;
+      end
+
+      OP_POST_DONE: begin
+        if (old_st == ST_POSTING) begin
+          if (pay_ok_s1) begin
+            new_st = ST_POSTED;
+            new_owe = OWE_RCV_RDY;
+            owe_set_s1 = 1'b1;
+          end else begin
+            do_free = 1'b1;
+            do_back = 1'b1;
+          end
+        end
+      end
+
+      OP_START: begin
+        if ((old_st == ST_POSTED) || (old_st == ST_UNPOSTING)) begin
+          new_st = ST_STARTED;
+          if (old_owe == OWE_RCV_RDY) begin
+            new_owe = OWE_NONE;
+            owe_clear_s1 = 1'b1;
+          end
+          word_new_s1[SW_SPEER+:MDO_PEER_W] = pay_peer_s1;
+          word_new_s1[SW_SSLOT+:MDO_SLOT_W] = pay_send_slot_s1;
+          word_new_s1[SW_SGEN+:MDO_GEN_W] = pay_send_gen_s1;
+          word_new_s1[SW_DST+:MDO_RANK_W] = pay_dst_s1;
+          do_insert = 1'b1;
+          do_xfer_write = 1'b1;
+          if (truncated) begin
+            do_abort   = 1'b1;
+            abort_code = MDO_ERR_TRUNCATED;
+          end
+          if (truncated || old_aborting || (pay_length_s1 == {MDO_LEN_W{1'b0}})) begin
+            new_end = 1'b1;
+            new_issued = {MDO_SLOT_W{1'b0}};
+          end else begin
+            issue_set_s1 = 1'b1;
+          end
+        end else begin
+          do_retire = 1'b1;
+        end
+      end
+
+      OP_FIN_ACK: begin
+        if ((old_st == ST_FINWAIT) && (old_owe == OWE_NONE) && (old_gen == pay_gen_s1) &&
+            (old_send_slot == pay_send_slot_s1) && (old_send_gen == pay_send_gen_s1)) begin
+          do_free = 1'b1;
+          do_delete = 1'b1;
+          do_cpl = ~old_aborting;
+        end else begin
+          do_stale = 1'b1;
+        end
+      end
+
+      OP_FULL: begin
+        if ((old_st != ST_FREE) && (old_gen == pay_gen_s1)) begin
+          do_abort   = 1'b1;
+          abort_code = MDO_ERR_INDEX_FULL;
+        end
+      end
+
+      OP_READ_DONE: begin
+        if (old_st == ST_STARTED) begin
+          new_rdone = new_rdone + 1'b1;
+        end
+      end
+
+      OP_WRITE_DONE: begin
+        if (old_st == ST_STARTED) begin
+          new_wdone = new_wdone + 1'b1;
+        end
+      end
+
+      OP_END: begin
+        if (old_st == ST_STARTED) begin
+          new_end = 1'b1;
+          new_issued = pay_issued_s1;
+        end
+      end
+
+      OP_UNPOSTED: begin
+        if ((old_st == ST_UNPOSTING) && (old_gen == pay_gen_s1)) begin
+          if (old_owe == OWE_RCV_RDY) begin
+            owe_clear_s1 = 1'b1;
+            do_free = 1'b1;
+          end else begin
+            new_owe = OWE_CANCEL;
+            owe_set_s1 = 1'b1;
+          end
+        end
+      end
+
+      OP_DRAIN: begin
+        if (old_owe != OWE_NONE) begin
+          do_ctl = 1'b1;
+          ctl_kind = old_owe;
+          new_owe = OWE_NONE;
+          owe_clear_s1 = 1'b1;
+          if (old_owe == OWE_CANCEL) begin
+            do_free = 1'b1;
+          end
+          if ((old_owe == OWE_FIN) && old_aborting) begin
+            do_free   = 1'b1;
+            do_delete = 1'b1;
+          end
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    // Record FIN once every read has completed and every write has its
+    // B response. An aborting receive waits for its reads only.
+    if (live_slot && !do_free && (new_st == ST_STARTED) && new_end &&
+        (new_rdone == new_issued) && ((new_wdone == new_issued) || old_aborting)) begin
+      new_st = ST_FINWAIT;
+      new_owe = OWE_FIN;
+      owe_set_s1 = 1'b1;
+    end
+
+    // Apply the abort to a slot in a state that waits for nothing else.
+    // Both steps retry on a later visit when their queue is full.
+    if (live_slot && !do_free && old_aborting) begin
+      if ((new_st == ST_POSTED) && unpost_in_ready) begin
+        new_st = ST_UNPOSTING;
+        do_unpost = 1'b1;
+      end
+      if ((new_st == ST_FINWAIT) && (new_owe == OWE_NONE) && (index_count <= 3'd2)) begin
+        do_free   = 1'b1;
+        do_delete = 1'b1;
+      end
+    end
+
+    // free the slot and advance its reuse count
+    if (do_free) begin
+      new_st  = ST_FREE;
+      new_owe = OWE_NONE;
+      new_gen = {old_gen[MDO_GEN_W-1:MDO_GEN_COUNT_W], old_gen[MDO_GEN_COUNT_W-1:0] + 1'b1};
+    end
+
+    word_new_s1[SW_ST+:3] = new_st;
+    word_new_s1[SW_OWE+:2] = new_owe;
+    word_new_s1[SW_GEN+:MDO_GEN_W] = new_gen;
+    word_new_s1[SW_ISSUED+:MDO_SLOT_W] = new_issued;
+    word_new_s1[SW_END] = new_end;
+    word_new_s1[SW_RDONE+:MDO_SLOT_W] = new_rdone;
+    word_new_s1[SW_WDONE+:MDO_SLOT_W] = new_wdone;
+  end
+
+
+  always @(*) begin
+    ctl_data_s1 = 256'd0;
+    ctl_peer_s1 = word_s1[SW_PEER+:MDO_PEER_W];
+    ctl_data_s1[MDO_MSG_RCV_SLOT_LSB+:MDO_SLOT_W] = slot_s1;
+    ctl_data_s1[MDO_MSG_RCV_GEN_LSB+:MDO_GEN_W] = old_gen;
+    case (ctl_kind)
+      OWE_RCV_RDY: begin
+        ctl_data_s1[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W] = MDO_MSG_RCV_RDY;
+        ctl_data_s1[MDO_MSG_COMM_LSB+:MDO_COMM_W] = word_s1[SW_COMM+:MDO_COMM_W];
+        ctl_data_s1[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W] = word_s1[SW_RANK+:MDO_RANK_W];
+        ctl_data_s1[MDO_MSG_DST_RANK_LSB+:MDO_RANK_W] = word_s1[SW_DST+:MDO_RANK_W];
+        ctl_data_s1[MDO_MSG_TAG_LSB+:MDO_TAG_W] = word_s1[SW_TAG+:MDO_TAG_W];
+      end
+      OWE_FIN: begin
+        ctl_peer_s1 = old_speer;
+        ctl_data_s1[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W] = MDO_MSG_FIN;
+        ctl_data_s1[MDO_MSG_COMM_LSB+:MDO_COMM_W] = word_s1[SW_COMM+:MDO_COMM_W];
+        ctl_data_s1[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W] = word_s1[SW_RANK+:MDO_RANK_W];
+        ctl_data_s1[MDO_MSG_DST_RANK_LSB+:MDO_RANK_W] = word_s1[SW_DST+:MDO_RANK_W];
+        ctl_data_s1[MDO_MSG_TAG_LSB+:MDO_TAG_W] = word_s1[SW_TAG+:MDO_TAG_W];
+        ctl_data_s1[MDO_MSG_SND_SLOT_LSB+:MDO_SLOT_W] = old_send_slot;
+        ctl_data_s1[MDO_MSG_SND_GEN_LSB+:MDO_GEN_W] = old_send_gen;
+      end
+      default: begin
+        ctl_data_s1[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W] = MDO_MSG_RCV_CANCEL;
+      end
+    endcase
+  end
+
+
+endmodule
