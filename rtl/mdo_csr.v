@@ -277,11 +277,22 @@ module mdo_csr #(
   endfunction
 
   // AXI4-Lite handshakes
-  assign s_axil_awready = !aw_held_q;
-  assign s_axil_wready  = !w_held_q;
+  // Accept nothing while in reset; the readies rise one cycle after release.
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign s_axil_awready = live_q && !aw_held_q;
+  assign s_axil_wready  = live_q && !w_held_q;
   assign s_axil_bvalid  = b_valid_q;
   assign s_axil_bresp   = 2'b00;
-  assign s_axil_arready = !ar_pending_q && !r_valid_q;
+  assign s_axil_arready = live_q && !ar_pending_q && !r_valid_q;
   assign s_axil_rvalid  = r_valid_q;
   assign s_axil_rdata   = r_data_q;
   assign s_axil_rresp   = 2'b00;

@@ -1,0 +1,380 @@
+"""Transport model for the engine's five stream ports."""
+
+import heapq
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from mdo_defs import D
+from model.protocol import BULK_TAGS, CONTROL_TAGS, Completion, FaultPlan, Message, WorkRequest
+
+BEAT_BYTES = D.BEAT_BYTES
+CONTROL_POOL = len(CONTROL_TAGS)
+BULK_POOL = len(BULK_TAGS)
+
+
+def pauses(rng, busy):
+    """Endless pause flags, each set with probability busy."""
+    while True:
+        yield rng.random() < busy
+
+
+def response_beats(data, length):
+    """RDMA read response of `length` bytes as whole beats, zero padded."""
+    beats = -(-length // BEAT_BYTES)
+    return bytes(data[:length]) + bytes(beats * BEAT_BYTES - length), beats
+
+
+class CreditLedger:
+    """Work requests outstanding per class, checked against the loaded credits."""
+
+    def __init__(self):
+        self.limits = {"control": 0, "bulk": 0}
+        self.outstanding = {}
+        self.violations = []
+        self.issued = 0
+
+    @staticmethod
+    def kind(wr):
+        return "control" if wr.opcode == D.WR_SEND_INLINE else "bulk"
+
+    def load(self, control, bulk):
+        """CREDIT_LOAD: taken only while nothing is outstanding."""
+        if self.outstanding:
+            return False
+        self.limits = {"control": min(control, CONTROL_POOL), "bulk": min(bulk, BULK_POOL)}
+        return True
+
+    def in_use(self, kind):
+        return sum(1 for wr in self.outstanding.values() if self.kind(wr) == kind)
+
+    def issue(self, wr):
+        self.issued += 1
+        for problem in wr.problems():
+            self.violations.append(f"work request tag {wr.tag}: {problem}")
+        if wr.tag in self.outstanding:
+            self.violations.append(f"tag {wr.tag} reused while outstanding")
+        kind = self.kind(wr)
+        if self.in_use(kind) >= self.limits[kind]:
+            self.violations.append(f"{kind} work request tag {wr.tag} beyond {self.limits[kind]} credits")
+        self.outstanding[wr.tag] = wr
+
+    def complete(self, tag):
+        return self.outstanding.pop(tag, None)
+
+    def idle(self):
+        return not self.outstanding
+
+
+class Fabric:
+    """Routes control messages between endpoints by peer number.
+
+    Each (source, destination) channel keeps its order. Channels are served
+    in random order every cycle, so messages of different peers can pass
+    each other. An endpoint has deliver(source, message) and memory.
+    """
+
+    def __init__(self, clock, seed=1, latency=(4, 16), faults=None):
+        self.clock = clock
+        self.rng = random.Random(seed)
+        self.latency = latency
+        self.faults = faults or FaultPlan()
+        self.endpoints = {}
+        self.channels = {}
+        self.cycle = 0
+        self.violations = []
+        self.delivered = 0
+        cocotb.start_soon(self._run())
+
+    def attach(self, peer, endpoint):
+        self.endpoints[peer] = endpoint
+
+    def memory(self, peer):
+        return self.endpoints[peer].memory
+
+    def send(self, src, dst, message):
+        if dst not in self.endpoints:
+            self.violations.append(f"{message} from peer {src} to unknown peer {dst}")
+            return
+        channel = self.channels.setdefault((src, dst), deque())
+        base = self.cycle + self.rng.randint(*self.latency)
+        for extra, copy in self.faults.message(src, dst, message):
+            due = base + extra
+            if channel:
+                due = max(due, channel[-1][0])
+            channel.append((due, copy))
+
+    def quiet(self):
+        return not any(self.channels.values())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.clock)
+            self.cycle += 1
+            ready = [key for key, channel in self.channels.items() if channel and channel[0][0] <= self.cycle]
+            self.rng.shuffle(ready)
+            for src, dst in ready:
+                _, message = self.channels[(src, dst)].popleft()
+                self.delivered += 1
+                self.endpoints[dst].deliver(src, message)
+
+
+class EngineTransport:
+    """The transport as one engine sees it, on its five stream ports.
+
+    Work requests are checked against the credits that load_credits() gave
+    and against the tag pools. SEND_INLINE requests pair with m_axis_ctl
+    beats in order and go to the fabric. RDMA reads are answered from the
+    peer's memory as one contiguous response of whole beats with TLAST, then
+    one completion. RDMA writes go to the peer's memory. Every work request
+    gets exactly one completion, after its latency and any fault of the plan.
+    Scoreboards attached with watch() see every control message that the
+    engine sends and accepts, and every read and completion.
+    """
+
+    def __init__(
+        self,
+        dut,
+        peer,
+        fabric,
+        memory,
+        prefix="",
+        clock=None,
+        reset=None,
+        streams=None,
+        seed=1,
+        busy=0.2,
+        control_latency=(6, 24),
+        read_latency=(16, 64),
+        write_latency=(16, 64),
+        completion_gap=(1, 8),
+        faults=None,
+    ):
+        self.dut = dut
+        self.peer = peer
+        self.fabric = fabric
+        self.memory = memory
+        self.clock = clock if clock is not None else dut.clk
+        self.reset = reset if reset is not None else dut.rst_n
+        self.rng = random.Random(seed)
+        self.control_latency = control_latency
+        self.read_latency = read_latency
+        self.write_latency = write_latency
+        self.completion_gap = completion_gap
+        self.faults = faults or fabric.faults
+        self.ledger = CreditLedger()
+        self.violations = self.ledger.violations
+        self.scoreboards = []
+        self.inline = deque()
+        self.beats = deque()
+        self.responses = []
+        self.completions = []
+        self.sequence = 0
+        self.beat_tag = None
+        self.sent_messages = 0
+        self.received_messages = 0
+
+        streams = dict(streams or {})
+        self.wr_sink = streams.get("wr") or self._sink(prefix + "m_axis_wr")
+        self.ctl_sink = streams.get("ctl") or self._sink(prefix + "m_axis_ctl")
+        self.cpl_source = streams.get("cpl") or self._source(prefix + "s_axis_cpl")
+        self.ctl_source = streams.get("ctl_in") or self._source(prefix + "s_axis_ctl")
+        self.rxd_source = streams.get("rxd") or self._source(prefix + "s_axis_rxd")
+        self.ports = {name: self._signals(prefix + name) for name in ("m_axis_wr", "m_axis_ctl", "s_axis_ctl", "s_axis_cpl", "s_axis_rxd")}
+        self.set_busy(busy)
+
+        fabric.attach(peer, self)
+        cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._respond())
+        cocotb.start_soon(self._complete())
+
+    def _sink(self, name):
+        return AxiStreamSink(AxiStreamBus.from_prefix(self.dut, name), self.clock, self.reset, reset_active_level=False)
+
+    def _source(self, name):
+        return AxiStreamSource(AxiStreamBus.from_prefix(self.dut, name), self.clock, self.reset, reset_active_level=False)
+
+    def _signals(self, name):
+        return {field: getattr(self.dut, f"{name}_{field}", None) for field in ("tvalid", "tready", "tdata", "tuser", "tlast")}
+
+    def set_busy(self, busy):
+        """Random back-pressure on the outputs and gaps on the inputs."""
+        for stream in (self.wr_sink, self.ctl_sink, self.cpl_source, self.ctl_source, self.rxd_source):
+            if busy:
+                stream.set_pause_generator(pauses(random.Random(self.rng.random()), busy))
+            else:
+                stream.clear_pause_generator()
+
+    def watch(self, scoreboard):
+        self.scoreboards.append(scoreboard)
+
+    def load_credits(self, control, bulk):
+        """Mirror of CONTROL.CREDIT_LOAD; returns False when it is ignored."""
+        return self.ledger.load(control, bulk)
+
+    def idle(self):
+        return self.ledger.idle() and not self.responses and not self.completions
+
+    @property
+    def cycle(self):
+        return self.fabric.cycle
+
+    # Control messages from the fabric
+
+    def deliver(self, src, message):
+        self.ctl_source.send_nowait(AxiStreamFrame(message.to_bytes(), tuser=src))
+
+    # Port monitor: every handshake in one place, completions before requests
+
+    def _fired(self, name):
+        port = self.ports[name]
+        return int(port["tvalid"].value) == 1 and int(port["tready"].value) == 1
+
+    async def _monitor(self):
+        while True:
+            await RisingEdge(self.clock)
+            if int(self.reset.value) == 0:
+                continue
+            if self._fired("s_axis_cpl"):
+                self._completion_taken(Completion.decode(int(self.ports["s_axis_cpl"]["tdata"].value)))
+            if self._fired("s_axis_rxd"):
+                self._beat_taken(int(self.ports["s_axis_rxd"]["tuser"].value), int(self.ports["s_axis_rxd"]["tlast"].value))
+            if self._fired("m_axis_wr"):
+                self._request_taken(WorkRequest.decode(int(self.ports["m_axis_wr"]["tdata"].value)))
+            if self._fired("m_axis_ctl"):
+                self.beats.append(Message.decode(int(self.ports["m_axis_ctl"]["tdata"].value)))
+            self._pair()
+            if self._fired("s_axis_ctl"):
+                src = int(self.ports["s_axis_ctl"]["tuser"].value)
+                message = Message.decode(int(self.ports["s_axis_ctl"]["tdata"].value))
+                self.received_messages += 1
+                for board in self.scoreboards:
+                    board.inbound(src, message)
+            self.wr_sink.clear()
+            self.ctl_sink.clear()
+
+    def _completion_taken(self, cpl):
+        wr = self.ledger.complete(cpl.tag)
+        if wr is None:
+            self.violations.append(f"completion of tag {cpl.tag} that is not outstanding")
+            return
+        if wr.opcode == D.WR_RDMA_READ:
+            for board in self.scoreboards:
+                board.read_completed(cpl.tag, cpl.status)
+
+    def _beat_taken(self, tag, last):
+        if self.beat_tag is None:
+            self.beat_tag = tag
+        if tag != self.beat_tag:
+            self.violations.append(f"beat of tag {tag} inside the response of tag {self.beat_tag}")
+        if last:
+            self.beat_tag = None
+
+    def _request_taken(self, wr):
+        self.ledger.issue(wr)
+        if wr.opcode == D.WR_SEND_INLINE:
+            self.inline.append(wr)
+        elif wr.opcode == D.WR_RDMA_READ:
+            for board in self.scoreboards:
+                board.read_request(wr)
+            self._schedule_read(wr)
+        elif wr.opcode == D.WR_RDMA_WRITE:
+            self._schedule_write(wr)
+        else:
+            self._schedule_completion(wr, self.cycle + 1, D.CPL_STATUS_OK)
+
+    def _pair(self):
+        while self.inline and self.beats:
+            wr = self.inline.popleft()
+            message = self.beats.popleft()
+            self.sent_messages += 1
+            for board in self.scoreboards:
+                board.outbound(wr.peer, message, wr)
+            self.fabric.send(self.peer, wr.peer, message)
+            delay, status, _ = self.faults.completion(wr)
+            self._schedule_completion(wr, self.cycle + self.rng.randint(*self.control_latency) + delay, status)
+
+    # RDMA
+
+    def _schedule_read(self, wr):
+        delay, status, with_data = self.faults.completion(wr)
+        due = self.cycle + self.rng.randint(*self.read_latency) + delay
+        self.sequence += 1
+        heapq.heappush(self.responses, (due, self.rng.random(), self.sequence, wr, status, with_data))
+
+    def _schedule_write(self, wr):
+        delay, status, _ = self.faults.completion(wr)
+        due = self.cycle + self.rng.randint(*self.write_latency) + delay
+        if status == D.CPL_STATUS_OK:
+            data = self.memory.read(wr.local_addr, wr.length)
+            self.fabric.memory(wr.peer).write(wr.remote_addr, data)
+        self._schedule_completion(wr, due, status)
+
+    def _schedule_completion(self, wr, due, status):
+        self.sequence += 1
+        heapq.heappush(self.completions, (due, self.sequence, Completion(wr.opcode, wr.tag, status)))
+
+    async def _respond(self):
+        """One response at a time, chosen at random among those due."""
+        while True:
+            await RisingEdge(self.clock)
+            due = [item for item in self.responses if item[0] <= self.cycle]
+            if not due:
+                continue
+            item = min(due, key=lambda entry: entry[1])
+            self.responses.remove(item)
+            heapq.heapify(self.responses)
+            _, _, _, wr, status, with_data = item
+            if with_data:
+                data, beats = response_beats(self.fabric.memory(wr.peer).read(wr.remote_addr, wr.length), wr.length)
+                await self.rxd_source.send(AxiStreamFrame(data, tuser=[wr.tag] * len(data)))
+                await self.rxd_source.wait()
+            self._schedule_completion(wr, self.cycle + self.rng.randint(*self.completion_gap), status)
+
+    async def _complete(self):
+        while True:
+            await RisingEdge(self.clock)
+            while self.completions and self.completions[0][0] <= self.cycle:
+                _, _, cpl = heapq.heappop(self.completions)
+                await self.cpl_source.send(AxiStreamFrame(cpl.to_bytes()))
+
+    def problems(self):
+        return list(self.violations) + list(self.fabric.violations)
+
+
+class PeerEndpoint:
+    """An emulated peer rank on the fabric, driven by the clock."""
+
+    def __init__(self, rank, fabric, seed=1, busy=0.3, read_latency=(16, 64)):
+        self.rank = rank
+        self.fabric = fabric
+        self.memory = rank.memory
+        self.rng = random.Random(seed)
+        self.busy = busy
+        self.read_latency = read_latency
+        self.reads = []
+        self.hold = False
+        fabric.attach(rank.peer, self)
+        cocotb.start_soon(self._run())
+
+    def deliver(self, src, message):
+        self.rank.deliver(src, message)
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.fabric.clock)
+            if not self.hold and self.rng.random() >= self.busy:
+                for dst, message in self.rank.outgoing(limit=1):
+                    self.fabric.send(self.rank.peer, dst, message)
+            for piece in self.rank.reads():
+                self.reads.append((self.fabric.cycle + self.rng.randint(*self.read_latency), piece))
+            for item in [item for item in self.reads if item[0] <= self.fabric.cycle]:
+                self.reads.remove(item)
+                slot, gen, remote_peer, remote, local, size = item[1]
+                self.rank.read_returned(slot, gen, local, self.fabric.memory(remote_peer).read(remote, size))
+
+    def settled(self):
+        return not self.rank.engine.owed and not self.reads and not self.rank.engine.transfers()

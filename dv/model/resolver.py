@@ -1,0 +1,43 @@
+"""Dependency release for one run."""
+
+from collections import deque
+
+
+class RunResult:
+    def __init__(self, finished, released, order):
+        self.finished = finished
+        self.released = released
+        self.order = order
+
+
+def execute_run(schedule, handle, engines):
+    """Release vertices from the root span until no counter reaches zero.
+
+    Each vertex is released at most once per run. The run finishes when
+    every vertex has completed; a graph with a cycle leaves vertices whose
+    counters never reach zero, so its run never finishes on its own.
+    """
+    counters = list(schedule.indegree)
+    released = [0] * schedule.vertex_count
+    order = []
+    ready = deque()
+
+    # Startup step
+    for successor in schedule.root():
+        counters[successor] -= 1
+        if counters[successor] == 0:
+            ready.append(successor)
+
+    # Resolve step
+    while ready:
+        vertex = ready.popleft()
+        released[vertex] += 1
+        order.append(vertex)
+        if not engines.execute(handle, schedule.operations[vertex]):
+            continue
+        for successor in schedule.successors(vertex):
+            counters[successor] -= 1
+            if counters[successor] == 0:
+                ready.append(successor)
+    finished = len(order) == schedule.vertex_count
+    return RunResult(finished, released, order)
