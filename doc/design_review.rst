@@ -31,8 +31,9 @@ with ``make model``.
        SND_RDY and ACK messages still in the pipeline for the same peer,
        send slot and generation, and let only a passing message issue a
        removing decision.
-     - ``top/test_protocol_races.py`` with the duplicate inside and after
-       the matcher latency (planned)
+     - ``dv/tests/unit/recv``: a duplicate SND_RDY inside and after the
+       matcher latency leaves the second receive posted. Top-level
+       case planned.
    * - DR-02
      - A dropped RCV_RDY lets SND_RDY match receive R1 silently. An ACK for
        R2 is then dropped as a conflict, and a later ACK naming R3 starts
@@ -41,8 +42,9 @@ with ``make model``.
      - High
      - SND_RDY and ACK from one peer reach the matcher in arrival order,
        and the receive slot in an ACK is only a hint.
-     - ``top/test_protocol_races.py`` with this sequence (planned), and the
-       same trace in ``make model`` (planned)
+     - ``dv/tests/unit/recv``: an ACK starts the earliest receive whatever
+       slot it names. ``make model`` checks the hint rule. Top-level
+       sequence planned.
    * - DR-03
      - Operand data was handed over in request order while beats of two
        pieces could interleave, so the datapath waited for an operand held
@@ -50,8 +52,8 @@ with ``make model``.
      - High
      - The datapath reads the operand by chunk and beat, gated by the count
        of arrived beats, and responses are contiguous per work request.
-     - ``top/test_reduce_recv.py`` with two reduce receives answered in
-       reverse piece order (planned)
+     - ``dv/tests/unit/mover``: twelve reduce pieces of two schedules
+       answered in reverse order. Top-level case planned.
    * - DR-04
      - Plain receive beats went straight to the write channel. A beat of
        read B in the middle of read A's write burst stalls the receive
@@ -60,15 +62,15 @@ with ``make model``.
      - RDMA reads of at most 2 KB that never cross a 2 KB local boundary,
        contiguous responses by the transport contract, and one write burst
        per response.
-     - ``top/test_recv_stream.py`` with many plain receives from several
-       peers, random gaps and write back-pressure (planned)
+     - ``dv/tests/unit/mover``: 120 plain receives with random gaps and write
+       back-pressure. Top-level case planned.
    * - DR-05
      - Single-port counter banks need a read and a write per update, so
        successors that share a bank run at half rate and miss n + 8.
      - Medium
      - Every counter bank gives one read and one write per cycle.
-     - ``unit/test_resolver.py`` with same-bank successor patterns,
-       measuring n + 8 (planned)
+     - ``dv/tests/unit/resolver``: same-bank successor patterns, n + 7 cycles
+       measured.
    * - DR-06
      - An abort completed while one of its completions still sat in the
        shared queue. A rerun advanced the epoch, and the stale completion
@@ -78,8 +80,9 @@ with ``make model``.
      - The drain counts queued and walking completions and handed-out
        descriptors, walks stop at the next edge, and every queued
        completion carries its epoch and is dropped when stale.
-     - ``top/test_abort.py`` with abort and immediate rerun while another
-       schedule walks a 4,096-successor vertex (planned)
+     - ``dv/tests/unit/resolver``: abort and immediate rerun while another
+       schedule walks a 4,096-successor vertex. Top-level case
+       planned.
    * - DR-07
      - A work request timeout freed the tag and credit while the transport
        still owned the request. Its late beats landed in the next owner's
@@ -89,8 +92,9 @@ with ``make model``.
      - A timed-out entry becomes an orphan whose beats and completion are
        discarded, only the real completion frees the tag and credit, and
        credits load only while nothing is outstanding.
-     - ``top/test_transport.py`` with a completion delayed past the
-       timeout, then delivered with its data (planned)
+     - ``dv/tests/unit/xport``: a completion delayed past the timeout, then
+       its late beats and completion are discarded and only then free
+       the tag and credit.
    * - DR-08
      - Chunks reserved for reduce pieces whose RDMA reads were not yet
        issued were left out of the abort drain and leaked. Repeated aborts
@@ -99,9 +103,9 @@ with ``make model``.
      - Chunks carry their schedule and count in the drain. Chunks without a
        read in flight are freed at once, the rest at their read's
        completion.
-     - ``top/test_abort.py`` with SLVERR on an operand read while later
-       pieces wait for bulk credit, repeated past 64 chunks, then a normal
-       run (planned)
+     - ``dv/tests/unit/mover``: 144 failed reserved chunks freed, then 64
+       reads still fit. The top-level SLVERR case with pieces waiting
+       for bulk credit is planned.
    * - DR-09
      - The hashed indexes had no behaviour for a full set. Waiting
        deadlocks the receive control path because the freeing FIN_ACK sits
@@ -111,8 +115,9 @@ with ``make model``.
      - Two hash choices, 4-way sets at most half full at 4,096 keys, a
        stash, and an insert that still finds no room aborts the owning
        schedule. Never wait, never skip.
-     - ``unit/test_hash_index.py`` at 4,096 live adversarial keys, and the
-       abort path in ``top/test_abort.py`` (planned)
+     - ``dv/tests/unit/hash_index``: 4,096 live keys under churn and
+       adversarial colliding keys. The abort path at the top level is
+       planned.
    * - DR-10
      - A post waiting for a sequence quarter or a store entry blocked the
        single post path for every schedule, and could deadlock schedules
@@ -120,21 +125,23 @@ with ``make model``.
      - Medium
      - Sequence numbers and quarter counts per communicator, 24 bits wide,
        and a receive that cannot be posted goes back to the dispatcher.
-     - ``top/test_matching.py`` with the store full of wildcards on one
-       communicator while another schedule runs to completion (planned)
+     - ``dv/tests/unit/matcher`` (quarter hand-back) and
+       ``dv/tests/unit/dispatch`` (hand-back to the queue head). The
+       store is not built, so the full-store case is planned.
    * - DR-11
      - 64 reads of 1 KB at 640 cycles of latency supply about 0.79 beats
        per cycle, under the 0.9 target.
      - High
      - Reads of 2 KB into a 128 KB buffer of 64 chunks, one per read ID.
-     - ``top/test_throughput.py`` on both variants (planned)
+     - ``dv/tests/unit/mover``: 1.000 beats per cycle streaming at 640-cycle
+       latency. The reduce throughput run at the top level is planned.
    * - DR-12
      - The same fault as DR-04. One-beat write bursts would cap writes at
        64 tags per 640 cycles, about 0.1 beats per cycle.
      - High
      - As DR-04
-     - ``top/test_throughput.py``, which also checks the write channel
-       rate (planned)
+     - Planned: the top-level throughput run, which also checks the write
+       channel rate.
    * - DR-13
      - One single-port link RAM shared by the ready queues and the
        completion queue needs four accesses per vertex and caps NOP trees
@@ -142,8 +149,8 @@ with ``make model``.
      - High
      - Separate ready and completion link RAMs, each taking an enqueue and a
        dequeue per cycle.
-     - ``unit/test_resolver.py`` throughput with 8 schedules of in-degree-1
-       NOP trees (planned)
+     - ``dv/tests/unit/resolver``: 8 schedules of in-degree-1 NOP trees,
+       0.806 updates per cycle.
    * - DR-14
      - Finding the oldest of 512 store matches by sequence number takes
        about 9 stages, so back-to-back decisions replay, giving one
@@ -151,24 +158,22 @@ with ``make model``.
      - High
      - The store is kept in posting order, so the oldest match is a
        priority encode.
-     - ``unit/test_matcher.py`` rate and latency with ANY_SOURCE receives
-       on one tag and back-to-back headers from several ranks (planned)
+     - Planned: the store is not built yet.
    * - DR-15
      - Two banks of 2,048 sets with 2 ways overflow about 115 exact
        envelopes into the store under churn, so store demand peaks near 600
        entries, over 512.
      - Medium
      - Two banks of 1,024 sets with 4 ways, the same number of ways.
-     - ``unit/test_matcher.py`` at 4,096 posted receives with 10% wildcards
-       under churn, recording the store's high-water mark (planned)
+     - Planned: the store is not built yet.
    * - DR-16
      - A root vertex plus block rounding let only 51 schedules of 256
        operations load out of 64.
      - Medium
      - The root is not a vertex, vertex blocks of 16 and edge blocks of 64,
        and 1,088 blocks of each.
-     - ``top/test_load.py`` with 64 schedules of 256 operations and 1,024
-       edges, and uneven sizes summing to the totals (planned)
+     - ``dv/tests/unit/loader`` and ``dv/tests/top``
+       (``capacity_64_schedules``, ``capacity_uneven``).
    * - DR-17
      - With the operand read issued only with its piece, a transport that
        answers faster than memory stalls the receive stream at the start of
@@ -176,8 +181,8 @@ with ``make model``.
      - Medium
      - A reduce receive prefetches the operands of its first 8 pieces when
        posted, with prefetch limited to half the buffer.
-     - ``top/test_throughput.py`` with short and long transport latency
-       (planned)
+     - Planned: the top-level throughput run with short and long transport
+       latency.
    * - R2-01
      - Pending control messages leave in no fixed order. A SND_RDY or ACK
        that leaves after its send has finished, or a RCV_RDY that leaves
@@ -186,8 +191,9 @@ with ``make model``.
      - Cancel a send's pending SND_RDY and ACK when its FIN arrives, and a
        receive's pending RCV_RDY when its transfer starts. Checked in the
        message-level Murphi model.
-     - ``make model`` (``dv/protocol/rendezvous.m``), and the counterexample
-       in ``top/test_protocol_races.py`` (planned)
+     - ``make model`` (rule ``CANCEL_ON_FIN``) and ``dv/tests/unit/send`` (an
+       owed SND_RDY or ACK is cancelled by FIN). Top-level case
+       planned.
    * - R2-02
      - Overlapping or gapped successor spans passed validation. An overlap
        counts an edge twice and releases a vertex early, and a gap leaves a
@@ -195,8 +201,8 @@ with ``make model``.
      - High
      - The format requires the spans to tile the edge array in order, and
        the loader rejects anything else with BAD_SPAN.
-     - ``top/test_load.py`` with overlapping, gapped and short spans
-       (planned)
+     - ``dv/tests/unit/loader`` and ``dv/tests/top`` (``loader_rejections``:
+       overlapping spans and an edge in no span give BAD_SPAN).
    * - R2-03
      - Sends with one key overflow the hashed index of unmatched sends. 64
        sends to one peer on one communicator share a key, fill both 4-way
@@ -205,8 +211,8 @@ with ``make model``.
      - One index entry per distinct key, holding the head and tail of a
        doubly linked list of send slots in a per-slot link RAM, as the
        matcher bins do.
-     - ``top/test_protocol_races.py`` with 4,096 sends to one peer and tag
-       (planned)
+     - ``dv/tests/unit/send``: 64 sends to one peer with different tags and
+       with one tag, no index full.
    * - R2-04
      - An abort never completes when the peer has already freed its slot,
        because the aborting side waits for a FIN or FIN_ACK that will never
@@ -215,8 +221,9 @@ with ``make model``.
      - During an abort a slot is freed once its own work requests, AXI
        transactions and owed messages have drained, without waiting for
        FIN or FIN_ACK, and its generation advances.
-     - ``make model`` with aborts (``dv/protocol/rendezvous.m``), and
-       ``top/test_abort.py`` (planned)
+     - ``dv/protocol/run.sh`` with aborts (runs past five minutes and is not
+       part of ``make model``), ``dv/tests/unit/recv`` and
+       ``dv/tests/unit/send`` abort cases. Top-level case planned.
    * - R2-05
      - After a reset, traffic from before the reset is accepted as
        belonging to new transfers, because slots restart with the same
@@ -226,13 +233,15 @@ with ``make model``.
        the transport and the memory system, and the upper 4 generation bits
        come from the INCARNATION register, which software changes after
        every reset.
-     - ``top/test_reset.py`` with stale messages from a peer after a reset
-       in mid-traffic (planned)
+     - ``dv/tests/unit/recv`` and ``dv/tests/unit/send`` check the
+       INCARNATION bits of generations. The top-level reset case with
+       stale peer messages is planned.
    * - R2-06
      - Bulk reads can take every work request tag, so control messages
        cannot be sent and the protocol stalls.
      - High
      - Separate control and bulk tag pools (64 and 192 tags), with each
        class's credits capped at its pool size.
-     - ``top/test_transport.py`` with bulk credits set above the bulk pool
-       and control traffic under full bulk load (planned)
+     - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
+       never complete hold the 192 bulk tags, and credits clamped to
+       the pools.
