@@ -2,7 +2,7 @@
 
 import random
 from collections import deque
-from dataclasses import dataclass, field, fields
+from dataclasses import dataclass, field
 
 from mdo_defs import D
 
@@ -316,7 +316,7 @@ class Rules:
     # RCV_CANCEL to the other ranks that got a copy of its RCV_RDY
     cancel_copies_on_start: bool = False
     # Slots and generations: an ACK naming a free or reused receive slot is dropped
-    ack_generation_check: bool = True
+    ack_generation_check: bool = False
 
 
 class ProtocolError(AssertionError):
