@@ -128,6 +128,48 @@ async def stream_reads_interleaved(dut):
 
 
 @cocotb.test()
+async def read_clients_take_turns(dut):
+    """Streaming clients that always have a read waiting are granted in turn."""
+    await start(dut)
+    mem = AxiMemory(dut, read_latency=20, seed=41)
+    fill(mem, 4, 0, 1 << 16)
+    hq = ReadClient(dut, "hq", seed=42)
+    ldr = ReadClient(dut, "ldr", seed=43)
+    rng = random.Random(44)
+    for _ in range(40):
+        hq.request(*random_read(rng, 0, 1 << 15))
+        ldr.request(*random_read(rng, 1 << 15, 1 << 16))
+    passed = {"hq": 0, "ldr": 0}
+    worst = {"hq": 0, "ldr": 0}
+
+    # count the grants that go ahead of a waiting client
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            valid = {p: int(getattr(dut, f"{p}_rd_req_valid").value) for p in passed}
+            taken = {p: valid[p] and int(getattr(dut, f"mov_{p}_rd_req_ready").value)
+                     for p in passed}
+            for p in passed:
+                if taken[p]:
+                    passed[p] = 0
+                elif valid[p] and any(taken.values()):
+                    passed[p] += 1
+                    worst[p] = max(worst[p], passed[p])
+
+    cocotb.start_soon(mem.run())
+    cocotb.start_soon(hq.run())
+    cocotb.start_soon(ldr.run())
+    cocotb.start_soon(watch())
+    await wait_for(dut, lambda: len(hq.beats) == hq.expected_beats()
+                   and len(ldr.beats) == ldr.expected_beats(), 20000, "stream beats")
+    problems = mem.errors + hq.check(mem.mem) + ldr.check(mem.mem)
+    assert not problems, problems[:5]
+    dut._log.info("most grants ahead of a waiting client: hq %d, ldr %d", worst["hq"], worst["ldr"])
+    # Four read clients take turns, so a waiting read is passed at most once by each other client.
+    assert max(worst.values()) <= 3, worst
+
+
+@cocotb.test()
 async def reads_in_flight_64(dut):
     """The mover keeps exactly 64 reads in flight and never reuses a busy chunk."""
     await start(dut)
