@@ -9,7 +9,7 @@ VARIANTS := a:0 h:1
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-verilator lint-slang test elab model regs clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants model regs clean
 
 all: lint test elab
 
@@ -53,6 +53,12 @@ elab:
 	    || { tail -40 $(BUILD)/elab/yosys_$$v.txt; exit 1; }; \
 	  tail -1 $(BUILD)/elab/yosys_$$v.txt; \
 	done
+
+# Deliberate one-line test bugs applied to copies of the RTL, units whose
+# benches pass; the table is dv/mutants/mutants.csv
+MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,mover,reduce,resolver,xport
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS)
 
 model:
 	bash dv/protocol/run.sh $(BUILD)/protocol

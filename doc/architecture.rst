@@ -538,7 +538,10 @@ completes, and falls in the cycle of ``abt_done_valid`` for s.
    * - ``rcv_rd``, ``xp_rcv_rd_done``
      - receive engine, transport interface
      - valid, ready. Done is valid-only.
-     - One RDMA read piece with its reduce context, and its completion
+     - One RDMA read piece with its reduce context, and its completion.
+       The completion carries a forwarded flag, which is 1 when the
+       response's beats went to the mover and 0 when they were dropped or
+       never came.
    * - ``rcv_chunk``, ``rcv_chunk_free``
      - receive engine, mover
      - valid, ready. Free is valid-only.

@@ -365,6 +365,7 @@ module mdo_coe_top #(
   wire xp_rcv_rd_done_valid;
   wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   wire xp_rcv_rd_done_error;
+  wire xp_rcv_rd_done_forwarded;
 
   // operand chunks for reduce receives
   wire rcv_chunk_valid;
@@ -892,6 +893,7 @@ module mdo_coe_top #(
       .xp_rcv_rd_done_valid(xp_rcv_rd_done_valid),
       .xp_rcv_rd_done_slot(xp_rcv_rd_done_slot),
       .xp_rcv_rd_done_error(xp_rcv_rd_done_error),
+      .xp_rcv_rd_done_forwarded(xp_rcv_rd_done_forwarded),
       .mov_wdone_valid(mov_wdone_valid),
       .mov_wdone_owner(mov_wdone_owner),
       .mov_wdone_id(mov_wdone_id),
@@ -980,6 +982,7 @@ module mdo_coe_top #(
       .xp_rcv_rd_done_valid(xp_rcv_rd_done_valid),
       .xp_rcv_rd_done_slot(xp_rcv_rd_done_slot),
       .xp_rcv_rd_done_error(xp_rcv_rd_done_error),
+      .xp_rcv_rd_done_forwarded(xp_rcv_rd_done_forwarded),
       .dsp_rdma_valid(dsp_rdma_valid),
       .xp_dsp_ready(xp_dsp_ready),
       .dsp_rdma_desc(dsp_rdma_desc),

@@ -61,6 +61,7 @@ module mdo_recv (
     xp_rcv_rd_done_valid,
     xp_rcv_rd_done_slot,
     xp_rcv_rd_done_error,
+    xp_rcv_rd_done_forwarded,
     mov_wdone_valid,
     mov_wdone_owner,
     mov_wdone_id,
@@ -150,6 +151,7 @@ module mdo_recv (
   input wire xp_rcv_rd_done_valid;
   input wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   input wire xp_rcv_rd_done_error;
+  input wire xp_rcv_rd_done_forwarded;
   input wire mov_wdone_valid;
   input wire mov_wdone_owner;
   input wire [MDO_SLOT_W-1:0] mov_wdone_id;
@@ -201,7 +203,8 @@ module mdo_recv (
   localparam SW_SPEER = 54;
   localparam SW_SSLOT = 176;
   localparam SW_SGEN = 188;
-  localparam SLOT_WORD_W = 237;
+  localparam SW_FWD = 237;
+  localparam SLOT_WORD_W = 249;
 
   // transfer words read by the piece sequencer
   localparam DESC_WORD_W = MDO_SCHED_W + 1 + MDO_FMT_W + MDO_ROP_W + 1 + 2 * MDO_ADDR_W;
@@ -214,6 +217,7 @@ module mdo_recv (
   localparam UNPOST_W = MDO_SLOT_W + MDO_GEN_W;
   localparam FENCE_W = MDO_SLOT_W + MDO_GEN_W + 8;
   localparam DONE_W = MDO_SLOT_W + 1;
+  localparam READ_W = MDO_SLOT_W + 2;
   localparam FULL_W = MDO_SLOT_W + MDO_GEN_W;
 
   // Initialization sweep of the slot words
@@ -234,7 +238,11 @@ module mdo_recv (
     end
   end
 
-  wire ready_all = ~init_active_q & front_init_done;
+  // Report ready while the last slot word is cleared. Its write completes
+  // before any slot operation is granted, because grants wait for the
+  // sweep to end.
+  wire init_last = init_active_q & (init_index_q == {MDO_SLOT_W{1'b1}});
+  wire ready_all = (~init_active_q | init_last) & front_init_done;
   assign rcv_init_done = ready_all;
 
   // Descriptor fields
@@ -288,7 +296,7 @@ module mdo_recv (
   // read completions and write responses wait here for the slot pipeline
   wire read_valid;
   wire read_ready;
-  wire [DONE_W-1:0] read_word;
+  wire [READ_W-1:0] read_word;
   wire read_in_ready;
   wire [5:0] read_count;
   wire write_valid;
@@ -303,7 +311,7 @@ module mdo_recv (
   wire [2:0] fullq_count;
 
   mdo_fifo #(
-      .WIDTH (DONE_W),
+      .WIDTH (READ_W),
       .DEPTH (32),
       .ADDR_W(5)
   ) u_read_done (
@@ -311,7 +319,7 @@ module mdo_recv (
       .rst_n(rst_n),
       .fifo_in_valid(xp_rcv_rd_done_valid),
       .fifo_in_ready(read_in_ready),
-      .fifo_in_data({xp_rcv_rd_done_slot, xp_rcv_rd_done_error}),
+      .fifo_in_data({xp_rcv_rd_done_slot, xp_rcv_rd_done_error, xp_rcv_rd_done_forwarded}),
       .fifo_out_valid(read_valid),
       .fifo_out_ready(read_ready),
       .fifo_out_data(read_word),
@@ -587,7 +595,7 @@ module mdo_recv (
       slot_s0 = fullq_word[FULL_W-1-:MDO_SLOT_W];
     end else if (grant_read) begin
       op_s0   = OP_READ_DONE;
-      slot_s0 = read_word[DONE_W-1-:MDO_SLOT_W];
+      slot_s0 = read_word[READ_W-1-:MDO_SLOT_W];
     end else if (grant_write) begin
       op_s0   = OP_WRITE_DONE;
       slot_s0 = write_word[DONE_W-1-:MDO_SLOT_W];
@@ -619,6 +627,7 @@ module mdo_recv (
   reg pay_reduce_s1;
   reg [MDO_FMT_W-1:0] pay_format_s1;
   reg pay_ok_s1;
+  reg pay_forwarded_s1;
   reg [2:0] pay_entry_s1;
   reg [MDO_SLOT_W-1:0] pay_send_slot_s1;
   reg [MDO_GEN_W-1:0] pay_gen_s1;
@@ -653,7 +662,8 @@ module mdo_recv (
     pay_length_s1 <= grant_start ? start_length : dsc_length;
     pay_reduce_s1 <= dsc_reduce;
     pay_format_s1 <= dsc_format;
-    pay_ok_s1 <= grant_read ? read_word[0] : grant_write ? write_word[0] : mat_post_done_ok;
+    pay_ok_s1 <= grant_read ? read_word[1] : grant_write ? write_word[0] : mat_post_done_ok;
+    pay_forwarded_s1 <= read_word[0];
     pay_entry_s1 <= start_entry;
     pay_send_slot_s1 <= grant_finack ? finack_send_slot : start_send_slot;
     pay_send_gen_s1 <= grant_finack ? finack_send_gen : start_send_gen;
@@ -715,6 +725,7 @@ module mdo_recv (
       .pay_reduce_s1(pay_reduce_s1),
       .pay_format_s1(pay_format_s1),
       .pay_ok_s1(pay_ok_s1),
+      .pay_forwarded_s1(pay_forwarded_s1),
       .pay_send_slot_s1(pay_send_slot_s1),
       .pay_gen_s1(pay_gen_s1),
       .pay_send_gen_s1(pay_send_gen_s1),
@@ -1049,6 +1060,8 @@ module mdo_recv (
 
   wire issue_active;
   wire [MDO_SCHED_W-1:0] issue_sched;
+  // no piece of the freed receive was forwarded, so the mover holds its chunks
+  wire slot_none_forwarded = (word_s1[SW_FWD+:MDO_SLOT_W] == {MDO_SLOT_W{1'b0}});
   wire issue_chunk_req;
   wire issue_chunk_grant;
   wire [MDO_SCHED_W-1:0] issue_chunk_sched;
@@ -1114,6 +1127,9 @@ module mdo_recv (
       .rcv_chunk_free_valid(issue_free_valid),
       .rcv_chunk_free_id(issue_free_id),
       .chunk_free_next(issue_free_next),
+      .slot_free_valid(free_set_s1),
+      .slot_free_slot(free_set_slot_s1),
+      .slot_free_held(slot_none_forwarded),
       .pf_lookup_wait(pf_lookup_wait),
       .pf_lookup_have(pf_lookup_have),
       .pf_lookup_id(pf_lookup_id),

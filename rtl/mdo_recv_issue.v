@@ -42,6 +42,9 @@ module mdo_recv_issue (
     rcv_chunk_free_valid,
     rcv_chunk_free_id,
     chunk_free_next,
+    slot_free_valid,
+    slot_free_slot,
+    slot_free_held,
     pf_lookup_wait,
     pf_lookup_have,
     pf_lookup_id,
@@ -108,6 +111,9 @@ module mdo_recv_issue (
   output reg rcv_chunk_free_valid;
   output reg [MDO_CHUNK_W-1:0] rcv_chunk_free_id;
   output wire chunk_free_next;
+  input wire slot_free_valid;
+  input wire [MDO_SLOT_W-1:0] slot_free_slot;
+  input wire slot_free_held;
   input wire pf_lookup_wait;
   input wire pf_lookup_have;
   input wire [MDO_CHUNK_W-1:0] pf_lookup_id;
@@ -122,6 +128,9 @@ module mdo_recv_issue (
 
   reg [2:0] state_q;
   reg [1:0] hold_q;
+  wire held_free;
+  wire stranded_free;
+  wire [MDO_CHUNK_W-1:0] stranded_pick;
   reg [MDO_SLOT_W-1:0] slot_q;
   reg [MDO_SCHED_W-1:0] sched_q;
   reg [MDO_PEER_W-1:0] peer_q;
@@ -139,9 +148,14 @@ module mdo_recv_issue (
 
   wire aborting = abt_aborting[sched_q];
 
-  // Cut at the next 2 KB boundary of the local buffer
-  wire [MDO_PIECE_BYTES_W:0] room = MDO_PIECE_BYTES[MDO_PIECE_BYTES_W:0] -
-      {2'b00, local_q[MDO_PIECE_BYTES_W-2:0]};
+  // Cut at the next 2 KB boundary of the local buffer, and of the operand
+  // buffer for a reduce, so that no operand read crosses one either.
+  wire [MDO_PIECE_BYTES_W-2:0] local_offset = local_q[MDO_PIECE_BYTES_W-2:0];
+  wire [MDO_PIECE_BYTES_W-2:0] operand_offset = reduce_q ? operand_q[MDO_PIECE_BYTES_W-2:0] :
+      {(MDO_PIECE_BYTES_W - 1) {1'b0}};
+  wire [MDO_PIECE_BYTES_W-2:0] cut_offset = (operand_offset > local_offset) ? operand_offset :
+      local_offset;
+  wire [MDO_PIECE_BYTES_W:0] room = MDO_PIECE_BYTES[MDO_PIECE_BYTES_W:0] - {2'b00, cut_offset};
   wire short_tail = (remaining_q < {{(MDO_LEN_W - MDO_PIECE_BYTES_W - 1) {1'b0}}, room});
   wire [MDO_PIECE_BYTES_W:0] piece_bytes = short_tail ? remaining_q[MDO_PIECE_BYTES_W:0] : room;
 
@@ -161,7 +175,10 @@ module mdo_recv_issue (
       rcv_chunk_free_valid <= 1'b0;
       rcv_chunk_free_id <= {MDO_CHUNK_W{1'b0}};
     end else begin
-      rcv_chunk_free_valid <= 1'b0;
+      rcv_chunk_free_valid <= held_free | stranded_free;
+      if (stranded_free) begin
+        rcv_chunk_free_id <= stranded_pick;
+      end
       if (hold_q != 2'd0) begin
         hold_q <= hold_q - 2'd1;
       end
@@ -199,7 +216,6 @@ module mdo_recv_issue (
         ST_HELD: begin
           // Return a chunk whose read never went out.
           if (aborting) begin
-            rcv_chunk_free_valid <= 1'b1;
             rcv_chunk_free_id <= chunk_q;
             state_q <= ST_END;
           end else begin
@@ -280,7 +296,77 @@ module mdo_recv_issue (
   wire calc_go = (state_q == ST_CALC) & (remaining_q != {MDO_LEN_W{1'b0}}) & ~aborting & reduce_q;
   assign pf_consume = calc_go & pf_lookup_have;
   assign pf_release = end_take;
-  assign chunk_free_next = (state_q == ST_HELD) & aborting;
+  assign held_free = (state_q == ST_HELD) & aborting;
+  assign chunk_free_next = held_free | stranded_free;
+
+  // Chunks of pieces in flight
+
+  // Each issued reduce piece records its chunk's slot. The mover frees a
+  // chunk once it has consumed the piece's beats. When a receive is freed
+  // and none of its pieces reached the mover, its chunks are still held and
+  // are returned here. A receive with some pieces forwarded and some not
+  // cannot tell which chunks remain, because a read completion names only
+  // the slot, so those entries are dropped.
+  reg [MDO_CHUNK_COUNT-1:0] flight_valid_q;
+  reg [MDO_SLOT_W-1:0] flight_slot_q[0:MDO_CHUNK_COUNT-1];
+  reg [MDO_CHUNK_COUNT-1:0] stranded_q;
+  reg [MDO_CHUNK_COUNT-1:0] flight_hit;
+  reg [MDO_CHUNK_W-1:0] pick;
+  reg release_valid_q;
+  reg [MDO_SLOT_W-1:0] release_slot_q;
+  reg release_held_q;
+  integer c;
+
+  // register the slot free ahead of the compare
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_slot_q  <= {MDO_SLOT_W{1'b0}};
+      release_held_q  <= 1'b0;
+    end else begin
+      release_valid_q <= slot_free_valid;
+      release_slot_q  <= slot_free_slot;
+      release_held_q  <= slot_free_held;
+    end
+  end
+
+  always @(*) begin
+    for (c = 0; c < MDO_CHUNK_COUNT; c = c + 1) begin
+      flight_hit[c] = release_valid_q & flight_valid_q[c] & (flight_slot_q[c] == release_slot_q);
+    end
+    pick = {MDO_CHUNK_W{1'b0}};
+    for (c = MDO_CHUNK_COUNT - 1; c >= 0; c = c - 1) begin
+      if (stranded_q[c]) begin
+        pick = c[MDO_CHUNK_W-1:0];
+      end
+    end
+  end
+
+  // the sequencer's own return goes first
+  assign stranded_free = (|stranded_q) & ~held_free;
+  assign stranded_pick = pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_valid_q <= {MDO_CHUNK_COUNT{1'b0}};
+      stranded_q <= {MDO_CHUNK_COUNT{1'b0}};
+    end else begin
+      flight_valid_q <= flight_valid_q & ~flight_hit;
+      stranded_q <= stranded_q | (release_held_q ? flight_hit : {MDO_CHUNK_COUNT{1'b0}});
+      if (stranded_free) begin
+        stranded_q[pick] <= 1'b0;
+      end
+      if (piece_take && reduce_q) begin
+        flight_valid_q[chunk_q] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (piece_take && reduce_q) begin
+      flight_slot_q[chunk_q] <= slot_q;
+    end
+  end
 
   assign end_valid = (state_q == ST_END);
   assign end_slot = slot_q;

@@ -176,9 +176,13 @@ module mdo_recv_prefetch (
     end
   end
 
-  // Cut operand pieces as the sequencer will cut the receive
-  wire [MDO_PIECE_BYTES_W:0] room = MDO_PIECE_BYTES[MDO_PIECE_BYTES_W:0] -
-      {2'b00, work_local_q[MDO_PIECE_BYTES_W-2:0]};
+  // Cut operand pieces as the sequencer will cut the receive, at the 2 KB
+  // boundaries of both the result and the operand buffer
+  wire [MDO_PIECE_BYTES_W-2:0] local_offset = work_local_q[MDO_PIECE_BYTES_W-2:0];
+  wire [MDO_PIECE_BYTES_W-2:0] operand_offset = work_operand_q[MDO_PIECE_BYTES_W-2:0];
+  wire [MDO_PIECE_BYTES_W-2:0] cut_offset = (operand_offset > local_offset) ? operand_offset :
+      local_offset;
+  wire [MDO_PIECE_BYTES_W:0] room = MDO_PIECE_BYTES[MDO_PIECE_BYTES_W:0] - {2'b00, cut_offset};
   wire short_tail = (work_remaining_q < {{(MDO_LEN_W - MDO_PIECE_BYTES_W - 1) {1'b0}}, room});
   wire [MDO_PIECE_BYTES_W:0] piece_bytes = short_tail ? work_remaining_q[MDO_PIECE_BYTES_W:0] : room;
 

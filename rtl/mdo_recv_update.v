@@ -16,6 +16,7 @@ module mdo_recv_update (
     pay_reduce_s1,
     pay_format_s1,
     pay_ok_s1,
+    pay_forwarded_s1,
     pay_send_slot_s1,
     pay_gen_s1,
     pay_send_gen_s1,
@@ -96,7 +97,8 @@ module mdo_recv_update (
   localparam SW_END = 212;
   localparam SW_RDONE = 213;
   localparam SW_WDONE = 225;
-  localparam SLOT_WORD_W = 237;
+  localparam SW_FWD = 237;
+  localparam SLOT_WORD_W = 249;
 
   input wire [3:0] op_s1;
   input wire [MDO_SLOT_W-1:0] slot_s1;
@@ -113,6 +115,7 @@ module mdo_recv_update (
   input wire pay_reduce_s1;
   input wire [MDO_FMT_W-1:0] pay_format_s1;
   input wire pay_ok_s1;
+  input wire pay_forwarded_s1;
   input wire [MDO_SLOT_W-1:0] pay_send_slot_s1;
   input wire [MDO_GEN_W-1:0] pay_gen_s1;
   input wire [MDO_GEN_W-1:0] pay_send_gen_s1;
@@ -172,6 +175,7 @@ module mdo_recv_update (
   reg new_end;
   reg [MDO_SLOT_W-1:0] new_rdone;
   reg [MDO_SLOT_W-1:0] new_wdone;
+  reg [MDO_SLOT_W-1:0] new_fwd;
   reg [1:0] ctl_kind;
   reg live_slot;
 
@@ -184,6 +188,7 @@ module mdo_recv_update (
     new_end = word_s1[SW_END];
     new_rdone = word_s1[SW_RDONE+:MDO_SLOT_W];
     new_wdone = word_s1[SW_WDONE+:MDO_SLOT_W];
+    new_fwd = word_s1[SW_FWD+:MDO_SLOT_W];
     do_free = 1'b0;
     do_delete = 1'b0;
     do_back = 1'b0;
@@ -212,6 +217,7 @@ module mdo_recv_update (
         new_issued = {MDO_SLOT_W{1'b0}};
         new_rdone = {MDO_SLOT_W{1'b0}};
         new_wdone = {MDO_SLOT_W{1'b0}};
+        new_fwd = {MDO_SLOT_W{1'b0}};
         live_slot = 1'b0;
       end
 
@@ -233,6 +239,7 @@ module mdo_recv_update (
         new_issued = {MDO_SLOT_W{1'b0}};
         new_rdone = {MDO_SLOT_W{1'b0}};
         new_wdone = {MDO_SLOT_W{1'b0}};
+        new_fwd = {MDO_SLOT_W{1'b0}};
         live_slot = 1'b0;
       end
 
@@ -298,6 +305,9 @@ module mdo_recv_update (
       OP_READ_DONE: begin
         if (old_st == ST_STARTED) begin
           new_rdone = new_rdone + 1'b1;
+          if (pay_forwarded_s1) begin
+            new_fwd = new_fwd + 1'b1;
+          end
         end
       end
 
@@ -347,9 +357,11 @@ module mdo_recv_update (
     endcase
 
     // Record FIN once every read has completed and every write has its
-    // B response. An aborting receive waits for its reads only.
+    // B response. An aborting receive expects writes only for the pieces
+    // whose beats reached the mover, and must still wait for them, because
+    // a late response would otherwise count toward the next use of the slot.
     if (live_slot && !do_free && (new_st == ST_STARTED) && new_end &&
-        (new_rdone == new_issued) && ((new_wdone == new_issued) || old_aborting)) begin
+        (new_rdone == new_issued) && (new_wdone == (old_aborting ? new_fwd : new_issued))) begin
       new_st = ST_FINWAIT;
       new_owe = OWE_FIN;
       owe_set_s1 = 1'b1;
@@ -382,6 +394,7 @@ module mdo_recv_update (
     word_new_s1[SW_END] = new_end;
     word_new_s1[SW_RDONE+:MDO_SLOT_W] = new_rdone;
     word_new_s1[SW_WDONE+:MDO_SLOT_W] = new_wdone;
+    word_new_s1[SW_FWD+:MDO_SLOT_W] = new_fwd;
   end
 
 

@@ -62,6 +62,7 @@ module mdo_xport (
     xp_rcv_rd_done_valid,
     xp_rcv_rd_done_slot,
     xp_rcv_rd_done_error,
+    xp_rcv_rd_done_forwarded,
     dsp_rdma_valid,
     xp_dsp_ready,
     dsp_rdma_desc,
@@ -160,6 +161,7 @@ module mdo_xport (
   output wire xp_rcv_rd_done_valid;
   output wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   output wire xp_rcv_rd_done_error;
+  output wire xp_rcv_rd_done_forwarded;
   input wire dsp_rdma_valid;
   output wire xp_dsp_ready;
   input wire [MDO_DSC_W-1:0] dsp_rdma_desc;
@@ -222,6 +224,8 @@ module mdo_xport (
   wire rdma_event_error;
   wire forward_valid;
   wire [RDMA_CONTEXT_W-1:0] forward_context;
+  wire response_kept;
+  wire [MDO_WR_TAG_W-1:0] response_tag;
   wire piece_valid;
   wire piece_ready;
   wire piece_write;
@@ -335,9 +339,12 @@ module mdo_xport (
       .rdma_event_valid(rdma_event_valid),
       .rdma_event_context(rdma_event_context),
       .rdma_event_error(rdma_event_error),
+      .response_kept(response_kept),
+      .response_tag(response_tag),
       .xp_rcv_rd_done_valid(xp_rcv_rd_done_valid),
       .xp_rcv_rd_done_slot(xp_rcv_rd_done_slot),
       .xp_rcv_rd_done_error(xp_rcv_rd_done_error),
+      .xp_rcv_rd_done_forwarded(xp_rcv_rd_done_forwarded),
       .xp_abort_valid(xp_abort_valid),
       .xp_abort_sched(xp_abort_sched),
       .xp_abort_error(xp_abort_error),
@@ -364,6 +371,8 @@ module mdo_xport (
       .abt_aborting(abt_aborting),
       .forward_valid(forward_valid),
       .forward_context(forward_context),
+      .response_kept(response_kept),
+      .response_tag(response_tag),
       .xp_rxd_valid(xp_rxd_valid),
       .mov_rxd_ready(mov_rxd_ready),
       .xp_rxd_data(xp_rxd_data),

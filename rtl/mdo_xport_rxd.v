@@ -20,6 +20,8 @@ module mdo_xport_rxd (
     abt_aborting,
     forward_valid,
     forward_context,
+    response_kept,
+    response_tag,
     xp_rxd_valid,
     mov_rxd_ready,
     xp_rxd_data,
@@ -68,6 +70,8 @@ module mdo_xport_rxd (
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   output wire forward_valid;
   output wire [RDMA_CONTEXT_W-1:0] forward_context;
+  output wire response_kept;
+  output wire [MDO_WR_TAG_W-1:0] response_tag;
   output wire xp_rxd_valid;
   input wire mov_rxd_ready;
   output wire [MDO_BEAT_W-1:0] xp_rxd_data;
@@ -169,6 +173,10 @@ module mdo_xport_rxd (
   // a forwarded GET piece owes one write acknowledgment
   assign forward_valid   = response_push & (word_owner == OWNER_GET);
   assign forward_context = table_word[CONTEXT_W+:RDMA_CONTEXT_W];
+
+  // every kept response is marked in the table for its completion report
+  assign response_kept   = response_push;
+  assign response_tag    = entry_tag_q;
 
   // Output queues
 

@@ -26,9 +26,12 @@ module mdo_xport_table (
     rdma_event_valid,
     rdma_event_context,
     rdma_event_error,
+    response_kept,
+    response_tag,
     xp_rcv_rd_done_valid,
     xp_rcv_rd_done_slot,
     xp_rcv_rd_done_error,
+    xp_rcv_rd_done_forwarded,
     xp_abort_valid,
     xp_abort_sched,
     xp_abort_error,
@@ -72,9 +75,12 @@ module mdo_xport_table (
   output reg rdma_event_valid;
   output reg [RDMA_CONTEXT_W-1:0] rdma_event_context;
   output reg rdma_event_error;
+  input wire response_kept;
+  input wire [MDO_WR_TAG_W-1:0] response_tag;
   output reg xp_rcv_rd_done_valid;
   output reg [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   output reg xp_rcv_rd_done_error;
+  output reg xp_rcv_rd_done_forwarded;
   output reg xp_abort_valid;
   output reg [MDO_SCHED_W-1:0] xp_abort_sched;
   output reg [MDO_ERR_W-1:0] xp_abort_error;
@@ -234,10 +240,18 @@ module mdo_xport_table (
 
   // Table state
 
+  // A tag is marked forwarded when the first beat of its response is kept.
+  // The report reads the mark with a bypass, because a timeout can fire in
+  // the cycle in which the first beat is judged.
+  reg [MDO_WR_COUNT-1:0] table_forwarded;
+  wire cpl_forwarded = table_forwarded[cpl_tag_q] | (response_kept & (response_tag == cpl_tag_q));
+  wire s3_forwarded = table_forwarded[s3_tag_q] | (response_kept & (response_tag == s3_tag_q));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_sent   <= {MDO_WR_COUNT{1'b0}};
+      table_sent <= {MDO_WR_COUNT{1'b0}};
       table_orphan <= {MDO_WR_COUNT{1'b0}};
+      table_forwarded <= {MDO_WR_COUNT{1'b0}};
     end else begin
       if (accept_valid) begin
         table_sent[accept_tag] <= 1'b1;
@@ -245,9 +259,13 @@ module mdo_xport_table (
       if (sweep_fire) begin
         table_orphan[s3_tag_q] <= 1'b1;
       end
+      if (response_kept) begin
+        table_forwarded[response_tag] <= 1'b1;
+      end
       if (cpl_hit) begin
-        table_sent[cpl_tag_q]   <= 1'b0;
+        table_sent[cpl_tag_q] <= 1'b0;
         table_orphan[cpl_tag_q] <= 1'b0;
+        table_forwarded[cpl_tag_q] <= 1'b0;
       end
     end
   end
@@ -287,6 +305,7 @@ module mdo_xport_table (
       xp_rcv_rd_done_valid <= 1'b0;
       xp_rcv_rd_done_slot <= {MDO_SLOT_W{1'b0}};
       xp_rcv_rd_done_error <= 1'b0;
+      xp_rcv_rd_done_forwarded <= 1'b0;
       xp_abort_valid <= 1'b0;
       xp_abort_sched <= {MDO_SCHED_W{1'b0}};
       xp_abort_error <= MDO_ERR_NONE;
@@ -302,6 +321,7 @@ module mdo_xport_table (
         xp_rcv_rd_done_valid <= (s3_owner_q == OWNER_RECV);
         xp_rcv_rd_done_slot <= s3_id_q;
         xp_rcv_rd_done_error <= 1'b1;
+        xp_rcv_rd_done_forwarded <= s3_forwarded;
         xp_abort_valid <= 1'b1;
         xp_abort_sched <= s3_sched_q;
         xp_abort_error <= MDO_ERR_WR_TIMEOUT;
@@ -312,6 +332,7 @@ module mdo_xport_table (
         xp_rcv_rd_done_valid <= cpl_recv;
         xp_rcv_rd_done_slot <= cpl_id;
         xp_rcv_rd_done_error <= cpl_error_q;
+        xp_rcv_rd_done_forwarded <= cpl_forwarded;
         xp_abort_valid <= cpl_abort;
         xp_abort_sched <= cpl_sched;
         xp_abort_error <= MDO_ERR_TRANSPORT;

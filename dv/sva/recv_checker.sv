@@ -67,11 +67,14 @@ module recv_checker (
     input logic [2:0] old_st,
     input logic do_retire,
     input logic do_free,
+    input logic issue_free_valid,
+    input logic pf_free_valid,
+    input logic issue_chunk_req,
     input logic [7:0] match_count_q,
     input logic [7:0] decision_count_q
 );
 
-  localparam int INIT_BOUND = 4096 + 1;
+  localparam int INIT_BOUND = 4096;
   localparam logic [3:0] OP_POST = 4'd1;
   localparam logic [3:0] OP_START = 4'd3;
   localparam logic [2:0] ST_FREE = 3'd0;
@@ -82,8 +85,9 @@ module recv_checker (
     else if (!rcv_init_done) init_cycles_q <= init_cycles_q + 1;
   end
 
-  // nothing moves before the clearing pass ends
-  a_init_bound : assert property (@(posedge clk) disable iff (!rst_n) init_cycles_q <= INIT_BOUND);
+  // Nothing moves before the clearing pass ends, and rcv_init_done is seen
+  // high by the 4,096th clock edge after the reset release.
+  a_init_bound : assert property (@(posedge clk) disable iff (!rst_n) init_cycles_q < INIT_BOUND);
   a_init_holds : assert property (@(posedge clk) disable iff (!rst_n) rcv_init_done |=> rcv_init_done);
   a_quiet_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,8 +142,15 @@ module recv_checker (
   a_chunk_piece_size :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_chunk_valid |-> rcv_chunk_bytes != 0 && rcv_chunk_bytes <= 13'd2048);
+  a_chunk_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_chunk_valid |-> {2'b00, rcv_chunk_addr[10:0]} + rcv_chunk_bytes <= 13'd2048);
+  a_one_chunk_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_free_valid && pf_free_valid));
+  // The sequencer reserves a piece's chunk before it asks for the piece's
+  // read. A prefetch for another receive may share the chunk port meanwhile.
   a_no_chunk_and_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rcv_chunk_valid && rcv_rd_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_chunk_req && rcv_rd_valid));
 
   // a post takes a free slot, and the matcher only starts receives it holds
   a_post_free_slot :

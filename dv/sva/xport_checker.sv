@@ -43,6 +43,7 @@ module xport_checker (
     wr_queued,
     table_sent,
     table_orphan,
+    table_forwarded,
     free_pending,
     beat_count,
     beat_push,
@@ -95,6 +96,7 @@ module xport_checker (
   input logic [1:0] wr_queued;
   input logic [MDO_WR_COUNT-1:0] table_sent;
   input logic [MDO_WR_COUNT-1:0] table_orphan;
+  input logic [MDO_WR_COUNT-1:0] table_forwarded;
   input logic free_pending;
   input logic [2:0] beat_count;
   input logic beat_push;
@@ -160,6 +162,8 @@ module xport_checker (
   assert property (@(posedge clk) disable iff (!rst_n) ctl_sent <= 8'(ctl_load));
   a_orphan_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) (table_orphan & ~table_sent) == '0);
+  a_forwarded_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) (table_forwarded & ~table_sent) == '0);
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) xp_idle |-> table_sent == '0 && wr_queued == 2'd0);
 
@@ -219,6 +223,7 @@ bind mdo_xport xport_checker u_xport_checker (
     .wr_queued(u_issue.u_wr_out.count_q),
     .table_sent(table_sent),
     .table_orphan(table_orphan),
+    .table_forwarded(u_table.table_forwarded),
     .free_pending(free_valid),
     .beat_count(u_rxd.beat_count),
     .beat_push(u_rxd.entry_push),

@@ -11,6 +11,7 @@ from mdo_defs import D
 
 PIECE = 2048
 SLOTS = 4096
+INIT_LIMIT = 4096
 INIT_BOUND = 4096 + 64
 ABORT_BOUND = 2 * 4096 + 512
 ELEMENT_BYTES = {D.FMT_FP32: 4, D.FMT_BF16: 2, D.FMT_FP16: 2, D.FMT_E4M3: 1, D.FMT_E5M2: 1,
@@ -21,11 +22,15 @@ def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
 
-def pieces_of(local, remote, length):
-    """Pieces as the specification cuts them: at most 2 KB, split at every 2 KB local boundary."""
+def pieces_of(local, remote, length, operand=None):
+    """Pieces as the specification cuts them: at most 2 KB, split at every 2 KB boundary of the
+    local buffer and, for a reduce, of the operand buffer as well."""
     out = []
     while length > 0:
         size = min(PIECE - local % PIECE, length)
+        if operand is not None:
+            size = min(size, PIECE - operand % PIECE)
+            operand += size
         out.append((local, remote, size))
         local += size
         remote += size
@@ -168,6 +173,10 @@ class Env:
         self.rd_done_due = []
         self.wdone_due = []
         self.held_pieces = []
+        # beats of an erroring read reach the mover: None at random, or always / never
+        self.error_forward = None
+        self.wr_delay = (2, 30)
+        self.has_forwarded = hasattr(dut, "xp_rcv_rd_done_forwarded")
         self.rd_done_log = []
         self.wdone_log = []
         self.error_slots = set()
@@ -185,6 +194,7 @@ class Env:
         self.unmatched = 0
         self.busy = 0
         self.init_cycle = None
+        self.reset_cycle = None
 
     # ---------------------------------------------------------------- running
     async def start(self):
@@ -194,6 +204,8 @@ class Env:
                      "xp_rcv_rd_ready", "xp_rcv_rd_done_valid", "mov_wdone_valid", "mov_chunk_ready",
                      "rsv_rcv_cpl_ready", "abt_aborting"):
             getattr(dut, name).value = 0
+        if self.has_forwarded:
+            dut.xp_rcv_rd_done_forwarded.value = 0
         dut.csr_incarnation.value = self.incarnation
         dut.rst_n.value = 0
         Clock(dut.clk, 10, unit="ns").start()
@@ -205,7 +217,10 @@ class Env:
             if self.init_cycle is not None:
                 break
         assert self.init_cycle is not None, "rcv_init_done did not rise within the clearing bound"
-        self.dut._log.info("init done after %d cycles", self.init_cycle)
+        # cycle 1 is the first cycle after the reset release
+        rise = self.init_cycle - self.reset_cycle + 1
+        self.dut._log.info("init done in cycle %d after reset", rise)
+        assert rise <= INIT_LIMIT, f"rcv_init_done rose in cycle {rise} after reset, over {INIT_LIMIT}"
 
     async def cycles(self, n):
         for _ in range(n):
@@ -281,14 +296,27 @@ class Env:
         if ready:
             piece = min(ready, key=lambda p: p["rd_due"])
             self.rd_done_due.remove(piece)
+            # The transport interface drops beats of an aborting schedule, and a read that
+            # fails delivers all its beats or none.
+            if (self.aborting >> piece["sched"]) & 1:
+                forwarded = False
+            elif not piece["error"]:
+                forwarded = True
+            elif self.error_forward is None:
+                forwarded = rng.random() < 0.5
+            else:
+                forwarded = self.error_forward
+            piece["forwarded"] = forwarded
             dut.xp_rcv_rd_done_valid.value = 1
             dut.xp_rcv_rd_done_slot.value = piece["slot"]
             dut.xp_rcv_rd_done_error.value = int(piece["error"])
+            if self.has_forwarded:
+                dut.xp_rcv_rd_done_forwarded.value = int(forwarded)
             piece["rd_cycle"] = self.cycle
             self.rd_done_log.append((self.cycle, piece["slot"], piece["error"]))
             self.rd_out -= 1
-            if not piece["error"] or rng.random() < 0.5:
-                piece["wr_due"] = self.cycle + rng.randint(2, 30)
+            if forwarded:
+                piece["wr_due"] = self.cycle + rng.randint(*self.wr_delay)
                 self.wdone_due.append(piece)
         dut.mov_wdone_valid.value = 0
         ready = [p for p in self.wdone_due if p["wr_due"] <= self.cycle]
@@ -321,6 +349,8 @@ class Env:
     def _sample(self):
         dut = self.dut
         cyc = self.cycle
+        if self.reset_cycle is None and int(dut.rst_n.value):
+            self.reset_cycle = cyc
         if self.init_cycle is None and int(dut.rst_n.value) and int(dut.rcv_init_done.value):
             self.init_cycle = cyc
         if self.dsp_current is not None and int(dut.rcv_dsp_ready.value):
@@ -454,7 +484,8 @@ class Env:
     def check_transfer(self, recv, fin, since=0):
         """Check pieces, reduce context, chunk order and FIN timing of one started receive."""
         send = recv.send
-        expected = pieces_of(recv.addr_b, send["addr"], send["length"])
+        expected = pieces_of(recv.addr_b, send["addr"], send["length"],
+                             recv.addr_a if recv.reduce else None)
         got = self.reads_of(recv.slot, since)
         assert [(p["local_addr"], p["remote_addr"], p["bytes"]) for p in got] == expected, \
             f"slot {recv.slot}: pieces {[(hex(p['local_addr']), p['bytes']) for p in got]} expected {expected}"
@@ -469,13 +500,15 @@ class Env:
                 chunk = owner[-1]
                 offset = p["local_addr"] - recv.addr_b
                 assert chunk["addr"] == recv.addr_a + offset and p["bytes"] <= chunk["bytes"] <= PIECE
+                assert chunk["addr"] // PIECE == (chunk["addr"] + chunk["bytes"] - 1) // PIECE, \
+                    f"operand read at 0x{chunk['addr']:x} of {chunk['bytes']} bytes crosses a 2 KB boundary"
                 assert chunk["sched"] == recv.sched
         assert fin["peer"] == send["peer"] and fin["sched"] == recv.sched
         assert (fin["sslot"], fin["sgen"], fin["comm"], fin["tag"]) == (send["sslot"], send["sgen"], recv.comm,
                                                                         recv.tag)
         assert fin["src"] == recv.rank and fin["dst"] == send["dst"]
         last_rd = max([p["rd_cycle"] for p in got], default=0)
-        last_wr = max([p["wr_cycle"] for p in got], default=0)
+        last_wr = max([p.get("wr_cycle", 0) for p in got], default=0)
         assert fin["cycle"] > last_rd and fin["cycle"] > last_wr, \
             f"FIN at {fin['cycle']} before last read {last_rd} or write {last_wr}"
 

@@ -233,7 +233,7 @@ async def test_reduce_chunks(dut):
     await env.announce(PEER, **snd(21, 0x51, 0xA2, 4096, 0xF000))
     await finish(env, a)
     await finish(env, b)
-    assert len(env.chunks) == len(pieces_of(a.addr_b, 0, 8998)) + len(pieces_of(b.addr_b, 0, 4096))
+    assert len(env.chunks) == len(pieces_of(a.addr_b, 0, 8998, a.addr_a)) + len(pieces_of(b.addr_b, 0, 4096, b.addr_a))
     no_aborts(env)
 
 
@@ -352,16 +352,17 @@ async def test_prefetch_limit(dut):
     assert len(env.chunks) == 32, f"{len(env.chunks)} chunks prefetched"
     for r in group[:4]:
         mine = [c for c in env.chunks if c["sched"] == r.sched and r.addr_a <= c["addr"] < r.addr_a + r.length]
-        expected = pieces_of(r.addr_b, 0, r.length)[:8]
+        expected = pieces_of(r.addr_b, 0, r.length, r.addr_a)[:8]
         assert [(c["addr"] - r.addr_a, c["bytes"]) for c in mine] == \
             [(local - r.addr_b, size) for local, _, size in expected]
     dut._log.info("prefetch stopped at 32 chunks")
 
     first = group[0]
     before = len(env.chunks)
+    late_pieces = len(pieces_of(first.addr_b, 0, first.length, first.addr_a)) - 8
     await env.announce(PEER, **snd(40, 0x90, first.tag, first.length, 0x3000))
     await finish(env, first)
-    assert len(env.chunks) == before + 1, "only the ninth piece reserves at issue time"
+    assert len(env.chunks) == before + late_pieces, "only pieces past the eighth reserve at issue time"
     dut._log.info("prefetched chunks used by the first receive")
 
     # aborting the posted receives frees their prefetched chunks at once
@@ -374,5 +375,110 @@ async def test_prefetch_limit(dut):
     late = recv(160, 0x4F0, 9 * 2048, 0x900000, sched=12, reduce=True, fmt=D.FMT_FP32, addr_a=0xB00000)
     await env.post(late)
     await env.cycles(200)
-    assert len(env.chunks) == before + 1 + 8, "freed chunks go back to the pool for new prefetches"
+    assert len(env.chunks) == before + late_pieces + 8, "freed chunks go back to the pool for new prefetches"
     no_aborts(env)
+
+
+@cocotb.test()
+async def test_operand_boundaries(dut):
+    """Reduce pieces are cut at the 2 KB boundaries of both the result and the operand buffer."""
+    env = await bench(dut, 13)
+    cases = [(0x000, 0x780, 9000), (0x300, 0x080, 6144), (0x780, 0x000, 5000), (0x100, 0x100, 4096),
+             (0x000, 0x400, 2048), (0x680, 0x200, 3000)]
+    batch = []
+    for index, (local, operand, length) in enumerate(cases):
+        r = recv(170 + index, 0x500 + index, 12288, 0xC00000 + 0x10000 * index + local, sched=14,
+                 reduce=True, fmt=D.FMT_FP32, addr_a=0xD00000 + 0x10000 * index + operand)
+        await env.post(r)
+        batch.append((r, length))
+    for index, (r, length) in enumerate(batch):
+        outcome = await env.announce(PEER, **snd(60 + index, 0x400 + index, r.tag, length, 0x6600_0000))
+        assert outcome is r
+    for r, length in batch:
+        await finish(env, r)
+        dut._log.info("local offset 0x%x, operand offset 0x%x, %d bytes: %d pieces", r.addr_b % 2048,
+                      r.addr_a % 2048, length, len(pieces_of(r.addr_b, 0, length, r.addr_a)))
+    for c in env.chunks:
+        assert c["addr"] // 2048 == (c["addr"] + c["bytes"] - 1) // 2048, f"operand read {c} crosses 2 KB"
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_abort_waits_for_forwarded_writes(dut):
+    """An aborting started receive keeps its slot until the writes of its forwarded pieces are
+    acknowledged, so a late acknowledgment never counts toward the slot's next receive."""
+    env = await bench(dut, 14)
+    env.auto_complete = False
+    r = recv(180, 0x5A, 6144, 0x600000, sched=9)
+    await env.post(r)
+    await env.announce(PEER, **snd(70, 0x71, 0x5A, 6144, 0x5000))
+    expected = len(pieces_of(r.addr_b, 0, 6144))
+    await env.wait_for(lambda: len(env.held_pieces) == expected, what="all pieces out")
+    # the beats reach the mover, and their writes are acknowledged late
+    env.wr_delay = (400, 420)
+    env.release_held(delay=1)
+    await env.wait_for(lambda: len([d for d in env.rd_done_log if d[1] == r.slot]) == expected,
+                       what="read completions")
+    env.aborting = 1 << 9
+    env.auto_complete = True
+    fin = await env.wait_fin(r, limit=2000)
+    mine = env.reads_of(r.slot, r.post_cycle)
+    assert all(p["forwarded"] for p in mine)
+    late = [p for p in mine if p.get("wr_cycle") is None or p["wr_cycle"] >= fin["cycle"]]
+    assert not late, f"FIN at {fin['cycle']} before the write acknowledgment of {len(late)} forwarded pieces"
+    last_wr = max(p["wr_cycle"] for p in mine)
+    await env.wait_for(lambda: not (env.busy >> 9) & 1, what="slot freed", limit=ABORT_BOUND)
+    env.aborting = 0
+    dut._log.info("aborted receive sent FIN at %d after its last write at %d", fin["cycle"], last_wr)
+
+    # the slot's next receive sends FIN only after its own writes
+    env.wr_delay = (2, 30)
+    q = recv(181, 0x5B, 6144, 0x680000, sched=10)
+    await env.post(q)
+    assert q.slot == r.slot, "lowest free slot expected for the reuse check"
+    await env.announce(PEER, **snd(71, 0x72, 0x5B, 6144, 0x6000))
+    await finish(env, q)
+    assert all(c[2] != r.vertex for c in env.cpls), "an aborted receive must not complete"
+    assert env.aborts == [], f"unexpected abort reports {env.aborts}"
+
+
+@cocotb.test()
+async def test_failed_reduce_frees_chunks(dut):
+    """Chunks of reduce pieces whose reads fail without delivering beats are returned to the mover."""
+    env = await bench(dut, 15)
+    env.auto_complete = False
+    r = recv(190, 0x6A, 6144, 0x700000, sched=13, reduce=True, fmt=D.FMT_FP32, addr_a=0x780000)
+    await env.post(r)
+    await env.announce(PEER, **snd(80, 0x81, 0x6A, 6144, 0x7000))
+    expected = len(pieces_of(r.addr_b, 0, 6144, r.addr_a))
+    await env.wait_for(lambda: len(env.held_pieces) == expected, what="all pieces out")
+    reserved = sorted(c["id"] for c in env.chunks if c["sched"] == 13)
+    assert len(reserved) == expected
+    # every read fails with no beats delivered; the transport interface aborts the schedule
+    env.error_slots.add(r.slot)
+    for piece in env.held_pieces:
+        piece["error"] = True
+    env.error_forward = False
+    env.release_held(delay=1)
+    await env.wait_for(lambda: len([d for d in env.rd_done_log if d[1] == r.slot]) == expected,
+                       what="read completions")
+    env.aborting = 1 << 13
+    env.auto_complete = True
+    fin = await env.wait_fin(r, limit=2000)
+    assert fin["cycle"] > max(p["rd_cycle"] for p in env.reads_of(r.slot, r.post_cycle))
+    await env.wait_for(lambda: not (env.busy >> 13) & 1, what="slot freed", limit=ABORT_BOUND)
+    await env.wait_for(lambda: sorted(f[1] for f in env.chunk_frees) == reserved, limit=200,
+                       what=f"chunks {reserved} freed, got {[f[1] for f in env.chunk_frees]}")
+    env.aborting = 0
+    assert sorted(env.chunk_free_ids) == list(range(64)), "every chunk is free again"
+    dut._log.info("%d chunks of failed pieces freed", len(reserved))
+
+    # a receive in the same slot afterwards runs normally and frees nothing more
+    env.error_slots.clear()
+    env.error_forward = None
+    q = recv(191, 0x6B, 4096, 0x710000, sched=14, reduce=True, fmt=D.FMT_FP32, addr_a=0x790000)
+    await env.post(q)
+    await env.announce(PEER, **snd(81, 0x82, 0x6B, 4096, 0x8000))
+    await finish(env, q)
+    await env.cycles(20)
+    assert len(env.chunk_frees) == len(reserved), "a completed receive must leave its chunks to the mover"

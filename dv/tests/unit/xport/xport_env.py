@@ -155,6 +155,7 @@ class Env:
                         {"sched": "xp_cpl_sched", "vertex": "xp_cpl_vertex"}, self.rng)
         self.sinks = (self.snd_msg, self.rcv_msg, self.rxd, self.cpl)
         self.dones = []
+        self.forwarded = []
         self.aborts = []
         self.timeouts = []
         self.wdone_plan = []
@@ -243,6 +244,7 @@ class Env:
             if int(d.xp_rcv_rd_done_valid.value):
                 self.dones.append((self.cycle, int(d.xp_rcv_rd_done_slot.value),
                                    int(d.xp_rcv_rd_done_error.value)))
+                self.forwarded.append(int(d.xp_rcv_rd_done_forwarded.value))
             if int(d.xp_abort_valid.value):
                 self.aborts.append((self.cycle, int(d.xp_abort_sched.value),
                                     int(d.xp_abort_error.value)))

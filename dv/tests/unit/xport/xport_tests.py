@@ -335,3 +335,59 @@ async def test_get_put(dut):
     mover_task.cancel()
     assert len(env.wrs_of(WR_SEND_INLINE)) == 0 and CTL_POOL == 64
     env.check_clean()
+
+
+@cocotb.test()
+async def test_forwarded_flag(dut):
+    """A read completion tells whether the response's beats went to the mover: kept beats, an
+    error with or without beats, beats of an aborting schedule, and timeouts before and after
+    the beats."""
+    timeout = 400
+    env = Env(dut, seed=21)
+    await env.start(wr_timeout=timeout)
+    await env.load_credits(4, 8)
+    expected = []
+
+    async def one_read(slot, sched, local, length, respond, status, aborting=False):
+        count = len(env.wrs)
+        env.rcv_rd.queue.append(read_req(slot, sched, local, length))
+        await env.wait_for(lambda: len(env.wrs) > count, what=f"read of slot {slot}")
+        tag = env.wrs[count]["tag"]
+        if aborting:
+            env.aborting = 1 << sched
+            await env.cycles(2)
+        if respond:
+            await env.respond(tag, length)
+        await env.complete(tag, status=status)
+        await env.wait_for(lambda: len(env.dones) > len(expected), what=f"report of slot {slot}")
+        env.aborting = 0
+        expected.append((slot, int(status != 0), int(respond and not aborting)))
+
+    await one_read(21, 4, 0x1_0000, 1024, respond=True, status=0)
+    await one_read(22, 4, 0x1_1000, 2048, respond=False, status=3)
+    await one_read(23, 4, 0x1_2000, 640, respond=True, status=3)
+    await one_read(24, 5, 0x1_3000, 512, respond=True, status=0, aborting=True)
+    got = [(s, e, f) for (_, s, e), f in zip(env.dones, env.forwarded)]
+    assert got == expected, f"reports {got}, expected {expected}"
+    dut._log.info("completion reports carry the forwarded flag: %s", got)
+
+    # a timeout after the beats were kept, and one before any beat
+    env.rcv_rd.queue.append(read_req(25, 6, 0x2_0000, 384))
+    await env.wait_for(lambda: len(env.wrs) == 5, what="read of slot 25")
+    kept = env.wrs[4]
+    await env.respond(kept["tag"], 384)
+    env.rcv_rd.queue.append(read_req(26, 6, 0x2_1000, 256))
+    await env.wait_for(lambda: len(env.wrs) == 6, what="read of slot 26")
+    lost = env.wrs[5]
+    await env.wait_for(lambda: len(env.dones) == 6, limit=timeout + 2000, what="two timeouts")
+    got = sorted((s, e, f) for (_, s, e), f in zip(env.dones[4:], env.forwarded[4:]))
+    assert got == [(25, 1, 1), (26, 1, 0)], f"timeout reports {got}"
+    await env.respond(lost["tag"], 256)
+    await env.complete(kept["tag"], status=0)
+    await env.complete(lost["tag"], status=0)
+    await env.cycles(40)
+    assert len(env.dones) == 6
+    ids = [b["id"] for b in env.rxd.items if b["last"]]
+    assert ids == [21, 23, 25], f"responses forwarded for slots {ids}"
+    assert int(dut.xp_idle.value) == 1
+    env.check_clean()
