@@ -1362,7 +1362,9 @@ memory by the transport itself. An RDMA_READ returns its data on
 Each RDMA read is at most 2 KB long and never crosses a 2 KB boundary of its
 local destination. A receive, or a GET, splits its local range at every
 2 KB-aligned address and issues one RDMA read per piece, at the matching
-offset of the remote address. A PUT is one RDMA_WRITE of its whole LENGTH.
+offset of the remote address. A RECV_REDUCE also splits at every 2 KB-aligned
+address of its operand buffer (ADDR_A), so a piece never crosses a 2 KB
+boundary of either buffer. A PUT is one RDMA_WRITE of its whole LENGTH.
 
 .. list-table:: Completion (256 bits, s_axis_cpl)
    :header-rows: 1
