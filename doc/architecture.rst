@@ -541,7 +541,8 @@ completes, and falls in the cycle of ``abt_done_valid`` for s.
      - One RDMA read piece with its reduce context, and its completion.
        The completion carries a forwarded flag, which is 1 when the
        response's beats went to the mover and 0 when they were dropped or
-       never came.
+       never came. It also names the chunk of a reduce piece, which the
+       receive engine releases when the flag is 0.
    * - ``rcv_chunk``, ``rcv_chunk_free``
      - receive engine, mover
      - valid, ready. Free is valid-only.

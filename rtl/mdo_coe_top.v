@@ -366,6 +366,7 @@ module mdo_coe_top #(
   wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   wire xp_rcv_rd_done_error;
   wire xp_rcv_rd_done_forwarded;
+  wire [MDO_CHUNK_W-1:0] xp_rcv_rd_done_chunk;
 
   // operand chunks for reduce receives
   wire rcv_chunk_valid;
@@ -894,6 +895,7 @@ module mdo_coe_top #(
       .xp_rcv_rd_done_slot(xp_rcv_rd_done_slot),
       .xp_rcv_rd_done_error(xp_rcv_rd_done_error),
       .xp_rcv_rd_done_forwarded(xp_rcv_rd_done_forwarded),
+      .xp_rcv_rd_done_chunk(xp_rcv_rd_done_chunk),
       .mov_wdone_valid(mov_wdone_valid),
       .mov_wdone_owner(mov_wdone_owner),
       .mov_wdone_id(mov_wdone_id),
@@ -983,6 +985,7 @@ module mdo_coe_top #(
       .xp_rcv_rd_done_slot(xp_rcv_rd_done_slot),
       .xp_rcv_rd_done_error(xp_rcv_rd_done_error),
       .xp_rcv_rd_done_forwarded(xp_rcv_rd_done_forwarded),
+      .xp_rcv_rd_done_chunk(xp_rcv_rd_done_chunk),
       .dsp_rdma_valid(dsp_rdma_valid),
       .xp_dsp_ready(xp_dsp_ready),
       .dsp_rdma_desc(dsp_rdma_desc),

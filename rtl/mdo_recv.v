@@ -62,6 +62,7 @@ module mdo_recv (
     xp_rcv_rd_done_slot,
     xp_rcv_rd_done_error,
     xp_rcv_rd_done_forwarded,
+    xp_rcv_rd_done_chunk,
     mov_wdone_valid,
     mov_wdone_owner,
     mov_wdone_id,
@@ -152,6 +153,7 @@ module mdo_recv (
   input wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   input wire xp_rcv_rd_done_error;
   input wire xp_rcv_rd_done_forwarded;
+  input wire [MDO_CHUNK_W-1:0] xp_rcv_rd_done_chunk;
   input wire mov_wdone_valid;
   input wire mov_wdone_owner;
   input wire [MDO_SLOT_W-1:0] mov_wdone_id;
@@ -203,7 +205,6 @@ module mdo_recv (
   localparam SW_SPEER = 54;
   localparam SW_SSLOT = 176;
   localparam SW_SGEN = 188;
-  localparam SW_FWD = 237;
   localparam SLOT_WORD_W = 249;
 
   // transfer words read by the piece sequencer
@@ -217,7 +218,7 @@ module mdo_recv (
   localparam UNPOST_W = MDO_SLOT_W + MDO_GEN_W;
   localparam FENCE_W = MDO_SLOT_W + MDO_GEN_W + 8;
   localparam DONE_W = MDO_SLOT_W + 1;
-  localparam READ_W = MDO_SLOT_W + 2;
+  localparam READ_W = MDO_SLOT_W + 2 + MDO_CHUNK_W;
   localparam FULL_W = MDO_SLOT_W + MDO_GEN_W;
 
   // Initialization sweep of the slot words
@@ -319,7 +320,9 @@ module mdo_recv (
       .rst_n(rst_n),
       .fifo_in_valid(xp_rcv_rd_done_valid),
       .fifo_in_ready(read_in_ready),
-      .fifo_in_data({xp_rcv_rd_done_slot, xp_rcv_rd_done_error, xp_rcv_rd_done_forwarded}),
+      .fifo_in_data({
+        xp_rcv_rd_done_slot, xp_rcv_rd_done_error, xp_rcv_rd_done_forwarded, xp_rcv_rd_done_chunk
+      }),
       .fifo_out_valid(read_valid),
       .fifo_out_ready(read_ready),
       .fifo_out_data(read_word),
@@ -628,6 +631,7 @@ module mdo_recv (
   reg [MDO_FMT_W-1:0] pay_format_s1;
   reg pay_ok_s1;
   reg pay_forwarded_s1;
+  reg [MDO_CHUNK_W-1:0] pay_chunk_s1;
   reg [2:0] pay_entry_s1;
   reg [MDO_SLOT_W-1:0] pay_send_slot_s1;
   reg [MDO_GEN_W-1:0] pay_gen_s1;
@@ -662,8 +666,10 @@ module mdo_recv (
     pay_length_s1 <= grant_start ? start_length : dsc_length;
     pay_reduce_s1 <= dsc_reduce;
     pay_format_s1 <= dsc_format;
-    pay_ok_s1 <= grant_read ? read_word[1] : grant_write ? write_word[0] : mat_post_done_ok;
-    pay_forwarded_s1 <= read_word[0];
+    pay_ok_s1 <= grant_read ? read_word[MDO_CHUNK_W+1] : grant_write ? write_word[0] :
+        mat_post_done_ok;
+    pay_forwarded_s1 <= read_word[MDO_CHUNK_W];
+    pay_chunk_s1 <= read_word[MDO_CHUNK_W-1:0];
     pay_entry_s1 <= start_entry;
     pay_send_slot_s1 <= grant_finack ? finack_send_slot : start_send_slot;
     pay_send_gen_s1 <= grant_finack ? finack_send_gen : start_send_gen;
@@ -692,6 +698,7 @@ module mdo_recv (
   wire [MDO_GEN_W-1:0] old_send_gen = word_s1[SW_SGEN+:MDO_GEN_W];
   wire [MDO_PEER_W-1:0] old_speer = word_s1[SW_SPEER+:MDO_PEER_W];
   wire do_free;
+  wire do_chunk_free;
   wire do_delete;
   wire do_back;
   wire do_cpl;
@@ -735,6 +742,7 @@ module mdo_recv (
       .index_count(index_count),
       .word_new_s1(word_new_s1),
       .do_free(do_free),
+      .do_chunk_free(do_chunk_free),
       .do_delete(do_delete),
       .do_back(do_back),
       .do_cpl(do_cpl),
@@ -754,6 +762,7 @@ module mdo_recv (
   );
 
   wire s1_live = op_valid_s1;
+  wire read_drop_s1 = s1_live & do_chunk_free;
 
   always @(*) begin
     free_set_s1 = s1_live & do_free;
@@ -1060,8 +1069,6 @@ module mdo_recv (
 
   wire issue_active;
   wire [MDO_SCHED_W-1:0] issue_sched;
-  // no piece of the freed receive was forwarded, so the mover holds its chunks
-  wire slot_none_forwarded = (word_s1[SW_FWD+:MDO_SLOT_W] == {MDO_SLOT_W{1'b0}});
   wire issue_chunk_req;
   wire issue_chunk_grant;
   wire [MDO_SCHED_W-1:0] issue_chunk_sched;
@@ -1127,9 +1134,8 @@ module mdo_recv (
       .rcv_chunk_free_valid(issue_free_valid),
       .rcv_chunk_free_id(issue_free_id),
       .chunk_free_next(issue_free_next),
-      .slot_free_valid(free_set_s1),
-      .slot_free_slot(free_set_slot_s1),
-      .slot_free_held(slot_none_forwarded),
+      .drop_valid(read_drop_s1),
+      .drop_chunk(pay_chunk_s1),
       .pf_lookup_wait(pf_lookup_wait),
       .pf_lookup_have(pf_lookup_have),
       .pf_lookup_id(pf_lookup_id),

@@ -42,9 +42,8 @@ module mdo_recv_issue (
     rcv_chunk_free_valid,
     rcv_chunk_free_id,
     chunk_free_next,
-    slot_free_valid,
-    slot_free_slot,
-    slot_free_held,
+    drop_valid,
+    drop_chunk,
     pf_lookup_wait,
     pf_lookup_have,
     pf_lookup_id,
@@ -111,9 +110,8 @@ module mdo_recv_issue (
   output reg rcv_chunk_free_valid;
   output reg [MDO_CHUNK_W-1:0] rcv_chunk_free_id;
   output wire chunk_free_next;
-  input wire slot_free_valid;
-  input wire [MDO_SLOT_W-1:0] slot_free_slot;
-  input wire slot_free_held;
+  input wire drop_valid;
+  input wire [MDO_CHUNK_W-1:0] drop_chunk;
   input wire pf_lookup_wait;
   input wire pf_lookup_have;
   input wire [MDO_CHUNK_W-1:0] pf_lookup_id;
@@ -299,41 +297,29 @@ module mdo_recv_issue (
   assign held_free = (state_q == ST_HELD) & aborting;
   assign chunk_free_next = held_free | stranded_free;
 
-  // Chunks of pieces in flight
+  // Chunks of dropped pieces
 
-  // Each issued reduce piece records its chunk's slot. The mover frees a
-  // chunk once it has consumed the piece's beats. When a receive is freed
-  // and none of its pieces reached the mover, its chunks are still held and
-  // are returned here. A receive with some pieces forwarded and some not
-  // cannot tell which chunks remain, because a read completion names only
-  // the slot, so those entries are dropped.
-  reg [MDO_CHUNK_COUNT-1:0] flight_valid_q;
-  reg [MDO_SLOT_W-1:0] flight_slot_q[0:MDO_CHUNK_COUNT-1];
+  // A reduce piece whose read completes with no beats forwarded leaves its
+  // chunk reserved, because the mover frees a chunk only on its last beat.
+  // Such chunks wait here and are returned one per cycle.
   reg [MDO_CHUNK_COUNT-1:0] stranded_q;
-  reg [MDO_CHUNK_COUNT-1:0] flight_hit;
   reg [MDO_CHUNK_W-1:0] pick;
-  reg release_valid_q;
-  reg [MDO_SLOT_W-1:0] release_slot_q;
-  reg release_held_q;
+  reg drop_valid_q;
+  reg [MDO_CHUNK_W-1:0] drop_chunk_q;
   integer c;
 
-  // register the slot free ahead of the compare
+  // register the drop ahead of the decode
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid_q <= 1'b0;
-      release_slot_q  <= {MDO_SLOT_W{1'b0}};
-      release_held_q  <= 1'b0;
+      drop_valid_q <= 1'b0;
+      drop_chunk_q <= {MDO_CHUNK_W{1'b0}};
     end else begin
-      release_valid_q <= slot_free_valid;
-      release_slot_q  <= slot_free_slot;
-      release_held_q  <= slot_free_held;
+      drop_valid_q <= drop_valid;
+      drop_chunk_q <= drop_chunk;
     end
   end
 
   always @(*) begin
-    for (c = 0; c < MDO_CHUNK_COUNT; c = c + 1) begin
-      flight_hit[c] = release_valid_q & flight_valid_q[c] & (flight_slot_q[c] == release_slot_q);
-    end
     pick = {MDO_CHUNK_W{1'b0}};
     for (c = MDO_CHUNK_COUNT - 1; c >= 0; c = c - 1) begin
       if (stranded_q[c]) begin
@@ -348,23 +334,14 @@ module mdo_recv_issue (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_valid_q <= {MDO_CHUNK_COUNT{1'b0}};
       stranded_q <= {MDO_CHUNK_COUNT{1'b0}};
     end else begin
-      flight_valid_q <= flight_valid_q & ~flight_hit;
-      stranded_q <= stranded_q | (release_held_q ? flight_hit : {MDO_CHUNK_COUNT{1'b0}});
       if (stranded_free) begin
         stranded_q[pick] <= 1'b0;
       end
-      if (piece_take && reduce_q) begin
-        flight_valid_q[chunk_q] <= 1'b1;
+      if (drop_valid_q) begin
+        stranded_q[drop_chunk_q] <= 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (piece_take && reduce_q) begin
-      flight_slot_q[chunk_q] <= slot_q;
     end
   end
 

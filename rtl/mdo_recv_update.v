@@ -26,6 +26,7 @@ module mdo_recv_update (
     index_count,
     word_new_s1,
     do_free,
+    do_chunk_free,
     do_delete,
     do_back,
     do_cpl,
@@ -125,6 +126,7 @@ module mdo_recv_update (
   input wire [2:0] index_count;
   output reg [SLOT_WORD_W-1:0] word_new_s1;
   output reg do_free;
+  output reg do_chunk_free;
   output reg do_delete;
   output reg do_back;
   output reg do_cpl;
@@ -190,6 +192,7 @@ module mdo_recv_update (
     new_wdone = word_s1[SW_WDONE+:MDO_SLOT_W];
     new_fwd = word_s1[SW_FWD+:MDO_SLOT_W];
     do_free = 1'b0;
+    do_chunk_free = 1'b0;
     do_delete = 1'b0;
     do_back = 1'b0;
     do_cpl = 1'b0;
@@ -308,6 +311,8 @@ module mdo_recv_update (
           if (pay_forwarded_s1) begin
             new_fwd = new_fwd + 1'b1;
           end
+          // return the chunk of a reduce piece that never reached the mover
+          do_chunk_free = old_reduce & ~pay_forwarded_s1;
         end
       end
 

@@ -63,6 +63,7 @@ module mdo_xport (
     xp_rcv_rd_done_slot,
     xp_rcv_rd_done_error,
     xp_rcv_rd_done_forwarded,
+    xp_rcv_rd_done_chunk,
     dsp_rdma_valid,
     xp_dsp_ready,
     dsp_rdma_desc,
@@ -162,6 +163,7 @@ module mdo_xport (
   output wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   output wire xp_rcv_rd_done_error;
   output wire xp_rcv_rd_done_forwarded;
+  output wire [MDO_CHUNK_W-1:0] xp_rcv_rd_done_chunk;
   input wire dsp_rdma_valid;
   output wire xp_dsp_ready;
   input wire [MDO_DSC_W-1:0] dsp_rdma_desc;
@@ -207,6 +209,7 @@ module mdo_xport (
   wire [MDO_SCHED_W-1:0] alloc_sched;
   wire [MDO_SLOT_W-1:0] alloc_id;
   wire [CONTEXT_W-1:0] alloc_context;
+  wire [MDO_CHUNK_W-1:0] alloc_chunk = alloc_context[MDO_FMT_W+MDO_ROP_W+1+:MDO_CHUNK_W];
   wire accept_valid;
   wire [MDO_WR_TAG_W-1:0] accept_tag;
   wire [1:0] accept_owner;
@@ -326,6 +329,7 @@ module mdo_xport (
       .alloc_owner(alloc_owner),
       .alloc_sched(alloc_sched),
       .alloc_id(alloc_id),
+      .alloc_chunk(alloc_chunk),
       .accept_valid(accept_valid),
       .accept_tag(accept_tag),
       .accept_owner(accept_owner),
@@ -345,6 +349,7 @@ module mdo_xport (
       .xp_rcv_rd_done_slot(xp_rcv_rd_done_slot),
       .xp_rcv_rd_done_error(xp_rcv_rd_done_error),
       .xp_rcv_rd_done_forwarded(xp_rcv_rd_done_forwarded),
+      .xp_rcv_rd_done_chunk(xp_rcv_rd_done_chunk),
       .xp_abort_valid(xp_abort_valid),
       .xp_abort_sched(xp_abort_sched),
       .xp_abort_error(xp_abort_error),

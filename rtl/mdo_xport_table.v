@@ -13,6 +13,7 @@ module mdo_xport_table (
     alloc_owner,
     alloc_sched,
     alloc_id,
+    alloc_chunk,
     accept_valid,
     accept_tag,
     accept_owner,
@@ -32,6 +33,7 @@ module mdo_xport_table (
     xp_rcv_rd_done_slot,
     xp_rcv_rd_done_error,
     xp_rcv_rd_done_forwarded,
+    xp_rcv_rd_done_chunk,
     xp_abort_valid,
     xp_abort_sched,
     xp_abort_error,
@@ -62,6 +64,7 @@ module mdo_xport_table (
   input wire [1:0] alloc_owner;
   input wire [MDO_SCHED_W-1:0] alloc_sched;
   input wire [MDO_SLOT_W-1:0] alloc_id;
+  input wire [MDO_CHUNK_W-1:0] alloc_chunk;
   input wire accept_valid;
   input wire [MDO_WR_TAG_W-1:0] accept_tag;
   input wire [1:0] accept_owner;
@@ -81,6 +84,7 @@ module mdo_xport_table (
   output reg [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   output reg xp_rcv_rd_done_error;
   output reg xp_rcv_rd_done_forwarded;
+  output reg [MDO_CHUNK_W-1:0] xp_rcv_rd_done_chunk;
   output reg xp_abort_valid;
   output reg [MDO_SCHED_W-1:0] xp_abort_sched;
   output reg [MDO_ERR_W-1:0] xp_abort_error;
@@ -88,10 +92,12 @@ module mdo_xport_table (
 
   integer i;
 
-  // owner, schedule and id of every tag, read by the completion path
+  // owner, schedule, id and operand chunk of every tag, read by the
+  // completion path and the timeout report
   reg [1:0] owner_q[0:MDO_WR_COUNT-1];
   reg [MDO_SCHED_W-1:0] sched_q[0:MDO_WR_COUNT-1];
   reg [MDO_SLOT_W-1:0] id_q[0:MDO_WR_COUNT-1];
+  reg [MDO_CHUNK_W-1:0] chunk_q[0:MDO_WR_COUNT-1];
   reg [COUNT_W-1:0] sched_count_q[0:MDO_SCHED_COUNT-1];
 
   always @(posedge clk) begin
@@ -99,6 +105,7 @@ module mdo_xport_table (
       owner_q[alloc_tag] <= alloc_owner;
       sched_q[alloc_tag] <= alloc_sched;
       id_q[alloc_tag] <= alloc_id;
+      chunk_q[alloc_tag] <= alloc_chunk;
     end
   end
 
@@ -132,6 +139,7 @@ module mdo_xport_table (
   wire [1:0] cpl_owner = owner_q[cpl_tag_q];
   wire [MDO_SCHED_W-1:0] cpl_sched = sched_q[cpl_tag_q];
   wire [MDO_SLOT_W-1:0] cpl_id = id_q[cpl_tag_q];
+  wire [MDO_CHUNK_W-1:0] cpl_chunk = chunk_q[cpl_tag_q];
   wire cpl_recv = cpl_live & (cpl_owner == OWNER_RECV);
   wire cpl_rdma = cpl_live & ((cpl_owner == OWNER_GET) | (cpl_owner == OWNER_PUT));
   wire cpl_abort = cpl_live & cpl_error_q;
@@ -306,6 +314,7 @@ module mdo_xport_table (
       xp_rcv_rd_done_slot <= {MDO_SLOT_W{1'b0}};
       xp_rcv_rd_done_error <= 1'b0;
       xp_rcv_rd_done_forwarded <= 1'b0;
+      xp_rcv_rd_done_chunk <= {MDO_CHUNK_W{1'b0}};
       xp_abort_valid <= 1'b0;
       xp_abort_sched <= {MDO_SCHED_W{1'b0}};
       xp_abort_error <= MDO_ERR_NONE;
@@ -322,6 +331,7 @@ module mdo_xport_table (
         xp_rcv_rd_done_slot <= s3_id_q;
         xp_rcv_rd_done_error <= 1'b1;
         xp_rcv_rd_done_forwarded <= s3_forwarded;
+        xp_rcv_rd_done_chunk <= chunk_q[s3_tag_q];
         xp_abort_valid <= 1'b1;
         xp_abort_sched <= s3_sched_q;
         xp_abort_error <= MDO_ERR_WR_TIMEOUT;
@@ -333,6 +343,7 @@ module mdo_xport_table (
         xp_rcv_rd_done_slot <= cpl_id;
         xp_rcv_rd_done_error <= cpl_error_q;
         xp_rcv_rd_done_forwarded <= cpl_forwarded;
+        xp_rcv_rd_done_chunk <= cpl_chunk;
         xp_abort_valid <= cpl_abort;
         xp_abort_sched <= cpl_sched;
         xp_abort_error <= MDO_ERR_TRANSPORT;

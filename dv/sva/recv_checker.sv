@@ -44,6 +44,9 @@ module recv_checker (
     input logic [5:0] rcv_chunk_sched,
     input logic [63:0] rcv_chunk_addr,
     input logic [12:0] rcv_chunk_bytes,
+    input logic [5:0] mov_chunk_id,
+    input logic rcv_chunk_free_valid,
+    input logic [5:0] rcv_chunk_free_id,
     input logic rcv_cpl_valid,
     input logic rsv_rcv_cpl_ready,
     input logic [5:0] rcv_cpl_sched,
@@ -151,6 +154,22 @@ module recv_checker (
   // read. A prefetch for another receive may share the chunk port meanwhile.
   a_no_chunk_and_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(issue_chunk_req && rcv_rd_valid));
+
+  // Chunks taken from the mover and not yet returned by the engine. Chunks
+  // that the mover frees itself stay marked until they are handed out again,
+  // which is enough to catch a chunk returned twice.
+  logic [63:0] chunk_held_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chunk_held_q <= '0;
+    else begin
+      if (rcv_chunk_free_valid) chunk_held_q[rcv_chunk_free_id] <= 1'b0;
+      if (rcv_chunk_valid && mov_chunk_ready) chunk_held_q[mov_chunk_id] <= 1'b1;
+    end
+  end
+
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_chunk_free_valid |-> chunk_held_q[rcv_chunk_free_id]);
 
   // a post takes a free slot, and the matcher only starts receives it holds
   a_post_free_slot :

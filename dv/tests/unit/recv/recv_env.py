@@ -177,6 +177,7 @@ class Env:
         self.error_forward = None
         self.wr_delay = (2, 30)
         self.has_forwarded = hasattr(dut, "xp_rcv_rd_done_forwarded")
+        self.has_done_chunk = hasattr(dut, "xp_rcv_rd_done_chunk")
         self.rd_done_log = []
         self.wdone_log = []
         self.error_slots = set()
@@ -206,6 +207,8 @@ class Env:
             getattr(dut, name).value = 0
         if self.has_forwarded:
             dut.xp_rcv_rd_done_forwarded.value = 0
+        if self.has_done_chunk:
+            dut.xp_rcv_rd_done_chunk.value = 0
         dut.csr_incarnation.value = self.incarnation
         dut.rst_n.value = 0
         Clock(dut.clk, 10, unit="ns").start()
@@ -312,6 +315,10 @@ class Env:
             dut.xp_rcv_rd_done_error.value = int(piece["error"])
             if self.has_forwarded:
                 dut.xp_rcv_rd_done_forwarded.value = int(forwarded)
+            if self.has_done_chunk:
+                # the chunk field means nothing for a plain receive, so it carries noise there
+                chunk = piece["chunk"] if piece["chunk"] is not None else rng.randrange(64)
+                dut.xp_rcv_rd_done_chunk.value = chunk
             piece["rd_cycle"] = self.cycle
             self.rd_done_log.append((self.cycle, piece["slot"], piece["error"]))
             self.rd_out -= 1

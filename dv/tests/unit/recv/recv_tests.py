@@ -482,3 +482,68 @@ async def test_failed_reduce_frees_chunks(dut):
     await finish(env, q)
     await env.cycles(20)
     assert len(env.chunk_frees) == len(reserved), "a completed receive must leave its chunks to the mover"
+
+
+@cocotb.test()
+async def test_mixed_abort_returns_chunks(dut):
+    """A reduce receive with some pieces forwarded, one failed read and then an abort returns the
+    chunk of every piece that never reached the mover, and only those, exactly once."""
+    env = await bench(dut, 16)
+    env.auto_complete = False
+    r = recv(200, 0x7A, 12288, 0x800000, sched=15, reduce=True, fmt=D.FMT_FP32, addr_a=0x880000)
+    await env.post(r)
+    await env.announce(PEER, **snd(90, 0x91, 0x7A, 12288, 0x9000))
+    expected = len(pieces_of(r.addr_b, 0, 12288, r.addr_a))
+    await env.wait_for(lambda: len(env.held_pieces) == expected, what="all pieces out")
+    reserved = sorted(c["id"] for c in env.chunks if c["sched"] == 15)
+    pieces = list(env.held_pieces)
+    env.held_pieces = []
+    assert sorted(p["chunk"] for p in pieces) == reserved and len(set(reserved)) == expected
+
+    def complete(batch):
+        for piece in batch:
+            piece["rd_due"] = env.cycle + 1
+            env.rd_done_due.append(piece)
+
+    def reported():
+        return len([d for d in env.rd_done_log if d[1] == r.slot])
+
+    # two pieces reach the mover, the third read fails with no beats
+    complete(pieces[:2])
+    await env.wait_for(lambda: reported() == 2, what="two read completions")
+    pieces[2]["error"] = True
+    env.error_forward = False
+    complete(pieces[2:3])
+    await env.wait_for(lambda: reported() == 3, what="failed read completion")
+
+    # the schedule aborts and the beats of the remaining pieces are dropped
+    env.aborting = 1 << 15
+    complete(pieces[3:])
+    await env.wait_for(lambda: reported() == expected, what="remaining read completions")
+    forwarded = [p["chunk"] for p in pieces if p["forwarded"]]
+    dropped = [p["chunk"] for p in pieces if not p["forwarded"]]
+    assert len(forwarded) == 2 and len(dropped) == expected - 2
+    dut._log.info("chunks %s forwarded, %s dropped", forwarded, dropped)
+
+    env.auto_complete = True
+    await env.wait_fin(r, limit=2000)
+    await env.wait_for(lambda: not (env.busy >> 15) & 1, what="slot freed", limit=ABORT_BOUND)
+    await env.wait_for(lambda: len(env.chunk_free_ids) >= 64, limit=400,
+                       what=f"chunks back, {sorted(set(range(64)) - set(env.chunk_free_ids))} missing")
+    await env.cycles(100)
+    returned = sorted(f[1] for f in env.chunk_frees)
+    assert returned == sorted(dropped), f"engine returned chunks {returned}, expected {sorted(dropped)}"
+    assert sorted(env.chunk_free_ids) == list(range(64)), \
+        f"free chunks {sorted(env.chunk_free_ids)} after the abort, every chunk expected once"
+    env.aborting = 0
+    dut._log.info("%d dropped chunks returned once each, %d left to the mover", len(dropped), len(forwarded))
+
+    # a reduce receive afterwards runs to the end and returns nothing
+    env.error_forward = None
+    q = recv(201, 0x7B, 8192, 0x810000, sched=16, reduce=True, fmt=D.FMT_FP32, addr_a=0x890000)
+    await env.post(q)
+    await env.announce(PEER, **snd(91, 0x92, 0x7B, 8192, 0xA000))
+    await finish(env, q)
+    await env.cycles(40)
+    assert len(env.chunk_frees) == len(dropped), "a completed receive must leave its chunks to the mover"
+    no_aborts(env)

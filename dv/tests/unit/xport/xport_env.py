@@ -156,6 +156,7 @@ class Env:
         self.sinks = (self.snd_msg, self.rcv_msg, self.rxd, self.cpl)
         self.dones = []
         self.forwarded = []
+        self.done_chunks = []
         self.aborts = []
         self.timeouts = []
         self.wdone_plan = []
@@ -245,6 +246,8 @@ class Env:
                 self.dones.append((self.cycle, int(d.xp_rcv_rd_done_slot.value),
                                    int(d.xp_rcv_rd_done_error.value)))
                 self.forwarded.append(int(d.xp_rcv_rd_done_forwarded.value))
+                if hasattr(d, "xp_rcv_rd_done_chunk"):
+                    self.done_chunks.append(int(d.xp_rcv_rd_done_chunk.value))
             if int(d.xp_abort_valid.value):
                 self.aborts.append((self.cycle, int(d.xp_abort_sched.value),
                                     int(d.xp_abort_error.value)))

@@ -391,3 +391,62 @@ async def test_forwarded_flag(dut):
     assert ids == [21, 23, 25], f"responses forwarded for slots {ids}"
     assert int(dut.xp_idle.value) == 1
     env.check_clean()
+
+
+@cocotb.test()
+async def test_done_chunk(dut):
+    """A read completion of a reduce piece names the chunk of its request, whether the read ends
+    well, fails, has its beats dropped or times out, with several reads outstanding at once."""
+    timeout = 400
+    env = Env(dut, seed=22)
+    await env.start(wr_timeout=timeout)
+    await env.load_credits(4, 8)
+    assert hasattr(dut, "xp_rcv_rd_done_chunk"), "xp_rcv_rd_done_chunk is missing"
+
+    # four reduce reads in flight, completed in another order than issued
+    plan = [(31, 7, 0x3_0000, 1024, 0x2A), (32, 7, 0x3_1000, 512, 0x15), (33, 7, 0x3_2000, 256, 0x3F),
+            (34, 7, 0x3_3000, 384, 0x01)]
+    for slot, sched, local, length, chunk in plan:
+        env.rcv_rd.queue.append(read_req(slot, sched, local, length, reduce=1, chunk=chunk))
+    await env.wait_for(lambda: len(env.wrs) == 4, what="four reads")
+    tags = {wr["local"]: wr["tag"] for wr in env.wrs}
+    expected = {}
+    for slot, _, local, length, chunk in [plan[2], plan[0]]:
+        await env.respond(tags[local], length)
+        await env.complete(tags[local], status=0)
+        expected[slot] = chunk
+    await env.complete(tags[plan[3][2]], status=3)
+    expected[plan[3][0]] = plan[3][4]
+    env.aborting = 1 << 7
+    await env.cycles(2)
+    await env.respond(tags[plan[1][2]], plan[1][3])
+    await env.complete(tags[plan[1][2]], status=0)
+    expected[plan[1][0]] = plan[1][4]
+    await env.wait_for(lambda: len(env.dones) == 4, what="four reports")
+    env.aborting = 0
+    got = {s: c for (_, s, _), c in zip(env.dones, env.done_chunks)}
+    assert got == expected, f"reported chunks {got}, expected {expected}"
+    flags = {s: f for (_, s, _), f in zip(env.dones, env.forwarded)}
+    assert flags == {33: 1, 31: 1, 34: 0, 32: 0}, f"forwarded flags {flags}"
+    dut._log.info("completions name their chunks: %s", got)
+
+    # a timeout reports the chunk of the timed-out tag, and a later read reports its own
+    env.rcv_rd.queue.append(read_req(35, 8, 0x4_0000, 256, reduce=1, chunk=0x33))
+    await env.wait_for(lambda: len(env.wrs) == 5, what="read of slot 35")
+    stuck = env.wrs[4]
+    await env.wait_for(lambda: len(env.dones) == 5, limit=timeout + 2000, what="timeout")
+    assert env.dones[4][1:] == (35, 1) and env.done_chunks[4] == 0x33, \
+        f"timeout report {env.dones[4]} chunk {env.done_chunks[4]:#x}"
+    await env.complete(stuck["tag"], status=0)
+    await env.cycles(20)
+    count = len(env.wrs)
+    env.rcv_rd.queue.append(read_req(36, 8, 0x4_1000, 128, reduce=1, chunk=0x0C))
+    await env.wait_for(lambda: len(env.wrs) > count, what="read of slot 36")
+    again = env.wrs[count]
+    await env.respond(again["tag"], 128)
+    await env.complete(again["tag"], status=0)
+    await env.wait_for(lambda: len(env.dones) == 6, what="report of slot 36")
+    assert env.dones[5][1:] == (36, 0) and env.done_chunks[5] == 0x0C and env.forwarded[5] == 1
+    await env.cycles(40)
+    assert int(dut.xp_idle.value) == 1
+    env.check_clean()
