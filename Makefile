@@ -42,7 +42,7 @@ lint-slang:
 	done
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) -v -rA dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) --dist loadgroup -v -rA dv/tests
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -79,6 +79,8 @@ def run(
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         build_dir=str(build_dir),
         test_dir=str(test_dir),
+        # one results file per build, so benches sharing a test folder can run at once
+        results_xml=str(build_dir / "results.xml"),
         extra_env=env,
     )
     total, failed = get_results(Path(results))
