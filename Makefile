@@ -9,7 +9,7 @@ VARIANTS := a:0 h:1
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model regs clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants synth model regs clean
 
 all: lint test elab
 
@@ -59,6 +59,13 @@ elab:
 MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,mover,reduce,resolver,xport
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS)
+
+# Synthesis of one block to a netlist and its setup slack at the slow corner,
+# before placement (for example make synth BLOCK=mdo_reduce VARIANT=1)
+BLOCK ?= mdo_reduce
+VARIANT ?= 0
+synth:
+	bash syn/run.sh $(BLOCK) $(VARIANT)
 
 model:
 	bash dv/protocol/run.sh $(BUILD)/protocol

@@ -1,0 +1,58 @@
+# Murdo-COE block synthesis, ASAP7
+
+# block and variant, from the command line
+BLOCK ?= mdo_coe_top
+VARIANT ?= 0
+
+PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+RTL_DIR := $(PROJECT_DIR)/rtl
+SYN_DIR := $(PROJECT_DIR)/syn
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)_v$(VARIANT)
+
+# sources
+# The shipped file list is read so that new units come in with it. The RAM
+# wrapper is swapped for its synthesis view, a black box with a timing model.
+RTL_FILES := $(filter %.v,$(shell cat $(RTL_DIR)/coe_a.f))
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(filter-out mdo_ram_sp.v,$(RTL_FILES))) \
+  $(SYN_DIR)/mdo_ram_sp.v
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/include
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# top parameters of each block and variant
+# The adder is built as the COE-A lane uses it (FP32 with BF16 rounding) or as
+# the COE-H lane uses it (FP64).
+PARAMS_mdo_fp_add_0 = EXP_W 8 FRAC_W 23 NARROW_FRAC_W 7
+PARAMS_mdo_fp_add_1 = EXP_W 11 FRAC_W 52 NARROW_FRAC_W 0
+VARIANT_BLOCKS = mdo_coe_top mdo_csr mdo_loader mdo_loader_vertex mdo_reduce
+PARAMS ?= $(if $(PARAMS_$(BLOCK)_$(VARIANT)),$(PARAMS_$(BLOCK)_$(VARIANT)),\
+  $(if $(filter $(BLOCK),$(VARIANT_BLOCKS)),VARIANT $(VARIANT)))
+export VERILOG_TOP_PARAMS = $(PARAMS)
+
+# RAM timing model
+export ADDITIONAL_LIBS = $(SYN_DIR)/mdo_ram_macro.lib
+
+# corners
+# Synthesis maps against the slow corner, where the clock must be met.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# synthesis options
+# Adders are left to the flow's Kogge-Stone map and abc. The platform's
+# full-adder cells form ripple-carry chains that abc cannot restructure, and
+# SYNTH_ARGS = -noabc, which suits other platforms, only slows the result here.
+export ADDER_MAP_FILE :=
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# floorplan, used only by later stages
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.* mdo_ram_macro
