@@ -147,4 +147,4 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | Not yet built: the four-rank top and the collectives end to end, coverage, formal proofs, synthesis of the full design (`make synth`) and place and route (`make pnr`); top-level tests of interrupts, fatal ring errors and m_axi write errors | Later work |
 | Mutants | Rows 19 (mover) and 7 (transport interface) survive: each changes the reset value of a payload register that no port shows, and the equivalence proof of row 7 (`dv/mutants/equiv/7.eqy`) does not finish within the runner's limit. The mover's and the transport interface's rows are therefore left out of `make mutants` | A proof on the whole unit with a reset wrapper is still to be written |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
-| CI | CI_TIME_PLACEHOLDER | Full-design Verilator builds |
+| CI | A run of `.ci/run` took 43 minutes on an 8-core machine (23 of them in `make test`, 17 in `make mutants`), against the aim of ten minutes | Five full-design Verilator builds, and a build per mutant |
