@@ -9,11 +9,18 @@ VARIANTS := a:0 h:1
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# Wall-clock time of a target, printed when it ends
+START = @mkdir -p $(BUILD) && date +%s > $(BUILD)/.start_$@
+ELAPSED = @echo "make $@: $$(( $$(date +%s) - $$(cat $(BUILD)/.start_$@) )) s"
+
 .PHONY: all lint lint-verilator lint-slang test elab mutants synth model regs clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint:
+	$(START)
+	@$(MAKE) --no-print-directory lint-verilator lint-slang
+	$(ELAPSED)
 
 # Verilator -Wall, waivers in rtl/lint.vlt
 lint-verilator:
@@ -41,10 +48,15 @@ lint-slang:
 	    -Irtl/include --top $(TOP) -G VARIANT=$$n -F rtl/coe_$$v.f || exit 1; \
 	done
 
+# Benches share one build per design and variant (dv/lib/mdo_build.py), and
+# idle workers take queued tests from busy ones.
 test:
-	$(PYTHON) -m pytest -n $(JOBS) --dist loadgroup -v -rA dv/tests
+	$(START)
+	$(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=15 dv/tests
+	$(ELAPSED)
 
 elab:
+	$(START)
 	@mkdir -p $(BUILD)/elab
 	@for pair in $(VARIANTS); do v=$${pair%:*}; n=$${pair#*:}; \
 	  echo "elab: yosys read_slang, variant $$v"; \
@@ -53,13 +65,16 @@ elab:
 	    || { tail -40 $(BUILD)/elab/yosys_$$v.txt; exit 1; }; \
 	  tail -1 $(BUILD)/elab/yosys_$$v.txt; \
 	done
+	$(ELAPSED)
 
 # Deliberate one-line test bugs applied to copies of the RTL; the table is
 # dv/mutants/mutants.csv. The mover and the transport interface are left out
 # while rows 19 and 7 survive with neither a killing test nor a finished proof.
 MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,reduce,resolver
 mutants:
+	$(START)
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS)
+	$(ELAPSED)
 
 # Synthesis of one block to a netlist and its setup slack at the slow corner,
 # before placement (for example make synth BLOCK=mdo_reduce VARIANT=1)

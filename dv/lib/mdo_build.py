@@ -1,9 +1,12 @@
-"""Build and run one cocotb test bench on Verilator with the project's flags."""
+"""Build and run cocotb benches on Verilator with the project's flags."""
 
+import fcntl
+import hashlib
 import os
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+import cocotb_tools.runner as cocotb_runner
+from cocotb_tools.runner import get_results
 
 ROOT = Path(__file__).resolve().parents[2]
 # MDO_RTL_DIR and MDO_BUILD_DIR let the mutation runner test a changed copy
@@ -11,7 +14,14 @@ RTL = Path(os.environ.get("MDO_RTL_DIR", ROOT / "rtl")).resolve()
 INCLUDE = RTL / "include"
 BUILD = Path(os.environ.get("MDO_BUILD_DIR", ROOT / "build")).resolve()
 
+# Parallel C++ jobs of one build
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("MDO_BUILD_JOBS", "4"))
+
 # Assertions on, unknown values randomized at start and on X assignments.
+# -CFLAGS -O0 reaches only the code that runs once (construction and
+# initialization), which is most of the C++ of a large design. The code that
+# runs every cycle keeps Verilator's own -Os, which comes later on the
+# compiler's command line.
 BUILD_ARGS = [
     "--assert",
     "--x-assign",
@@ -23,8 +33,33 @@ BUILD_ARGS = [
     "-Wno-style",
     "-O2",
     "-CFLAGS",
-    "-O1",
+    "-O0",
 ]
+
+PLUSARGS = ["+verilator+rand+reset+2"]
+
+
+class VerilatorRunner(cocotb_runner.Verilator):
+    """The cocotb Verilator runner with VPI access limited to the upper levels.
+
+    The stock runner makes every signal public and writable, which keeps
+    Verilator from optimizing and doubles the C++ that the compiler must build.
+    The benches drive and read the top level's ports, and a few read a bound
+    checker one level down, so public_depth levels are enough.
+    """
+
+    public_depth = 1
+
+    def _build_command(self):
+        commands = super()._build_command()
+        verilate = []
+        for argument in commands[0]:
+            if argument == "--public-flat-rw":
+                verilate += ["--public-depth", str(self.public_depth)]
+            else:
+                verilate.append(argument)
+        commands[0] = verilate
+        return commands
 
 
 def rtl_files(names):
@@ -42,6 +77,101 @@ def file_list(variant="a"):
     return sources
 
 
+def _fingerprint(toplevel, sources, parameters, build_args, public_depth):
+    """Hash of everything a build depends on: sources, includes, options."""
+    digest = hashlib.sha256()
+    digest.update(repr((toplevel, sorted(parameters.items()), build_args, public_depth)).encode())
+    includes = sorted(INCLUDE.glob("*.vh")) if INCLUDE.exists() else []
+    for path in [Path(s) for s in sources] + includes:
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_depth=1):
+    """Build `toplevel` into build/<name> unless an identical build is there; return its folder.
+
+    A lock file makes concurrent callers wait for one build and then share it.
+    """
+    build_dir = BUILD / name
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    parameters = dict(parameters or {})
+    build_args = BUILD_ARGS + list(extra_build_args)
+    stamp = build_dir / "mdo_build.stamp"
+    key = _fingerprint(toplevel, sources, parameters, build_args, public_depth)
+    with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and stamp.read_text() == key and (build_dir / toplevel).exists():
+            print(f"build: {name} is up to date", flush=True)
+            return build_dir
+        print(f"build: verilating {toplevel} into {build_dir}", flush=True)
+        stamp.unlink(missing_ok=True)
+        runner = VerilatorRunner()
+        runner.public_depth = public_depth
+        runner.build(
+            sources=[str(s) for s in sources],
+            includes=[str(INCLUDE)],
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            build_args=build_args,
+            build_dir=str(build_dir),
+            always=True,
+        )
+        stamp.write_text(key)
+    return build_dir
+
+
+def test(build_dir, toplevel, test_module, test_dir, testcase=None, seed=1, extra_env=None, label=None):
+    """Run `test_module` from `test_dir` on a finished build; fail unless a test ran and none failed."""
+    label = label or Path(test_dir).name
+    test_dir = Path(test_dir)
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results_dir = Path(build_dir) / "results"
+    results_dir.mkdir(exist_ok=True)
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "lib"), str(ROOT / "dv"), str(test_dir)])}
+    env.update(extra_env or {})
+    try:
+        results = VerilatorRunner().test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            testcase=testcase,
+            seed=seed,
+            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"],
+            build_dir=str(build_dir),
+            test_dir=str(test_dir),
+            # one results file per run, so runs sharing a build or a folder can go at once
+            results_xml=str(results_dir / f"{label.replace('/', '_')}.xml"),
+            extra_env=env,
+        )
+    except SystemExit as error:
+        raise AssertionError(f"{label}: the simulator exited with {error.code}") from error
+    total, failed = get_results(Path(results))
+    assert total > 0, f"{label}: no test ran"
+    if testcase:
+        cases = [testcase] if isinstance(testcase, str) else list(testcase)
+        assert total == len(cases), f"{label}: {total} of {len(cases)} cases ran"
+    assert failed == 0, f"{label}: {failed} of {total} tests failed"
+
+
+def top_build(variant):
+    """The shared build of mdo_coe_top with its port checker, one per variant."""
+    letter = "ah"[variant]
+    return build(
+        name=f"top/{letter}",
+        toplevel="mdo_coe_top",
+        sources=file_list(letter) + [ROOT / "dv" / "sva" / "top_checker.sv"],
+        parameters={"VARIANT": variant},
+    )
+
+
+def run_top(variant, test_module, test_dir, testcase=None, seed=1, extra_env=None, label=None):
+    """Run a top-level bench on the shared build of its variant."""
+    env = {"MDO_VARIANT": str(variant)}
+    env.update(extra_env or {})
+    test(top_build(variant), "mdo_coe_top", test_module, test_dir, testcase, seed, env, label)
+
+
 def run(
     name,
     toplevel,
@@ -53,36 +183,8 @@ def run(
     testcase=None,
     extra_build_args=(),
     extra_env=None,
+    public_depth=1,
 ):
-    """Build `toplevel` from `sources` into build/<name> and run `test_module`.
-
-    Fails unless at least one test ran and none failed.
-    """
-    build_dir = BUILD / name
-    runner = get_runner("verilator")
-    runner.build(
-        sources=[str(s) for s in sources],
-        includes=[str(INCLUDE)],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_args=BUILD_ARGS + list(extra_build_args),
-        build_dir=str(build_dir),
-        always=True,
-    )
-    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "lib"), str(ROOT / "dv"), str(test_dir)])}
-    env.update(extra_env or {})
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        build_dir=str(build_dir),
-        test_dir=str(test_dir),
-        # one results file per build, so benches sharing a test folder can run at once
-        results_xml=str(build_dir / "results.xml"),
-        extra_env=env,
-    )
-    total, failed = get_results(Path(results))
-    assert total > 0, f"{name}: no test ran"
-    assert failed == 0, f"{name}: {failed} of {total} tests failed"
+    """Build `toplevel` from `sources` into build/<name> and run `test_module` in `test_dir`."""
+    build_dir = build(name, toplevel, sources, parameters, extra_build_args, public_depth)
+    test(build_dir, toplevel, test_module, test_dir, testcase, seed, extra_env, name)

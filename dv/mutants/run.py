@@ -126,15 +126,17 @@ def summary_of(log, text):
 # ---------------------------------------------------------------------------
 
 
-def baseline(test, timeout, keep):
-    """Run a test on the unchanged RTL; a mutant run means nothing unless this passes."""
+def baseline(test, timeout):
+    """Run a test on the unchanged RTL; a mutant run means nothing unless this passes.
+
+    The baseline uses the project's build folder, so a bench that make test
+    has just built is run again without a new build.
+    """
     name = Path(test).parent.name
     directory = WORK / "baseline" / name
     shutil.rmtree(directory, ignore_errors=True)
     directory.mkdir(parents=True)
-    outcome, detail, seconds = run_pytest(test, ROOT / "rtl", directory / "build", directory / "log.txt", timeout)
-    if not keep:
-        shutil.rmtree(directory / "build", ignore_errors=True)
+    outcome, detail, seconds = run_pytest(test, ROOT / "rtl", ROOT / "build", directory / "log.txt", timeout)
     say(f"baseline {test}: {outcome} {detail} ({seconds:.0f} s)")
     return outcome, detail, seconds
 
@@ -184,12 +186,22 @@ def mutant(row, timeout, keep, strict, waiver=None):
     shutil.rmtree(directory, ignore_errors=True)
     directory.mkdir(parents=True)
     rtl_copy = directory / "rtl"
-    shutil.copytree(ROOT / "rtl", rtl_copy)
+    source = ROOT / row["file"]
+    if not source.exists():
+        return "line gone", f"{row['file']} no longer exists", 0.0
+
+    # link the unchanged sources and copy only the file that changes
+    for path in (ROOT / "rtl").rglob("*"):
+        link = rtl_copy / path.relative_to(ROOT / "rtl")
+        if path.is_dir():
+            link.mkdir(parents=True, exist_ok=True)
+        elif path != source:
+            link.parent.mkdir(parents=True, exist_ok=True)
+            link.symlink_to(path)
+    target = rtl_copy / Path(row["file"]).relative_to("rtl")
+    shutil.copyfile(source, target)
 
     # check the line and apply the change
-    target = rtl_copy / Path(row["file"]).relative_to("rtl")
-    if not target.exists():
-        return "line gone", f"{row['file']} no longer exists", 0.0
     lines = target.read_text().split("\n")
     drawn = int(row["line"])
     number = locate(lines, row["old"], drawn, strict)
@@ -253,7 +265,7 @@ def main():
     tests = sorted({row["test"] for row in rows})
     if not args.no_baseline:
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(baseline, test, args.timeout, args.keep): test for test in tests}
+            futures = {pool.submit(baseline, test, args.timeout): test for test in tests}
             for future in as_completed(futures):
                 test = futures[future]
                 outcome, detail, seconds = future.result()

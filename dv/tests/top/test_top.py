@@ -10,7 +10,7 @@ for path in (HERE.parents[1] / "lib", HERE.parents[1], HERE):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-from mdo_build import ROOT, file_list, run  # noqa: E402
+from mdo_build import BUILD, run_top  # noqa: E402
 
 # The large cases, kept apart so they can be listed or skipped by name
 CAPACITY_CASES = [
@@ -43,25 +43,19 @@ VARIANT_H_CASES = [
 ]
 
 
-def _run(name, variant, testcase=None):
-    env = {"MDO_VARIANT": str(variant)}
+def _run(name, variant, cases):
+    env = {}
     if "MDO_TOP_SCALE" in os.environ:
         env["MDO_TOP_SCALE"] = os.environ["MDO_TOP_SCALE"]
-    run(
-        name=f"verify/{name}",
-        toplevel="mdo_coe_top",
-        sources=file_list("a" if variant == 0 else "h") + [ROOT / "dv" / "sva" / "top_checker.sv"],
-        test_module="top_bench",
-        # Each bench runs in its own directory, so two can run at once
-        test_dir=HERE.parents[2] / "build" / "verify" / name,
-        parameters={"VARIANT": variant},
-        testcase=testcase,
-        extra_env=env,
-    )
+    run_top(variant, "top_bench", BUILD / "verify" / name, cases, extra_env=env, label=f"verify/{name}")
 
 
 def test_top_a():
-    _run("top_a", 0, BASIC_CASES + CAPACITY_CASES)
+    _run("top_a", 0, BASIC_CASES)
+
+
+def test_top_a_capacity():
+    _run("top_a_capacity", 0, CAPACITY_CASES)
 
 
 def test_top_h():

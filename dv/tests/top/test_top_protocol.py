@@ -1,6 +1,5 @@
 """Rendezvous protocol at the top level, with an emulated peer."""
 
-import os
 import sys
 from pathlib import Path
 
@@ -10,12 +9,9 @@ for path in (HERE.parents[1] / "lib", HERE.parents[1], HERE):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-from cocotb_tools.runner import get_results, get_runner  # noqa: E402
-from mdo_build import BUILD, BUILD_ARGS, INCLUDE, ROOT, file_list  # noqa: E402
+from mdo_build import BUILD, run_top  # noqa: E402
 
 NAME = "verify4/top_protocol"
-BUILD_DIR = BUILD / NAME
-TEST_DIR = HERE.parents[2] / "build" / "verify4" / "top_protocol"
 
 PASSING_CASES = [
     "send_peer_receive_first",
@@ -32,45 +28,6 @@ PASSING_CASES = [
     "truncated_receive",
 ]
 
-_runner = get_runner("verilator")
-_built = []
-
-
-def _build():
-    # One build serves every group of cases in a session
-    if _built:
-        return
-    _runner.build(
-        sources=[str(s) for s in file_list("a") + [ROOT / "dv" / "sva" / "top_checker.sv"]],
-        includes=[str(INCLUDE)],
-        hdl_toplevel="mdo_coe_top",
-        parameters={"VARIANT": 0},
-        build_args=BUILD_ARGS,
-        build_dir=str(BUILD_DIR),
-        always=not os.environ.get("MDO_REUSE_BUILD"),
-    )
-    _built.append(True)
-
-
-def _run(cases, results_name):
-    _build()
-    TEST_DIR.mkdir(parents=True, exist_ok=True)
-    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "lib"), str(ROOT / "dv"), str(HERE)]), "MDO_VARIANT": "0"}
-    results = _runner.test(
-        test_module="protocol_bench",
-        hdl_toplevel="mdo_coe_top",
-        testcase=cases,
-        seed=1,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
-        build_dir=str(BUILD_DIR),
-        test_dir=str(TEST_DIR),
-        results_xml=str(TEST_DIR / results_name),
-        extra_env=env,
-    )
-    total, failed = get_results(Path(results))
-    assert total == len(cases), f"{NAME}: {total} of {len(cases)} cases ran"
-    assert failed == 0, f"{NAME}: {failed} of {total} cases failed"
-
 
 def test_top_protocol():
-    _run(PASSING_CASES, "results.xml")
+    run_top(0, "protocol_bench", BUILD / "verify4" / "top_protocol", PASSING_CASES, label=NAME)

@@ -22,6 +22,8 @@ def _run(name, testcase=None, counting=True):
         test_dir=HERE,
         testcase=testcase,
         extra_build_args=["+define+MDO_TOP_CHECKER_COUNT"] if counting else [],
+        # the bench reads the checker's failure counts one level down
+        public_depth=2,
     )
 
 
