@@ -1,6 +1,7 @@
 +incdir+include
 mdo_reset_sync.v
 mdo_ram_sp.v
+mdo_ram_1r1w.v
 mdo_fifo.v
 mdo_rr_arb.v
 mdo_hash_index.v

@@ -92,22 +92,16 @@ module mdo_dispatch (
   localparam QUEUE_W = KIND_W + MDO_SCHED_W;
   localparam QUEUE_COUNT = KIND_COUNT * MDO_SCHED_COUNT;
 
-  // ready link banks, interleaved by the low vertex bits
-  localparam BANK_COUNT = 8;
-  localparam BANK_W = 3;
-  localparam BANK_DEPTH = MDO_VERTEX_PHYS / BANK_COUNT;
-  localparam BANK_ADDR_W = MDO_VERTEX_W - BANK_W;
+  // hand-back stacks link a flag for a further entry beside the vertex
+  localparam BACK_LINK_W = MDO_VERTEX_W + 1;
 
-  // output and hand-back buffers
-  localparam OUT_DEPTH = 2;
-  localparam OUT_ADDR_W = 1;
+  // output buffers
+  localparam OUT_DEPTH = 4;
+  localparam OUT_ADDR_W = 2;
   localparam CPL_DEPTH = 4;
   localparam CPL_ADDR_W = 2;
   localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
-  localparam BACK_DEPTH = 8;
-  localparam BACK_ADDR_W = 3;
-  localparam BACK_W = MDO_SCHED_W + MDO_VERTEX_W;
-  localparam HELD_W = 4;
+  localparam HELD_W = 5;
 
   // transfer counts
   localparam COUNT_W = MDO_SQE_LIMIT_W;
@@ -117,7 +111,6 @@ module mdo_dispatch (
   integer k;
   genvar gk;
   genvar gs;
-  genvar gb;
 
   function [KIND_W-1:0] kind_of;
     input [MDO_OPC_W-1:0] opcode;
@@ -160,9 +153,12 @@ module mdo_dispatch (
   reg ldr_second_q;
   reg [MDO_VERTEX_W-1:0] ldr_vertex_q;
   reg [KIND_W-1:0] ldr_kind_q;
+  reg [MDO_OPR_W-1:0] ldr_data_q;
 
   // Take a loader write at most every other cycle. The kind table has two
   // copies, written one after the other, so a release can always read one.
+  // The operation RAM is written in the second cycle, when the pick has
+  // left its port free.
   assign dsp_op_wr_ready = !ldr_second_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -177,11 +173,13 @@ module mdo_dispatch (
     if (op_write) begin
       ldr_vertex_q <= ldr_op_wr_vertex;
       ldr_kind_q   <= kind_of(ldr_op_wr_data[MDO_OPR_OPCODE_LSB+:MDO_OPC_W]);
+      ldr_data_q   <= ldr_op_wr_data;
     end
   end
 
   // ---------------------------------------------------------------
-  // Release pipeline: R0 kind read, R1 enqueue, R2 link write
+  // Release pipeline: R0 kind read, R1 enqueue and tail read, R2 link
+  // and tail write
   // ---------------------------------------------------------------
 
   wire [KIND_W-1:0] kind_a_rdata;
@@ -244,14 +242,24 @@ module mdo_dispatch (
   // Queue state
   // ---------------------------------------------------------------
 
+  // Each queue is a list through the link RAM. Its head sits in one of two
+  // head RAMs, the pop copy or the append copy, and head_in_b_q tells which
+  // one was written last. Its tail sits in two copies, one read by the
+  // release pipeline and one by the pick.
   reg [QUEUE_COUNT-1:0] nonempty_q;
   reg [QUEUE_COUNT-1:0] pending_q;
-  reg [MDO_VERTEX_W-1:0] head_q[0:QUEUE_COUNT-1];
-  reg [MDO_VERTEX_W-1:0] tail_q[0:QUEUE_COUNT-1];
+  reg [QUEUE_COUNT-1:0] head_in_b_q;
+
+  // hand-back stacks, one per schedule, ahead of its receive queue
+  reg [MDO_SCHED_COUNT-1:0] back_nonempty_q;
+  reg [MDO_VERTEX_W-1:0] back_head_q[0:MDO_SCHED_COUNT-1];
 
   reg r2_valid_q;
-  reg [MDO_VERTEX_W-1:0] r2_addr_q;
-  reg [MDO_VERTEX_W-1:0] r2_data_q;
+  reg r2_link_q;
+  reg [QUEUE_W-1:0] r2_queue_q;
+  reg [MDO_VERTEX_W-1:0] r2_vertex_q;
+  reg r2_tail_fwd_q;
+  reg [MDO_VERTEX_W-1:0] r2_tail_fwd_vertex_q;
 
   // schedule settings
   reg [MDO_SQE_WEIGHT_W-1:0] weight_q[0:MDO_SCHED_COUNT-1];
@@ -271,78 +279,57 @@ module mdo_dispatch (
   end
 
   // ---------------------------------------------------------------
-  // Hand-back buffer
+  // Hand-back register
   // ---------------------------------------------------------------
 
-  wire back_valid;
-  // Leave the fill and full flags to the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire back_in_ready;
-  wire [BACK_ADDR_W:0] back_fill;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [BACK_W-1:0] back_data;
-  wire [MDO_SCHED_W-1:0] back_sched = back_data[MDO_VERTEX_W+:MDO_SCHED_W];
-  wire [MDO_VERTEX_W-1:0] back_vertex = back_data[MDO_VERTEX_W-1:0];
-  wire [QUEUE_W-1:0] back_queue = {KIND_RECV, back_sched};
-  wire back_drop = back_valid & abt_aborting[back_sched];
-  wire back_needs_write = nonempty_q[back_queue];
-  wire back_allowed = back_valid & !abt_aborting[back_sched] & !pending_q[back_queue]
-      & !(r1_valid_q & (r1_sched_q == back_sched));
-  wire back_bank_free = !(r2_valid_q & (r2_addr_q[BANK_W-1:0] == back_vertex[BANK_W-1:0]));
-  wire back_push = back_allowed & (!back_needs_write | back_bank_free);
-  wire back_write = back_push & back_needs_write;
+  // A hand-back is pushed on its schedule's stack in the cycle after it
+  // arrives, whatever else happens, so it needs no buffer and no ready.
+  reg b1_valid_q;
+  reg [MDO_SCHED_W-1:0] b1_sched_q;
+  reg [MDO_VERTEX_W-1:0] b1_vertex_q;
 
-  mdo_fifo #(
-      .WIDTH (BACK_W),
-      .DEPTH (BACK_DEPTH),
-      .ADDR_W(BACK_ADDR_W)
-  ) u_back_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(rcv_back_valid),
-      .fifo_in_ready(back_in_ready),
-      .fifo_in_data({rcv_back_sched, rcv_back_vertex}),
-      .fifo_out_valid(back_valid),
-      .fifo_out_ready(back_push | back_drop),
-      .fifo_out_data(back_data),
-      .fifo_count(back_fill)
-  );
-
-  // ---------------------------------------------------------------
-  // Pick: weighted round-robin per kind, round-robin across kinds
-  // ---------------------------------------------------------------
-
-  // banks taken by writes this cycle
-  reg [BANK_COUNT-1:0] bank_busy;
-  always @(*) begin
-    bank_busy = {BANK_COUNT{1'b0}};
-    if (r2_valid_q) begin
-      bank_busy[r2_addr_q[BANK_W-1:0]] = 1'b1;
-    end
-    if (back_write) begin
-      bank_busy[back_vertex[BANK_W-1:0]] = 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b1_valid_q <= 1'b0;
+    end else begin
+      b1_valid_q <= rcv_back_valid;
     end
   end
+
+  always @(posedge clk) begin
+    if (rcv_back_valid) begin
+      b1_sched_q  <= rcv_back_sched;
+      b1_vertex_q <= rcv_back_vertex;
+    end
+  end
+
+  wire b1_take = b1_valid_q & !abt_aborting[b1_sched_q];
+
+  // ---------------------------------------------------------------
+  // Pick (P0): weighted round-robin per kind, round-robin across kinds
+  // ---------------------------------------------------------------
 
   wire [QUEUE_COUNT-1:0] queue_ready;
   wire [QUEUE_COUNT-1:0] queue_block;
   wire [KIND_COUNT-1:0] out_credit;
 
-  reg d1_valid_q;
-  reg [KIND_W-1:0] d1_kind_q;
-  reg [MDO_SCHED_W-1:0] d1_sched_q;
-  reg [MDO_VERTEX_W-1:0] d1_vertex_q;
-  reg d1_link_q;
-  reg [BANK_W-1:0] d1_bank_q;
-
   generate
     for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_kind_ready
       for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_sched_ready
-        assign queue_ready[gk*MDO_SCHED_COUNT+gs] = nonempty_q[gk*MDO_SCHED_COUNT+gs]
-            & !abt_aborting[gs] & ((gk == KIND_NOP) | under_limit_q[gs]);
-        assign queue_block[gk*MDO_SCHED_COUNT+gs] = pending_q[gk*MDO_SCHED_COUNT+gs]
-            | bank_busy[head_q[gk*MDO_SCHED_COUNT+gs][BANK_W-1:0]]
-            | ((gk == KIND_RECV) & back_push & (back_sched == gs));
+        if (gk == KIND_RECV) begin : g_recv
+          // The back stack's RAM is busy in the cycle after a hand-back
+          // arrives, and a landing hand-back goes ahead of the queue.
+          wire back_landing = (rcv_back_valid & (rcv_back_sched == gs))
+              | (b1_valid_q & (b1_sched_q == gs));
+          assign queue_ready[gk*MDO_SCHED_COUNT+gs] = (nonempty_q[gk*MDO_SCHED_COUNT+gs]
+              | back_nonempty_q[gs]) & !abt_aborting[gs] & under_limit_q[gs];
+          assign queue_block[gk*MDO_SCHED_COUNT+gs] = pending_q[gk*MDO_SCHED_COUNT+gs]
+              | back_landing | (back_nonempty_q[gs] & rcv_back_valid);
+        end else begin : g_other
+          assign queue_ready[gk*MDO_SCHED_COUNT+gs] = nonempty_q[gk*MDO_SCHED_COUNT+gs]
+              & !abt_aborting[gs] & ((gk == KIND_NOP) | under_limit_q[gs]);
+          assign queue_block[gk*MDO_SCHED_COUNT+gs] = pending_q[gk*MDO_SCHED_COUNT+gs];
+        end
       end
     end
   endgenerate
@@ -398,9 +385,8 @@ module mdo_dispatch (
 
   wire [MDO_SCHED_W-1:0] sel_sched = wrr_cand[sel_kind];
   wire [QUEUE_W-1:0] sel_queue = {sel_kind, sel_sched};
-  wire [MDO_VERTEX_W-1:0] sel_vertex = head_q[sel_queue];
-  wire sel_last = (sel_vertex == tail_q[sel_queue]);
-  wire sel_link = commit & !sel_last;
+  wire sel_back = (sel_kind == KIND_RECV) & back_nonempty_q[sel_sched];
+  wire sel_main = commit & !sel_back;
   wire sel_transfer = commit & (sel_kind != KIND_NOP);
 
   // advance the weighted round-robin of the granted kind
@@ -421,42 +407,181 @@ module mdo_dispatch (
   end
 
   // ---------------------------------------------------------------
-  // Ready link banks
+  // Head and tail RAMs
   // ---------------------------------------------------------------
 
-  wire [MDO_VERTEX_W-1:0] bank_rdata[0:BANK_COUNT-1];
+  wire [MDO_VERTEX_W-1:0] head_a_rdata;
+  wire [MDO_VERTEX_W-1:0] head_b_rdata;
+  wire [MDO_VERTEX_W-1:0] tail_pick_rdata;
+  wire [MDO_VERTEX_W-1:0] tail_append_rdata;
 
-  generate
-    for (gb = 0; gb < BANK_COUNT; gb = gb + 1) begin : g_bank
-      wire hit_r2 = r2_valid_q & (r2_addr_q[BANK_W-1:0] == gb);
-      wire hit_back = back_write & (back_vertex[BANK_W-1:0] == gb);
-      wire hit_read = sel_link & (sel_vertex[BANK_W-1:0] == gb);
-      wire [BANK_ADDR_W-1:0] addr = hit_r2 ? r2_addr_q[MDO_VERTEX_W-1:BANK_W] :
-          hit_back ? back_vertex[MDO_VERTEX_W-1:BANK_W] : sel_vertex[MDO_VERTEX_W-1:BANK_W];
-      wire [MDO_VERTEX_W-1:0] wdata = hit_r2 ? r2_data_q : head_q[back_queue];
+  reg p1_valid_q;
+  reg p1_back_q;
+  reg [KIND_W-1:0] p1_kind_q;
+  reg [MDO_SCHED_W-1:0] p1_sched_q;
+  reg p1_in_b_q;
+  reg p1_head_fwd_q;
+  reg [MDO_VERTEX_W-1:0] p1_head_fwd_vertex_q;
+  reg p1_tail_fwd_q;
+  reg [MDO_VERTEX_W-1:0] p1_tail_fwd_vertex_q;
 
-      mdo_ram_sp #(
-          .WIDTH (MDO_VERTEX_W),
-          .DEPTH (BANK_DEPTH),
-          .ADDR_W(BANK_ADDR_W)
-      ) u_link (
-          .clk(clk),
-          .ram_en(hit_r2 | hit_back | hit_read),
-          .ram_we(hit_r2 | hit_back),
-          .ram_addr(addr),
-          .ram_wdata(wdata),
-          .ram_rdata(bank_rdata[gb])
-      );
+  reg p2_valid_q;
+  reg p2_back_q;
+  reg p2_update_q;
+  reg [KIND_W-1:0] p2_kind_q;
+  reg [MDO_SCHED_W-1:0] p2_sched_q;
+  reg [MDO_VERTEX_W-1:0] p2_vertex_q;
+  reg p2_link_fwd_q;
+  reg [MDO_VERTEX_W-1:0] p2_link_fwd_vertex_q;
+
+  wire [QUEUE_W-1:0] p2_queue = {p2_kind_q, p2_sched_q};
+  wire [MDO_VERTEX_W-1:0] link_rdata;
+  wire [MDO_VERTEX_W-1:0] p2_next = p2_link_fwd_q ? p2_link_fwd_vertex_q : link_rdata;
+
+  // appends into an empty queue write the append copy
+  wire r1_meets_last;
+  wire r1_empty = !nonempty_q[r1_queue] | r1_meets_last;
+  wire r1_head_write = r1_take & r1_empty;
+
+  mdo_ram_1r1w #(
+      .WIDTH (MDO_VERTEX_W),
+      .DEPTH (QUEUE_COUNT),
+      .ADDR_W(QUEUE_W)
+  ) u_head_a (
+      .clk(clk),
+      .ram_rd_en(sel_main),
+      .ram_rd_addr(sel_queue),
+      .ram_rd_data(head_a_rdata),
+      .ram_wr_en(p2_update_q),
+      .ram_wr_addr(p2_queue),
+      .ram_wr_data(p2_next)
+  );
+
+  mdo_ram_1r1w #(
+      .WIDTH (MDO_VERTEX_W),
+      .DEPTH (QUEUE_COUNT),
+      .ADDR_W(QUEUE_W)
+  ) u_head_b (
+      .clk(clk),
+      .ram_rd_en(sel_main),
+      .ram_rd_addr(sel_queue),
+      .ram_rd_data(head_b_rdata),
+      .ram_wr_en(r1_head_write),
+      .ram_wr_addr(r1_queue),
+      .ram_wr_data(r1_vertex_q)
+  );
+
+  mdo_ram_1r1w #(
+      .WIDTH (MDO_VERTEX_W),
+      .DEPTH (QUEUE_COUNT),
+      .ADDR_W(QUEUE_W)
+  ) u_tail_pick (
+      .clk(clk),
+      .ram_rd_en(sel_main),
+      .ram_rd_addr(sel_queue),
+      .ram_rd_data(tail_pick_rdata),
+      .ram_wr_en(r2_valid_q),
+      .ram_wr_addr(r2_queue_q),
+      .ram_wr_data(r2_vertex_q)
+  );
+
+  mdo_ram_1r1w #(
+      .WIDTH (MDO_VERTEX_W),
+      .DEPTH (QUEUE_COUNT),
+      .ADDR_W(QUEUE_W)
+  ) u_tail_append (
+      .clk(clk),
+      .ram_rd_en(r1_take),
+      .ram_rd_addr(r1_queue),
+      .ram_rd_data(tail_append_rdata),
+      .ram_wr_en(r2_valid_q),
+      .ram_wr_addr(r2_queue_q),
+      .ram_wr_data(r2_vertex_q)
+  );
+
+  // ---------------------------------------------------------------
+  // Pop (P1): head and tail known, link and operation reads
+  // ---------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= commit;
     end
-  endgenerate
+  end
 
-  wire [MDO_VERTEX_W-1:0] link_rdata = bank_rdata[d1_bank_q];
-  wire [QUEUE_W-1:0] d1_queue = {d1_kind_q, d1_sched_q};
-  wire d1_resolve = d1_valid_q & d1_link_q;
+  // Forward the tail written by the append in R2 and the head written by
+  // the pop in P2, because a RAM read of the word written in the same
+  // cycle is undefined.
+  always @(posedge clk) begin
+    if (commit) begin
+      p1_back_q <= sel_back;
+      p1_kind_q <= sel_kind;
+      p1_sched_q <= sel_sched;
+      p1_in_b_q <= head_in_b_q[sel_queue];
+      p1_head_fwd_q <= p2_update_q & (p2_queue == sel_queue);
+      p1_head_fwd_vertex_q <= sel_back ? back_head_q[sel_sched] : p2_next;
+      p1_tail_fwd_q <= r2_valid_q & (r2_queue_q == sel_queue);
+      p1_tail_fwd_vertex_q <= r2_vertex_q;
+    end
+  end
 
-  // append that meets the pop of the last entry of its own queue
-  wire r1_meets_last = commit & sel_last & (sel_queue == r1_queue);
-  wire r1_link = r1_take & nonempty_q[r1_queue] & !r1_meets_last;
+  wire [QUEUE_W-1:0] p1_queue = {p1_kind_q, p1_sched_q};
+  wire [MDO_VERTEX_W-1:0] p1_head = (p1_back_q | p1_head_fwd_q) ? p1_head_fwd_vertex_q :
+      p1_in_b_q ? head_b_rdata : head_a_rdata;
+  wire [MDO_VERTEX_W-1:0] p1_tail = p1_tail_fwd_q ? p1_tail_fwd_vertex_q : tail_pick_rdata;
+
+  // An append linked in this cycle means the head has a successor.
+  wire p1_append_behind = r2_link_q & (r2_queue_q == p1_queue);
+  wire p1_last = p1_valid_q & !p1_back_q & (p1_head == p1_tail) & !p1_append_behind;
+  wire p1_link_read = p1_valid_q & !p1_back_q & !p1_last;
+
+  // a release that meets the pop of the last entry of its own queue
+  assign r1_meets_last = p1_last & (p1_queue == r1_queue);
+
+  // ---------------------------------------------------------------
+  // Link RAMs
+  // ---------------------------------------------------------------
+
+  wire [MDO_VERTEX_W-1:0] r2_tail = r2_tail_fwd_q ? r2_tail_fwd_vertex_q : tail_append_rdata;
+
+  mdo_ram_1r1w #(
+      .WIDTH (MDO_VERTEX_W),
+      .DEPTH (MDO_VERTEX_PHYS),
+      .ADDR_W(MDO_VERTEX_W)
+  ) u_link (
+      .clk(clk),
+      .ram_rd_en(p1_link_read),
+      .ram_rd_addr(p1_head),
+      .ram_rd_data(link_rdata),
+      .ram_wr_en(r2_link_q),
+      .ram_wr_addr(r2_tail),
+      .ram_wr_data(r2_vertex_q)
+  );
+
+  // The pick leaves the back stack's RAM to a landing hand-back, so the
+  // push and the pop never meet on its single port.
+  wire [BACK_LINK_W-1:0] back_link_rdata;
+  wire p2_back_more = back_link_rdata[MDO_VERTEX_W];
+  wire [MDO_VERTEX_W-1:0] p2_back_next = back_link_rdata[MDO_VERTEX_W-1:0];
+  wire b1_meets_pop = p2_valid_q & p2_back_q & (p2_sched_q == b1_sched_q);
+  wire [BACK_LINK_W-1:0] b1_link = b1_meets_pop ? back_link_rdata :
+      {back_nonempty_q[b1_sched_q], back_head_q[b1_sched_q]};
+  wire p1_back_read = p1_valid_q & p1_back_q;
+
+  mdo_ram_sp #(
+      .WIDTH (BACK_LINK_W),
+      .DEPTH (MDO_VERTEX_PHYS),
+      .ADDR_W(MDO_VERTEX_W)
+  ) u_back_link (
+      .clk(clk),
+      .ram_en(b1_take | p1_back_read),
+      .ram_we(b1_take),
+      .ram_addr(b1_take ? b1_vertex_q : p1_head),
+      .ram_wdata(b1_link),
+      .ram_rdata(back_link_rdata)
+  );
 
   // ---------------------------------------------------------------
   // Queue updates
@@ -464,33 +589,77 @@ module mdo_dispatch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nonempty_q <= {QUEUE_COUNT{1'b0}};
-      pending_q  <= {QUEUE_COUNT{1'b0}};
+      p2_valid_q <= 1'b0;
+      p2_update_q <= 1'b0;
       r2_valid_q <= 1'b0;
+      r2_link_q <= 1'b0;
     end else begin
-      // resolve the head read last cycle
-      if (d1_resolve) begin
-        pending_q[d1_queue] <= 1'b0;
+      p2_valid_q <= p1_valid_q;
+      p2_update_q <= p1_link_read;
+      r2_valid_q <= r1_take;
+      r2_link_q <= r1_take & !r1_empty;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_valid_q) begin
+      p2_back_q <= p1_back_q;
+      p2_kind_q <= p1_kind_q;
+      p2_sched_q <= p1_sched_q;
+      p2_vertex_q <= p1_head;
+      p2_link_fwd_q <= r2_link_q & (r2_tail == p1_head);
+      p2_link_fwd_vertex_q <= r2_vertex_q;
+    end
+    if (r1_valid_q) begin
+      r2_queue_q <= r1_queue;
+      r2_vertex_q <= r1_vertex_q;
+      r2_tail_fwd_q <= r2_valid_q & (r2_queue_q == r1_queue);
+      r2_tail_fwd_vertex_q <= r2_vertex_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty_q <= {QUEUE_COUNT{1'b0}};
+      pending_q <= {QUEUE_COUNT{1'b0}};
+      head_in_b_q <= {QUEUE_COUNT{1'b0}};
+      back_nonempty_q <= {MDO_SCHED_COUNT{1'b0}};
+    end else begin
+      // mark the picked queue until its head is known
+      if (commit) begin
+        pending_q[sel_queue] <= 1'b1;
       end
 
-      // pop the picked head
-      if (commit) begin
-        if (sel_last) begin
-          nonempty_q[sel_queue] <= 1'b0;
-        end else begin
-          pending_q[sel_queue] <= 1'b1;
-        end
+      // pop from a queue: empty it, or free it for the next pick, which
+      // takes the new head from the forward path
+      if (p1_last) begin
+        nonempty_q[p1_queue] <= 1'b0;
+        pending_q[p1_queue]  <= 1'b0;
+      end
+      if (p1_link_read) begin
+        pending_q[p1_queue] <= 1'b0;
+      end
+      if (p2_update_q) begin
+        head_in_b_q[p2_queue] <= 1'b0;
+      end
+
+      // pop from a hand-back stack
+      if (p2_valid_q & p2_back_q) begin
+        back_nonempty_q[p2_sched_q] <= p2_back_more;
+        pending_q[{KIND_RECV, p2_sched_q}] <= 1'b0;
       end
 
       // append a release
       if (r1_take) begin
         nonempty_q[r1_queue] <= 1'b1;
       end
-      r2_valid_q <= r1_link;
+      if (r1_head_write) begin
+        head_in_b_q[r1_queue] <= 1'b1;
+      end
 
-      // push a hand-back at the head
-      if (back_push) begin
-        nonempty_q[back_queue] <= 1'b1;
+      // push a hand-back
+      if (b1_take) begin
+        back_nonempty_q[b1_sched_q] <= 1'b1;
       end
 
       // drop every queue of an aborting schedule
@@ -500,35 +669,23 @@ module mdo_dispatch (
             nonempty_q[k*MDO_SCHED_COUNT+i] <= 1'b0;
             pending_q[k*MDO_SCHED_COUNT+i]  <= 1'b0;
           end
+          back_nonempty_q[i] <= 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (d1_resolve) begin
-      head_q[d1_queue] <= link_rdata;
+    if (p2_valid_q & p2_back_q) begin
+      back_head_q[p2_sched_q] <= p2_back_next;
     end
-    if (r1_take) begin
-      if (!r1_link) begin
-        head_q[r1_queue] <= r1_vertex_q;
-      end
-      tail_q[r1_queue] <= r1_vertex_q;
-    end
-    if (back_push) begin
-      head_q[back_queue] <= back_vertex;
-      if (!back_needs_write) begin
-        tail_q[back_queue] <= back_vertex;
-      end
-    end
-    if (r1_link) begin
-      r2_addr_q <= tail_q[r1_queue];
-      r2_data_q <= r1_vertex_q;
+    if (b1_take) begin
+      back_head_q[b1_sched_q] <= b1_vertex_q;
     end
   end
 
   // ---------------------------------------------------------------
-  // Operation RAM and descriptor build
+  // Operation RAM and descriptor build (P2)
   // ---------------------------------------------------------------
 
   wire [MDO_OPR_W-1:0] op_rdata;
@@ -539,59 +696,41 @@ module mdo_dispatch (
       .ADDR_W(MDO_VERTEX_W)
   ) u_op_ram (
       .clk(clk),
-      .ram_en(op_write | commit),
-      .ram_we(op_write),
-      .ram_addr(op_write ? ldr_op_wr_vertex : sel_vertex),
-      .ram_wdata(ldr_op_wr_data),
+      .ram_en(ldr_second_q | p1_valid_q),
+      .ram_we(ldr_second_q),
+      .ram_addr(ldr_second_q ? ldr_vertex_q : p1_head),
+      .ram_wdata(ldr_data_q),
       .ram_rdata(op_rdata)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d1_valid_q <= 1'b0;
-    end else begin
-      d1_valid_q <= commit;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (commit) begin
-      d1_kind_q   <= sel_kind;
-      d1_sched_q  <= sel_sched;
-      d1_vertex_q <= sel_vertex;
-      d1_link_q   <= sel_link;
-      d1_bank_q   <= sel_vertex[BANK_W-1:0];
-    end
-  end
-
   // build the descriptor
-  wire [MDO_DSC_W-1:0] d1_desc;
-  assign d1_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W] = d1_sched_q;
-  assign d1_desc[MDO_DSC_VERTEX_LSB+:MDO_VERTEX_W] = d1_vertex_q;
-  assign d1_desc[MDO_DSC_OPCODE_LSB+:MDO_OPC_W] = op_rdata[MDO_OPR_OPCODE_LSB+:MDO_OPC_W];
-  assign d1_desc[MDO_DSC_FORMAT_LSB+:MDO_FMT_W] = op_rdata[MDO_OPR_FORMAT_LSB+:MDO_FMT_W];
-  assign d1_desc[MDO_DSC_OPERATOR_LSB+:MDO_ROP_W] = op_rdata[MDO_OPR_OPERATOR_LSB+:MDO_ROP_W];
-  assign d1_desc[MDO_DSC_SATURATE_BIT] = op_rdata[MDO_OPR_SATURATE_BIT];
-  assign d1_desc[MDO_DSC_ANY_SOURCE_BIT] = op_rdata[MDO_OPR_ANY_SOURCE_BIT];
-  assign d1_desc[MDO_DSC_ANY_TAG_BIT] = op_rdata[MDO_OPR_ANY_TAG_BIT];
-  assign d1_desc[MDO_DSC_COMM_LSB+:MDO_COMM_W] = op_rdata[MDO_OPR_COMM_LSB+:MDO_COMM_W];
-  assign d1_desc[MDO_DSC_RANK_LSB+:MDO_RANK_W] = op_rdata[MDO_OPR_RANK_LSB+:MDO_RANK_W];
-  assign d1_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W] = op_rdata[MDO_OPR_PEER_LSB+:MDO_PEER_W];
-  assign d1_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W] = op_rdata[MDO_OPR_TAG_LSB+:MDO_TAG_W];
-  assign d1_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W] = op_rdata[MDO_OPR_LENGTH_LSB+:MDO_LEN_W];
-  assign d1_desc[MDO_DSC_ADDR_A_LSB+:MDO_ADDR_W] = {
+  wire [MDO_DSC_W-1:0] p2_desc;
+  assign p2_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W] = p2_sched_q;
+  assign p2_desc[MDO_DSC_VERTEX_LSB+:MDO_VERTEX_W] = p2_vertex_q;
+  assign p2_desc[MDO_DSC_OPCODE_LSB+:MDO_OPC_W] = op_rdata[MDO_OPR_OPCODE_LSB+:MDO_OPC_W];
+  assign p2_desc[MDO_DSC_FORMAT_LSB+:MDO_FMT_W] = op_rdata[MDO_OPR_FORMAT_LSB+:MDO_FMT_W];
+  assign p2_desc[MDO_DSC_OPERATOR_LSB+:MDO_ROP_W] = op_rdata[MDO_OPR_OPERATOR_LSB+:MDO_ROP_W];
+  assign p2_desc[MDO_DSC_SATURATE_BIT] = op_rdata[MDO_OPR_SATURATE_BIT];
+  assign p2_desc[MDO_DSC_ANY_SOURCE_BIT] = op_rdata[MDO_OPR_ANY_SOURCE_BIT];
+  assign p2_desc[MDO_DSC_ANY_TAG_BIT] = op_rdata[MDO_OPR_ANY_TAG_BIT];
+  assign p2_desc[MDO_DSC_COMM_LSB+:MDO_COMM_W] = op_rdata[MDO_OPR_COMM_LSB+:MDO_COMM_W];
+  assign p2_desc[MDO_DSC_RANK_LSB+:MDO_RANK_W] = op_rdata[MDO_OPR_RANK_LSB+:MDO_RANK_W];
+  assign p2_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W] = op_rdata[MDO_OPR_PEER_LSB+:MDO_PEER_W];
+  assign p2_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W] = op_rdata[MDO_OPR_TAG_LSB+:MDO_TAG_W];
+  assign p2_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W] = op_rdata[MDO_OPR_LENGTH_LSB+:MDO_LEN_W];
+  assign p2_desc[MDO_DSC_ADDR_A_LSB+:MDO_ADDR_W] = {
     op_rdata[MDO_OPR_ADDR_A_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
   };
-  assign d1_desc[MDO_DSC_ADDR_B_LSB+:MDO_ADDR_W] = {
+  assign p2_desc[MDO_DSC_ADDR_B_LSB+:MDO_ADDR_W] = {
     op_rdata[MDO_OPR_ADDR_B_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
   };
-  assign d1_desc[MDO_DSC_LOCAL_RANK_LSB+:MDO_RANK_W] = op_rdata[MDO_OPR_LOCAL_RANK_LSB+:MDO_RANK_W];
+  assign p2_desc[MDO_DSC_LOCAL_RANK_LSB+:MDO_RANK_W] = op_rdata[MDO_OPR_LOCAL_RANK_LSB+:MDO_RANK_W];
 
   // ---------------------------------------------------------------
   // Output buffers
   // ---------------------------------------------------------------
 
-  wire d1_keep = d1_valid_q & !abt_aborting[d1_sched_q];
+  wire p2_keep = p2_valid_q & !abt_aborting[p2_sched_q];
   wire [KIND_COUNT-1:0] out_push;
   // Leave the full flags to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -608,9 +747,10 @@ module mdo_dispatch (
   generate
     for (gk = 0; gk < KIND_COUNT - 1; gk = gk + 1) begin : g_out
       wire [OUT_ADDR_W:0] fill;
-      assign out_push[gk] = d1_keep & (d1_kind_q == gk);
-      assign out_credit[gk] = ({1'b0, fill} + {{OUT_ADDR_W{1'b0}}, (d1_valid_q & (d1_kind_q == gk))})
-          < OUT_DEPTH[OUT_ADDR_W+1:0];
+      assign out_push[gk] = p2_keep & (p2_kind_q == gk);
+      wire [OUT_ADDR_W+1:0] in_flight = {{OUT_ADDR_W{1'b0}}, (p1_valid_q & (p1_kind_q == gk))}
+          + {{OUT_ADDR_W{1'b0}}, (p2_valid_q & (p2_kind_q == gk))};
+      assign out_credit[gk] = ({1'b0, fill} + in_flight) < OUT_DEPTH[OUT_ADDR_W+1:0];
       assign out_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] = out_desc[gk][MDO_DSC_SCHED_LSB+:MDO_SCHED_W];
 
       mdo_fifo #(
@@ -622,7 +762,7 @@ module mdo_dispatch (
           .rst_n(rst_n),
           .fifo_in_valid(out_push[gk]),
           .fifo_in_ready(out_in_ready[gk]),
-          .fifo_in_data(d1_desc),
+          .fifo_in_data(p2_desc),
           .fifo_out_valid(out_valid[gk]),
           .fifo_out_ready(out_ready[gk]),
           .fifo_out_data(out_desc[gk]),
@@ -633,9 +773,10 @@ module mdo_dispatch (
 
   // NOP completions
   wire [CPL_ADDR_W:0] cpl_fill;
-  assign out_push[KIND_NOP] = d1_keep & (d1_kind_q == KIND_NOP);
-  assign out_credit[KIND_NOP] = (cpl_fill + {{CPL_ADDR_W{1'b0}}, (d1_valid_q & (d1_kind_q == KIND_NOP))})
-      < CPL_DEPTH[CPL_ADDR_W:0];
+  assign out_push[KIND_NOP] = p2_keep & (p2_kind_q == KIND_NOP);
+  wire [CPL_ADDR_W+1:0] cpl_in_flight = {{CPL_ADDR_W{1'b0}}, (p1_valid_q & (p1_kind_q == KIND_NOP))}
+      + {{CPL_ADDR_W{1'b0}}, (p2_valid_q & (p2_kind_q == KIND_NOP))};
+  assign out_credit[KIND_NOP] = ({1'b0, cpl_fill} + cpl_in_flight) < CPL_DEPTH[CPL_ADDR_W+1:0];
   assign out_sched_flat[KIND_NOP*MDO_SCHED_W+:MDO_SCHED_W] = cpl_data[MDO_VERTEX_W+:MDO_SCHED_W];
 
   mdo_fifo #(
@@ -647,7 +788,7 @@ module mdo_dispatch (
       .rst_n(rst_n),
       .fifo_in_valid(out_push[KIND_NOP]),
       .fifo_in_ready(out_in_ready[KIND_NOP]),
-      .fifo_in_data({d1_sched_q, d1_vertex_q}),
+      .fifo_in_data({p2_sched_q, p2_vertex_q}),
       .fifo_out_valid(out_valid[KIND_NOP]),
       .fifo_out_ready(out_ready[KIND_NOP]),
       .fifo_out_data(cpl_data),
@@ -687,7 +828,6 @@ module mdo_dispatch (
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_count
       reg [COUNT_W-1:0] transfer_count_q;
       reg [HELD_W-1:0] held_count_q;
-      reg [HELD_W-1:0] back_count_q;
       reg under_limit;
       reg [2:0] held_dec;
       integer kk;
@@ -702,9 +842,7 @@ module mdo_dispatch (
       wire [COUNT_W:0] count_limit = (limit_q[gs] == {MDO_SQE_LIMIT_W{1'b0}}) ? DEFAULT_LIMIT :
           {1'b0, limit_q[gs]};
       wire abort_end = aborting_q[gs] & !abt_aborting[gs];
-      wire held_inc = d1_keep & (d1_sched_q == gs[MDO_SCHED_W-1:0]);
-      wire back_inc = rcv_back_valid & (rcv_back_sched == gs[MDO_SCHED_W-1:0]);
-      wire back_out = (back_push | back_drop) & (back_sched == gs[MDO_SCHED_W-1:0]);
+      wire held_inc = p2_keep & (p2_sched_q == gs[MDO_SCHED_W-1:0]);
 
       // count descriptors leaving the output buffers
       always @(*) begin
@@ -724,7 +862,6 @@ module mdo_dispatch (
           transfer_count_q <= {COUNT_W{1'b0}};
           under_limit <= 1'b1;
           held_count_q <= {HELD_W{1'b0}};
-          back_count_q <= {HELD_W{1'b0}};
         end else begin
           if (abort_end) begin
             transfer_count_q <= {COUNT_W{1'b0}};
@@ -733,15 +870,13 @@ module mdo_dispatch (
             transfer_count_q <= count_next[COUNT_W-1:0];
             under_limit <= count_next < count_limit;
           end
-          held_count_q <= held_count_q + {{(HELD_W - 1) {1'b0}}, held_inc} - {1'b0, held_dec};
-          back_count_q <= back_count_q + {{(HELD_W - 1) {1'b0}}, back_inc}
-              - {{(HELD_W - 1) {1'b0}}, back_out};
+          held_count_q <= held_count_q + {{(HELD_W - 1) {1'b0}}, held_inc} - {{(HELD_W - 3) {1'b0}}, held_dec};
         end
       end
 
       assign under_limit_q[gs] = under_limit;
       assign held_any[gs] = (held_count_q != {HELD_W{1'b0}});
-      assign back_any[gs] = (back_count_q != {HELD_W{1'b0}});
+      assign back_any[gs] = back_nonempty_q[gs] | (b1_valid_q & (b1_sched_q == gs[MDO_SCHED_W-1:0]));
     end
   endgenerate
 
@@ -754,8 +889,8 @@ module mdo_dispatch (
       wire queued = nonempty_q[KIND_SEND*MDO_SCHED_COUNT+gs] | nonempty_q[KIND_RECV*MDO_SCHED_COUNT+gs]
           | nonempty_q[KIND_RDMA*MDO_SCHED_COUNT+gs] | nonempty_q[KIND_COPY*MDO_SCHED_COUNT+gs]
           | nonempty_q[KIND_NOP*MDO_SCHED_COUNT+gs];
-      assign dsp_busy[gs] = queued | (r1_valid_q & (r1_sched_q == gs)) | (d1_valid_q & (d1_sched_q == gs))
-          | held_any[gs] | back_any[gs];
+      assign dsp_busy[gs] = queued | (r1_valid_q & (r1_sched_q == gs)) | (p1_valid_q & (p1_sched_q == gs))
+          | (p2_valid_q & (p2_sched_q == gs)) | held_any[gs] | back_any[gs];
     end
   endgenerate
 

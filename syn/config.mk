@@ -14,10 +14,11 @@ export DESIGN_NICKNAME = $(BLOCK)_v$(VARIANT)
 
 # sources
 # The shipped file list is read so that new units come in with it. The RAM
-# wrapper is swapped for its synthesis view, a black box with a timing model.
+# wrappers are swapped for their synthesis views, which tile the macros.
+RAM_WRAPPERS = mdo_ram_sp.v mdo_ram_1r1w.v
 RTL_FILES := $(filter %.v,$(shell cat $(RTL_DIR)/coe_a.f))
-export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(filter-out mdo_ram_sp.v,$(RTL_FILES))) \
-  $(SYN_DIR)/mdo_ram_sp.v
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(filter-out $(RAM_WRAPPERS),$(RTL_FILES))) \
+  $(addprefix $(SYN_DIR)/,$(RAM_WRAPPERS))
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/include
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
@@ -32,8 +33,12 @@ PARAMS ?= $(if $(PARAMS_$(BLOCK)_$(VARIANT)),$(PARAMS_$(BLOCK)_$(VARIANT)),\
   $(if $(filter $(BLOCK),$(VARIANT_BLOCKS)),VARIANT $(VARIANT)))
 export VERILOG_TOP_PARAMS = $(PARAMS)
 
-# RAM timing model
-export ADDITIONAL_LIBS = $(SYN_DIR)/mdo_ram_macro.lib
+# RAM macros, every shape that the synthesis views can pick
+RAM_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 # corners
 # Synthesis maps against the slow corner, where the clock must be met.
@@ -55,4 +60,4 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.* mdo_ram_macro
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Block synthesis and slow-corner timing
+# Synthesis and slow-corner timing
 # usage: syn/run.sh BLOCK [VARIANT [FLOW_VARIABLE=value ...]]
 set -euo pipefail
 
@@ -8,8 +8,9 @@ variant=${2:-0}
 shift $(($# < 2 ? $# : 2))
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow=${FLOW_HOME:-/opt/orfs/flow}
-work=$root/build/syn
+work=${MDO_SYNTH_DIR:-$root/build/synth}
 cores=${NUM_CORES:-4}
+name=${block}_v${variant}
 
 # abc hangs with a long TMPDIR
 export TMPDIR=/tmp
@@ -28,22 +29,31 @@ libs=$(flow_make print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 
 mkdir -p "$work"
 
-# Synthesize from scratch up to the flow's netlist (1_2_yosys.v). The flow's
-# next step, 1_synth.odb, needs a LEF for the RAM black box, and timing does
-# not use it.
+# synthesize from scratch to the flow's netlist
 echo "syn: synthesizing $block, variant $variant, $cores cores"
 flow_make clean_synth > /dev/null
 start=$(date +%s)
-if ! flow_make "$results/1_2_yosys.v" > "$work/${block}_v${variant}_flow.log" 2>&1; then
-  tail -30 "$work/${block}_v${variant}_flow.log"
-  echo "syn: synthesis of $block failed, log in $logs"
+if ! /usr/bin/time -v -o "$work/${name}_time.txt" \
+  make --no-print-directory -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+  BLOCK="$block" VARIANT="$variant" NUM_CORES="$cores" ${overrides[@]+"${overrides[@]}"} \
+  "$results/1_2_yosys.v" > "$work/${name}_flow.log" 2>&1; then
+  tail -30 "$work/${name}_flow.log"
+  echo "syn: synthesis of $block failed, logs in $logs"
   exit 1
 fi
-echo "syn: synthesis took $(($(date +%s) - start)) s"
-grep -E "Chip area|cells$|^ +[0-9]+ +[0-9.E+-]* +cells" "$reports/synth_stat.txt" | head -3 || true
+memory=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$work/${name}_time.txt")
+echo "syn: synthesis took $(($(date +%s) - start)) s, peak memory $((memory / 1024)) MB"
+
+# report cells, area and macros
+netlist=$results/1_2_yosys.v
+cells=$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+-]* *cells$/\1/p' "$reports/synth_stat.txt" | tail -1)
+area=$(sed -n 's/^ *Chip area for .*: *\([0-9.]*\)$/\1/p' "$reports/synth_stat.txt" | tail -1)
+macros=$(grep -cE '^ *(fakeram7|fakeregfile)_[0-9x]+ ' "$netlist" || true)
+echo "syn: $block variant $variant: $cells cells, $area um2, $macros RAM macros"
+grep -oE '^ *(fakeram7|fakeregfile)_[0-9x]+ ' "$netlist" | sort | uniq -c | sed 's/^/syn:   /' || true
 
 # Time the netlist in OpenSTA with the slow-corner libraries. Nothing is
 # placed yet, so wires carry no load and the slack is optimistic.
 echo "syn: timing $block at the slow corner"
-MDO_BLOCK=$block MDO_NETLIST=$results/1_2_yosys.v MDO_LIBS=$libs MDO_SDC=$root/syn/constraints.sdc \
-  sta -no_splash -exit "$root/syn/sta.tcl" | tee "$work/${block}_v${variant}_sta.txt"
+MDO_BLOCK=$block MDO_NETLIST=$netlist MDO_LIBS=$libs MDO_SDC=$root/syn/constraints.sdc \
+  sta -no_splash -exit "$root/syn/sta.tcl" | tee "$work/${name}_sta.txt"

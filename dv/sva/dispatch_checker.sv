@@ -33,20 +33,26 @@ module dispatch_checker (
     rsv_cpl_taken_sched,
     abt_aborting,
     dsp_busy,
-    back_in_ready,
     out_push,
     out_in_ready,
     commit,
     sel_queue,
-    sel_vertex,
-    sel_link,
+    sel_back,
     pending_q,
     nonempty_q,
-    bank_busy,
-    r2_valid_q,
-    r2_addr_q,
-    back_write,
-    back_vertex
+    back_nonempty_q,
+    b1_valid_q,
+    b1_take,
+    b1_sched_q,
+    p1_valid_q,
+    p1_back_q,
+    p1_queue,
+    p2_valid_q,
+    p2_update_q,
+    p2_queue,
+    r1_head_write,
+    r1_queue,
+    r2_link_q
 );
 
   `include "mdo_limits.vh"
@@ -85,20 +91,26 @@ module dispatch_checker (
   input logic [MDO_SCHED_W-1:0] rsv_cpl_taken_sched;
   input logic [MDO_SCHED_COUNT-1:0] abt_aborting;
   input logic [MDO_SCHED_COUNT-1:0] dsp_busy;
-  input logic back_in_ready;
   input logic [4:0] out_push;
   input logic [4:0] out_in_ready;
   input logic commit;
   input logic [MDO_SCHED_W+2:0] sel_queue;
-  input logic [MDO_VERTEX_W-1:0] sel_vertex;
-  input logic sel_link;
+  input logic sel_back;
   input logic [5*MDO_SCHED_COUNT-1:0] pending_q;
   input logic [5*MDO_SCHED_COUNT-1:0] nonempty_q;
-  input logic [7:0] bank_busy;
-  input logic r2_valid_q;
-  input logic [MDO_VERTEX_W-1:0] r2_addr_q;
-  input logic back_write;
-  input logic [MDO_VERTEX_W-1:0] back_vertex;
+  input logic [MDO_SCHED_COUNT-1:0] back_nonempty_q;
+  input logic b1_valid_q;
+  input logic b1_take;
+  input logic [MDO_SCHED_W-1:0] b1_sched_q;
+  input logic p1_valid_q;
+  input logic p1_back_q;
+  input logic [MDO_SCHED_W+2:0] p1_queue;
+  input logic p2_valid_q;
+  input logic p2_update_q;
+  input logic [MDO_SCHED_W+2:0] p2_queue;
+  input logic r1_head_write;
+  input logic [MDO_SCHED_W+2:0] r1_queue;
+  input logic r2_link_q;
 
   // shadow of the transfers handed to engines
   logic [13:0] taken_count[64];
@@ -199,11 +211,14 @@ module dispatch_checker (
       {ldr_op_wr_vertex, ldr_op_wr_data}
   ));
 
-  // buffers never overflow
-  a_back_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rcv_back_valid |-> back_in_ready);
+  // output buffers never overflow
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) (out_push & ~out_in_ready) == 5'd0);
+
+  // every hand-back lands in the next cycle, or is dropped by its abort
+  a_back_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_back_valid |=> b1_valid_q && (b1_take || abt_aborting[b1_sched_q]));
 
   // picks
   a_pick_not_aborting :
@@ -211,16 +226,25 @@ module dispatch_checker (
   a_pick_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !pending_q[sel_queue]);
   a_pick_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> nonempty_q[sel_queue]);
-  a_pending_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) (pending_q & ~nonempty_q) == '0);
-
-  // link banks serve one access per cycle
-  a_read_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_link |-> !bank_busy[sel_vertex[2:0]]);
-  a_write_banks_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r2_valid_q && back_write |-> r2_addr_q[2:0] != back_vertex[2:0]);
+      commit |-> (sel_back ? back_nonempty_q[sel_queue[5:0]] : nonempty_q[sel_queue]));
+  a_pending_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pending_q & ~nonempty_q & ~{192'd0, back_nonempty_q, 64'd0}) == '0);
+
+  // the back stack's single port is never wanted twice
+  a_back_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(b1_take && p1_valid_q && p1_back_q));
+
+  // the append copy of the heads is never read and written at one word
+  a_head_b_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && !sel_back && r1_head_write |-> sel_queue != r1_queue);
+
+  // one queue has one pop at a time past its pick
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && p2_valid_q |-> p1_queue != p2_queue);
 
   // an aborting schedule is dropped and its queues stay empty
   for (genvar s = 0; s < 64; s++) begin : g_abort
@@ -235,8 +259,14 @@ module dispatch_checker (
   end
 
   // reachability
-  c_back_write :
-  cover property (@(posedge clk) disable iff (!rst_n) back_write);
+  c_back_push :
+  cover property (@(posedge clk) disable iff (!rst_n) b1_take);
+  c_back_meets_pop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b1_take && p2_valid_q && p2_queue[8:6] == 3'd1 && p2_queue[5:0] == b1_sched_q);
+  c_pop_behind_append :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && r2_link_q && !p1_back_q);
   c_all_kinds :
   cover property (@(posedge clk) disable iff (!rst_n)
       dsp_snd_valid && dsp_rcv_valid && dsp_rdma_valid && dsp_local_valid && dsp_cpl_valid);
@@ -276,18 +306,24 @@ bind mdo_dispatch dispatch_checker u_dispatch_checker (
     .rsv_cpl_taken_sched(rsv_cpl_taken_sched),
     .abt_aborting(abt_aborting),
     .dsp_busy(dsp_busy),
-    .back_in_ready(back_in_ready),
     .out_push(out_push),
     .out_in_ready(out_in_ready),
     .commit(commit),
     .sel_queue(sel_queue),
-    .sel_vertex(sel_vertex),
-    .sel_link(sel_link),
+    .sel_back(sel_back),
     .pending_q(pending_q),
     .nonempty_q(nonempty_q),
-    .bank_busy(bank_busy),
-    .r2_valid_q(r2_valid_q),
-    .r2_addr_q(r2_addr_q),
-    .back_write(back_write),
-    .back_vertex(back_vertex)
+    .back_nonempty_q(back_nonempty_q),
+    .b1_valid_q(b1_valid_q),
+    .b1_take(b1_take),
+    .b1_sched_q(b1_sched_q),
+    .p1_valid_q(p1_valid_q),
+    .p1_back_q(p1_back_q),
+    .p1_queue(p1_queue),
+    .p2_valid_q(p2_valid_q),
+    .p2_update_q(p2_update_q),
+    .p2_queue(p2_queue),
+    .r1_head_write(r1_head_write),
+    .r1_queue(r1_queue),
+    .r2_link_q(r2_link_q)
 );

@@ -580,3 +580,67 @@ async def random_traffic(dut):
         assert seen == vertices, f"{STREAM_NAMES[stream]} {sched}: first issues out of release order"
     assert env.busy == 0, f"busy {env.busy:#x} at the end"
     dut._log.info("%d vertices, %d re-issued after hand-back", total, reissues)
+
+
+@cocotb.test()
+async def hand_backs_every_cycle(dut):
+    """Hand-backs from many schedules in back-to-back cycles, with releases, loads and completions at once."""
+    env = Env(dut, 20)
+    await env.start()
+    rng = env.rng
+    scheds = list(range(0, 64, 3))
+    plan = [(s, RECV, 6) for s in scheds] + [(s, rng.choice((SEND, RDMA, LOCAL, NOP)), 3) for s in scheds]
+    made, order = make_ops(env, plan)
+    _, late = make_ops(env, [(s, RECV, 2) for s in scheds])
+    await env.drain_writes()
+
+    backs_left = {v: 3 for (stream, _), vs in made.items() if stream == RECV for v in vs}
+    backs_left.update({v: 2 for _, v, _ in late})
+    issues = {}
+    held = []
+    back_run = 0
+    longest_run = 0
+
+    # Hold the hand-backs and send them in bursts, one per cycle.
+    def on_take(stream, sched, vertex):
+        issues[vertex] = issues.get(vertex, 0) + 1
+        if stream == RECV and backs_left.get(vertex, 0) > 0:
+            backs_left[vertex] -= 1
+            held.append((sched, vertex))
+        elif stream != NOP:
+            env.cpls.append(sched)
+
+    env.on_take = on_take
+    env.ready = [1.0, 1.0, 1.0, 1.0, 1.0]
+    dut._log.info("releasing %d vertices and handing receives back three times", len(order))
+    for sched, vertex, _ in order:
+        env.releases.append((sched, vertex))
+
+    # Release the late receives and keep the loader busy while hand-backs flow.
+    spare = env.next_vertex
+    for step in range(3000):
+        await env.cycles(1)
+        if int(dut.rcv_back_valid.value):
+            back_run += 1
+            longest_run = max(longest_run, back_run)
+        else:
+            back_run = 0
+        if step == 40:
+            for sched, vertex, _ in late:
+                env.releases.append((sched, vertex))
+        if step % 50 == 49 or (held and not env.releases and len(held) >= len(scheds)):
+            env.backs.extend(held)
+            held.clear()
+        if step % 7 == 0 and spare < C["MDO_VERTEX_PHYS"] - 16:
+            spare += rng.randrange(1, 9)
+            env.new_op(spare, rng.choice(STREAM_OPCODES[rng.randrange(5)]))
+        if not env.releases and not env.backs and not held and not env.cpls and step > 100 and env.busy == 0:
+            break
+    env.on_take = None
+    await env.cycles(20)
+    dut._log.info("longest run of back-to-back hand-backs: %d cycles", longest_run)
+    assert longest_run >= 16, f"hand-backs never ran back to back (longest run {longest_run})"
+    for sched, vertex, stream in order + late:
+        want = 1 + (3 if vertex in made.get((RECV, sched), []) else 2 if stream == RECV else 0)
+        assert issues.get(vertex, 0) == want, f"vertex {vertex} of {sched} issued {issues.get(vertex, 0)} times, expected {want}"
+    assert env.busy == 0, f"busy {env.busy:#x} at the end"

@@ -8,5 +8,5 @@ HERE = Path(__file__).resolve().parent
 
 
 def test_dispatch():
-    sources = rtl_files(["mdo_ram_sp", "mdo_fifo", "mdo_dispatch"]) + [ROOT / "dv" / "sva" / "dispatch_checker.sv"]
+    sources = rtl_files(["mdo_ram_sp", "mdo_ram_1r1w", "mdo_fifo", "mdo_dispatch"]) + [ROOT / "dv" / "sva" / "dispatch_checker.sv"]
     run("dispatch/unit", "mdo_dispatch", sources, "dispatch_tb", HERE)
