@@ -14,6 +14,8 @@ mdo_loader_fetch.v
 mdo_loader_vertex.v
 mdo_loader_edge.v
 mdo_loader_header.v
+mdo_loader_items.v
+mdo_loader_sched.v
 mdo_loader.v
 mdo_resolver_bank.v
 mdo_resolver_count.v
@@ -23,6 +25,7 @@ mdo_resolver.v
 mdo_dispatch.v
 mdo_matcher_bins.v
 mdo_matcher_slots.v
+mdo_matcher_store.v
 mdo_matcher.v
 mdo_send_list.v
 mdo_send.v

@@ -146,7 +146,6 @@ module mdo_loader #(
   localparam SPAN_W = INDEX_W + MDO_ECOUNT_W;
   localparam BUFT_W = 90;
   localparam HEADER_BITS = 352;
-  localparam SCHED_W = 6 * MDO_BLOCK_W + MDO_VCOUNT_W;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_INIT = 4'd1;
@@ -185,16 +184,22 @@ module mdo_loader #(
   reg unload_done_q;
   reg rewrite_done_q;
 
-  // beat queue and item counters
+  // beats and items
   wire beat_valid;
-  reg [31:0] beat_offset_q;
   wire beat_error;
   wire [MDO_BEAT_W-1:0] beat_data;
-  wire beat_queue_ready;
-  wire [1:0] beat_queue_count;
-  reg [MDO_BUFFER_W:0] buffer_index_q;
-  reg [INDEX_W-1:0] vertex_index_q;
-  reg [15:0] edge_index_q;
+  wire [MDO_BUFFER_W:0] buffer_index;
+  wire [INDEX_W-1:0] vertex_index;
+  wire [15:0] edge_index;
+  wire [MDO_BUFE_BITS-1:0] buffer_item;
+  wire [MDO_VREC_BITS-1:0] vertex_item;
+  wire [MDO_EDGE_ENTRY_BITS-1:0] edge_item;
+  wire buffer_fire;
+  wire buffer_last;
+  wire vertex_fire;
+  wire vertex_last;
+  wire edge_item_fire;
+  wire edge_last;
 
   // allocation
   reg alloc_wait_q;
@@ -217,13 +222,10 @@ module mdo_loader #(
   reg sched_valid_q;
 
   // counter rewrite
-  reg [MDO_BLOCK_W-1:0] rewrite_block_q;
-  reg [MDO_BLOCK_W-1:0] rewrite_next_q;
-  reg rewrite_walk_q;
-  reg [MDO_VCOUNT_W-1:0] rewrite_index_q;
-  reg [MDO_VCOUNT_W-1:0] rewrite_count_q;
-  reg cnt_valid_q;
-  reg [MDO_VERTEX_W-1:0] cnt_vertex_q;
+  reg unload_loaded_q;
+  reg rewrite_loaded_q;
+  reg [MDO_SCHED_W-1:0] unload_handle_q;
+  wire rewrite_end;
 
   // header fields and buffer table
   wire region_ready;
@@ -301,7 +303,6 @@ module mdo_loader #(
 
   wire [MDO_BLOCK_W-1:0] vmap_rdata;
   wire [MDO_BLOCK_W-1:0] emap_rdata;
-  wire [SCHED_W-1:0] sched_rdata;
 
   // handshakes
   wire load_fire = hq_load_valid & ldr_load_ready;
@@ -311,7 +312,6 @@ module mdo_loader #(
   wire edge_fire = ldr_edge_wr_valid & rsv_ldr_ready;
   wire link_fire = link_valid_q & rsv_ldr_ready;
   wire sched_fire = sched_valid_q & rsv_ldr_ready;
-  wire cnt_fire = cnt_valid_q & rsv_ldr_ready;
 
   // Nothing is accepted before the first cycle out of reset.
   assign ldr_load_ready = live_q & (state_q == ST_IDLE) & ~rsv_rewrite_valid;
@@ -321,139 +321,104 @@ module mdo_loader #(
   // load command checks that need no fetch
   wire load_bad = (hq_load_addr[MDO_ALIGN_SHIFT-1:0] != 7'd0) | (hq_load_bytes < 32'd128);
 
-  // item selection from the beat
-  reg [MDO_BUFE_BITS-1:0] buffer_item;
-  reg [MDO_VREC_BITS-1:0] vertex_item;
-  reg [MDO_EDGE_ENTRY_BITS-1:0] edge_item;
-  integer slot;
-  always @(*) begin
-    buffer_item = {MDO_BUFE_BITS{1'b0}};
-    vertex_item = {MDO_VREC_BITS{1'b0}};
-    edge_item   = {MDO_EDGE_ENTRY_BITS{1'b0}};
-    for (slot = 0; slot < MDO_BEAT_W / MDO_EDGE_ENTRY_BITS; slot = slot + 1) begin
-      edge_item = edge_item | (beat_data[slot*MDO_EDGE_ENTRY_BITS+:MDO_EDGE_ENTRY_BITS] &
-          {MDO_EDGE_ENTRY_BITS{edge_index_q[4:0] == slot[4:0]}});
-    end
-    for (slot = 0; slot < MDO_BEAT_W / MDO_BUFE_BITS; slot = slot + 1) begin
-      buffer_item = buffer_item | (beat_data[slot*MDO_BUFE_BITS+:MDO_BUFE_BITS] &
-          {MDO_BUFE_BITS{buffer_index_q[2:0] == slot[2:0]}});
-    end
-    for (slot = 0; slot < MDO_BEAT_W / MDO_VREC_BITS; slot = slot + 1) begin
-      vertex_item = vertex_item | (beat_data[slot*MDO_VREC_BITS+:MDO_VREC_BITS] &
-          {MDO_VREC_BITS{vertex_index_q[1:0] == slot[1:0]}});
-    end
-  end
-
-  wire buffer_last = ({1'b0, buffer_index_q} == buffer_count - 1'b1);
-  wire vertex_last = ({1'b0, vertex_index_q} == vertex_count - 1'b1);
-  wire edge_last = ({1'b0, edge_index_q} == edge_count - 1'b1);
-
   wire alloc_done = ~alloc_wait_q & ~vertex_alloc_busy & ~edge_alloc_busy & ~link_valid_q;
   wire pipes_busy = buffer_busy | vtx_pipe_busy | edg_pipe_busy;
-  wire beat_ok = (state_q == ST_BODY) & beat_valid & ~beat_error & ~failed_q;
-
-  // Beats in a gap before an array, and after the last one, are skipped.
-  wire before_vertices = (beat_offset_q < vertex_offset);
-  wire before_edges = (beat_offset_q < edge_offset);
-  wire skip_fire = beat_ok & ((phase_q == PH_END) | ((phase_q == PH_VERTICES) & before_vertices) |
-      ((phase_q == PH_EDGES) & before_edges));
-  wire buffer_fire = beat_ok & (phase_q == PH_BUFFERS);
-  assign vtx_in_valid = beat_ok & (phase_q == PH_VERTICES) & ~before_vertices & alloc_done &
-      ~buffer_busy;
-  wire vertex_fire = vtx_in_valid & vtx_in_ready;
-  assign edg_in_valid = beat_ok & (phase_q == PH_EDGES) & ~before_edges & ~vtx_busy;
-  wire edge_item_fire = edg_in_valid & edg_in_ready;
-
   wire header_pop = (state_q == ST_HEADER) & beat_valid & ~beat_error & ~failed_q;
-  wire beat_pop = header_pop | skip_fire | (buffer_fire & ((buffer_index_q[2:0] == 3'd7) | buffer_last)) |
-      (vertex_fire & ((vertex_index_q[1:0] == 2'd3) | vertex_last)) |
-      (edge_item_fire & ((edge_index_q[4:0] == 5'd31) | edge_last));
-
-  // Beats wait in a two-entry queue, so ldr_rd_ready comes from a
-  // register. Once a load has failed, every beat still owed by the mover is
-  // taken and dropped.
-  assign ldr_rd_ready = live_q & beat_queue_ready;
-
-  mdo_fifo #(
-      .WIDTH (MDO_BEAT_W + 1),
-      .DEPTH (2),
-      .ADDR_W(1)
-  ) u_beat_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(mov_ldr_rd_valid & live_q),
-      .fifo_in_ready(beat_queue_ready),
-      .fifo_in_data({mov_ldr_rd_error, mov_ldr_rd_data}),
-      .fifo_out_valid(beat_valid),
-      .fifo_out_ready(beat_pop | failed_q),
-      .fifo_out_data({beat_error, beat_data}),
-      .fifo_count(beat_queue_count)
-  );
-
+  wire body_start = (state_q == ST_DECIDE) & (header_code == MDO_ERR_NONE);
   wire fetch_error = (state_q == ST_BODY) & beat_valid & beat_error & ~failed_q & ~pipes_busy;
 
   // quiet when nothing of the load is left anywhere
   wire quiet = fetch_idle & (failed_q | fetch_done) & (fetch_beats_out == 10'd0) & ~beat_valid & ~pipes_busy & ~vtx_busy &
       ~edg_busy & (acks_q == {MDO_ECOUNT_W{1'b0}}) & alloc_done;
 
-  wire body_start = (state_q == ST_DECIDE) & (header_code == MDO_ERR_NONE);
-
-  // schedule table word
-  localparam SCH_VHEAD_LSB = 0;
-  localparam SCH_VTAIL_LSB = MDO_BLOCK_W;
-  localparam SCH_VBLOCKS_LSB = 2 * MDO_BLOCK_W;
-  localparam SCH_EHEAD_LSB = 3 * MDO_BLOCK_W;
-  localparam SCH_ETAIL_LSB = 4 * MDO_BLOCK_W;
-  localparam SCH_EBLOCKS_LSB = 5 * MDO_BLOCK_W;
-  localparam SCH_VCOUNT_LSB = 6 * MDO_BLOCK_W;
-
-  wire sched_write = (state_q == ST_SCHED) & ~sched_valid_q;
-  wire sched_read = unload_fire | rewrite_fire;
-  wire [SCHED_W-1:0] sched_wdata = {
-    vertex_count, edge_blocks, edge_tail_q, edge_head_q, vertex_blocks, vertex_tail_q, vertex_head_q
-  };
-  wire [MDO_SCHED_W-1:0] sched_addr = sched_write ? handle_q :
-      (unload_fire ? hq_unload_handle : rsv_rewrite_sched);
-
-  mdo_ram_sp #(
-      .WIDTH (SCHED_W),
-      .DEPTH (MDO_SCHED_COUNT),
-      .ADDR_W(MDO_SCHED_W)
-  ) u_sched (
+  // beat queue and item split
+  mdo_loader_items u_items (
       .clk(clk),
-      .ram_en(sched_write | sched_read),
-      .ram_we(sched_write),
-      .ram_addr(sched_addr),
-      .ram_wdata(sched_wdata),
-      .ram_rdata(sched_rdata)
+      .rst_n(rst_n),
+      .itm_live(live_q),
+      .mov_ldr_rd_valid(mov_ldr_rd_valid),
+      .ldr_rd_ready(ldr_rd_ready),
+      .mov_ldr_rd_data(mov_ldr_rd_data),
+      .mov_ldr_rd_error(mov_ldr_rd_error),
+      .itm_restart(load_fire),
+      .itm_body_start(body_start),
+      .itm_body(state_q == ST_BODY),
+      .itm_failed(failed_q),
+      .itm_header_pop(header_pop),
+      .itm_phase_buffers(phase_q == PH_BUFFERS),
+      .itm_phase_vertices(phase_q == PH_VERTICES),
+      .itm_phase_edges(phase_q == PH_EDGES),
+      .itm_phase_end(phase_q == PH_END),
+      .itm_vertex_offset(vertex_offset),
+      .itm_edge_offset(edge_offset),
+      .itm_buffer_count(buffer_count),
+      .itm_vertex_count(vertex_count),
+      .itm_edge_count(edge_count),
+      .itm_alloc_done(alloc_done),
+      .itm_buffer_busy(buffer_busy),
+      .itm_vertex_busy(vtx_busy),
+      .itm_beat_valid(beat_valid),
+      .itm_beat_error(beat_error),
+      .itm_beat_data(beat_data),
+      .itm_buffer_fire(buffer_fire),
+      .itm_buffer_last(buffer_last),
+      .itm_buffer_item(buffer_item),
+      .itm_buffer_index(buffer_index),
+      .itm_vertex_valid(vtx_in_valid),
+      .itm_vertex_ready(vtx_in_ready),
+      .itm_vertex_fire(vertex_fire),
+      .itm_vertex_last(vertex_last),
+      .itm_vertex_item(vertex_item),
+      .itm_vertex_index(vertex_index),
+      .itm_edge_valid(edg_in_valid),
+      .itm_edge_ready(edg_in_ready),
+      .itm_edge_fire(edge_item_fire),
+      .itm_edge_last(edge_last),
+      .itm_edge_item(edge_item),
+      .itm_edge_index(edge_index)
   );
 
-  reg unload_loaded_q;
-  reg rewrite_loaded_q;
-  reg [MDO_SCHED_W-1:0] unload_handle_q;
-  wire [MDO_BLOCK_W-1:0] sched_edge_blocks = sched_rdata[SCH_EBLOCKS_LSB+:MDO_BLOCK_W];
-
-  // block returns, from a failed load or an unload
+  // schedule table, block returns and counter rewrite
   wire release_now = (state_q == ST_RELEASE);
   wire unload_now = (state_q == ST_UNLOAD) & unload_loaded_q;
-  assign vertex_splice_valid = release_now | unload_now;
-  assign vertex_splice_head = release_now ? vertex_head_q : sched_rdata[SCH_VHEAD_LSB+:MDO_BLOCK_W];
-  assign vertex_splice_tail = release_now ? vertex_tail_q : sched_rdata[SCH_VTAIL_LSB+:MDO_BLOCK_W];
-  assign vertex_splice_count = release_now ? vertex_blocks :
-      sched_rdata[SCH_VBLOCKS_LSB+:MDO_BLOCK_W];
-  assign edge_splice_valid = (release_now & (edge_blocks != {MDO_BLOCK_W{1'b0}})) |
-      (unload_now & (sched_edge_blocks != {MDO_BLOCK_W{1'b0}}));
-  assign edge_splice_head = release_now ? edge_head_q : sched_rdata[SCH_EHEAD_LSB+:MDO_BLOCK_W];
-  assign edge_splice_tail = release_now ? edge_tail_q : sched_rdata[SCH_ETAIL_LSB+:MDO_BLOCK_W];
-  assign edge_splice_count = release_now ? edge_blocks : sched_edge_blocks;
 
-  // chain walk for the counter rewrite
-  wire cnt_issue = (state_q == ST_REWRITE) & (rewrite_index_q != rewrite_count_q) &
-      (~cnt_valid_q | rsv_ldr_ready);
-  wire rewrite_switch = cnt_issue & (rewrite_index_q[MDO_VBLOCK_SHIFT-1:0] == 4'd15);
-  assign vertex_walk_valid = (state_q == ST_REWRITE_READ) | rewrite_switch;
-  assign vertex_walk_block = (state_q == ST_REWRITE_READ) ?
-      sched_rdata[SCH_VHEAD_LSB+:MDO_BLOCK_W] : rewrite_next_q;
+  mdo_loader_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_write((state_q == ST_SCHED) & ~sched_valid_q),
+      .sch_handle(handle_q),
+      .sch_vertex_count(vertex_count),
+      .sch_vertex_blocks(vertex_blocks),
+      .sch_vertex_head(vertex_head_q),
+      .sch_vertex_tail(vertex_tail_q),
+      .sch_edge_blocks(edge_blocks),
+      .sch_edge_head(edge_head_q),
+      .sch_edge_tail(edge_tail_q),
+      .sch_unload(unload_fire),
+      .sch_unload_handle(hq_unload_handle),
+      .sch_rewrite(rewrite_fire),
+      .sch_rewrite_handle(rsv_rewrite_sched),
+      .sch_release_now(release_now),
+      .sch_unload_now(unload_now),
+      .sch_rewrite_read(state_q == ST_REWRITE_READ),
+      .sch_rewrite_run(state_q == ST_REWRITE),
+      .sch_rewrite_loaded(rewrite_loaded_q),
+      .sch_rewrite_end(rewrite_end),
+      .sch_vertex_splice_valid(vertex_splice_valid),
+      .sch_vertex_splice_head(vertex_splice_head),
+      .sch_vertex_splice_tail(vertex_splice_tail),
+      .sch_vertex_splice_count(vertex_splice_count),
+      .sch_edge_splice_valid(edge_splice_valid),
+      .sch_edge_splice_head(edge_splice_head),
+      .sch_edge_splice_tail(edge_splice_tail),
+      .sch_edge_splice_count(edge_splice_count),
+      .sch_vertex_walk_valid(vertex_walk_valid),
+      .sch_vertex_walk_block(vertex_walk_block),
+      .sch_vertex_walk_next(vertex_walk_next),
+      .rsv_ldr_ready(rsv_ldr_ready),
+      .ldr_cnt_wr_valid(ldr_cnt_wr_valid),
+      .ldr_cnt_wr_vertex(ldr_cnt_wr_vertex)
+  );
 
   assign edge_alloc_ready = ~link_valid_q | rsv_ldr_ready;
 
@@ -557,7 +522,7 @@ module mdo_loader #(
       .hdr_failed(failed_q),
       .hdr_buffer_valid(buffer_fire),
       .hdr_buffer_entry(buffer_item),
-      .hdr_buffer_index(buffer_index_q[MDO_BUFFER_W-1:0]),
+      .hdr_buffer_index(buffer_index[MDO_BUFFER_W-1:0]),
       .hdr_buffer_busy(buffer_busy),
       .hdr_buffer_err_valid(buffer_err),
       .hdr_buffer_err_code(buffer_err_code),
@@ -599,7 +564,7 @@ module mdo_loader #(
       .vtx_in_valid(vtx_in_valid),
       .vtx_in_ready(vtx_in_ready),
       .vtx_in_record(vertex_item),
-      .vtx_in_index(vertex_index_q),
+      .vtx_in_index(vertex_index),
       .vtx_err_valid(vtx_err_valid),
       .vtx_err_code(vtx_err_code),
       .vtx_err_detail(vtx_err_detail),
@@ -651,7 +616,7 @@ module mdo_loader #(
       .edg_in_valid(edg_in_valid),
       .edg_in_ready(edg_in_ready),
       .edg_in_successor(edge_item),
-      .edg_in_index(edge_index_q),
+      .edg_in_index(edge_index),
       .edg_err_valid(edg_err_valid),
       .edg_err_code(edg_err_code),
       .edg_err_detail(edg_err_detail),
@@ -681,8 +646,6 @@ module mdo_loader #(
   assign ldr_sched_wr_root_start = (root_count == {MDO_ECOUNT_W{1'b0}}) ? {MDO_EDGE_W{1'b0}} :
       {edge_head_q, {MDO_EBLOCK_SHIFT{1'b0}}};
   assign ldr_sched_wr_root_count = root_count;
-  assign ldr_cnt_wr_valid = cnt_valid_q;
-  assign ldr_cnt_wr_vertex = cnt_vertex_q;
 
   // completions to the host queue and the resolver
   assign ldr_load_done_valid = done_valid_q;
@@ -860,7 +823,7 @@ module mdo_loader #(
         end
 
         ST_REWRITE: begin
-          if ((rewrite_index_q == rewrite_count_q) & ~cnt_valid_q) begin
+          if (rewrite_end) begin
             rewrite_done_q <= 1'b1;
             state_q <= ST_IDLE;
           end
@@ -870,38 +833,6 @@ module mdo_loader #(
           state_q <= ST_IDLE;
         end
       endcase
-    end
-  end
-
-  // beat queue and item counters
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_offset_q  <= 32'd0;
-      buffer_index_q <= {(MDO_BUFFER_W + 1) {1'b0}};
-      vertex_index_q <= {INDEX_W{1'b0}};
-      edge_index_q   <= 16'd0;
-    end else begin
-      if (load_fire) begin
-        beat_offset_q <= 32'd0;
-      end else if (beat_pop) begin
-        beat_offset_q <= beat_offset_q + 32'd128;
-      end
-
-      if (body_start) begin
-        buffer_index_q <= {(MDO_BUFFER_W + 1) {1'b0}};
-        vertex_index_q <= {INDEX_W{1'b0}};
-        edge_index_q   <= 16'd0;
-      end else begin
-        if (buffer_fire) begin
-          buffer_index_q <= buffer_index_q + 1'b1;
-        end
-        if (vertex_fire) begin
-          vertex_index_q <= vertex_index_q + 1'b1;
-        end
-        if (edge_item_fire) begin
-          edge_index_q <= edge_index_q + 1'b1;
-        end
-      end
     end
   end
 
@@ -970,43 +901,13 @@ module mdo_loader #(
     end
   end
 
-  // counter rewrite walk
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rewrite_block_q <= {MDO_BLOCK_W{1'b0}};
-      rewrite_next_q <= {MDO_BLOCK_W{1'b0}};
-      rewrite_walk_q <= 1'b0;
-      rewrite_index_q <= {MDO_VCOUNT_W{1'b0}};
-      rewrite_count_q <= {MDO_VCOUNT_W{1'b0}};
-      cnt_valid_q <= 1'b0;
-      cnt_vertex_q <= {MDO_VERTEX_W{1'b0}};
-    end else begin
-      rewrite_walk_q <= vertex_walk_valid;
-      if (rewrite_walk_q) begin
-        rewrite_next_q <= vertex_walk_next;
-      end
-
-      if (state_q == ST_REWRITE_READ) begin
-        rewrite_block_q <= sched_rdata[SCH_VHEAD_LSB+:MDO_BLOCK_W];
-        rewrite_index_q <= {MDO_VCOUNT_W{1'b0}};
-        rewrite_count_q <= rewrite_loaded_q ? sched_rdata[SCH_VCOUNT_LSB+:MDO_VCOUNT_W] :
-            {MDO_VCOUNT_W{1'b0}};
-      end else if (cnt_issue) begin
-        rewrite_index_q <= rewrite_index_q + 1'b1;
-        if (rewrite_switch) begin
-          rewrite_block_q <= rewrite_next_q;
-        end
-      end
-
-      if (cnt_issue) begin
-        cnt_valid_q  <= 1'b1;
-        cnt_vertex_q <= {rewrite_block_q, rewrite_index_q[MDO_VBLOCK_SHIFT-1:0]};
-      end else if (cnt_fire) begin
-        cnt_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  wire unused_ok = &{1'b0, vertex_splice_ready, edge_splice_ready, edge_walk_next, beat_queue_count};
+  wire unused_ok = &{
+    1'b0,
+    vertex_splice_ready,
+    edge_splice_ready,
+    edge_walk_next,
+    beat_data[MDO_BEAT_W-1:HEADER_BITS],
+    buffer_index[MDO_BUFFER_W]
+  };
 
 endmodule

@@ -56,9 +56,10 @@ module mdo_matcher (
   localparam ENTRY_KEY_LSB = 2 * MDO_SLOT_W;
   localparam ENTRY_HEAD_LSB = MDO_SLOT_W;
 
-  // slot record {live, comm, seq, cell, set}
-  localparam RECORD_W = 1 + MDO_COMM_W + SEQ_W + LOC_W;
+  // slot record {live, stored, comm, seq, cell, set}
+  localparam RECORD_W = 2 + MDO_COMM_W + SEQ_W + LOC_W;
   localparam RECORD_LIVE = RECORD_W - 1;
+  localparam RECORD_STORED = RECORD_W - 2;
   localparam RECORD_COMM_LSB = SEQ_W + LOC_W;
   localparam RECORD_SEQ_LSB = LOC_W;
   localparam RECORD_CELL_LSB = SET_W;
@@ -292,13 +293,15 @@ module mdo_matcher (
   reg [KEY_W-1:0] mat_key_s1;
   reg [MDO_SLOT_W-1:0] mat_slot_s1;
   reg [7:0] mat_id_s1;
-  reg mat_wild_s1;
+  reg mat_any_source_s1;
+  reg mat_any_tag_s1;
 
   reg [1:0] mat_op_s2;
   reg [KEY_W-1:0] mat_key_s2;
   reg [MDO_SLOT_W-1:0] mat_slot_s2;
   reg [7:0] mat_id_s2;
-  reg mat_wild_s2;
+  reg mat_any_source_s2;
+  reg mat_any_tag_s2;
   reg [SET_W-1:0] mat_set0_s2;
   reg [SET_W-1:0] mat_set1_s2;
 
@@ -306,7 +309,8 @@ module mdo_matcher (
   reg [KEY_W-1:0] mat_key_s3;
   reg [MDO_SLOT_W-1:0] mat_slot_s3;
   reg [7:0] mat_id_s3;
-  reg mat_wild_s3;
+  reg mat_any_source_s3;
+  reg mat_any_tag_s3;
   reg [SET_W-1:0] mat_set0_s3;
   reg [SET_W-1:0] mat_set1_s3;
 
@@ -314,7 +318,8 @@ module mdo_matcher (
   reg [KEY_W-1:0] mat_key_s4;
   reg [MDO_SLOT_W-1:0] mat_slot_s4;
   reg [7:0] mat_id_s4;
-  reg mat_wild_s4;
+  reg mat_any_source_s4;
+  reg mat_any_tag_s4;
   reg [SET_W-1:0] mat_set0_s4;
   reg [SET_W-1:0] mat_set1_s4;
   reg mat_hit_s4;
@@ -336,7 +341,8 @@ module mdo_matcher (
           {rcv_match_comm, rcv_match_rank, rcv_match_tag};
       mat_slot_s1 <= mat_grant[0] ? rcv_post_slot : rcv_unpost_slot;
       mat_id_s1 <= rcv_match_id;
-      mat_wild_s1 <= rcv_post_any_source | rcv_post_any_tag;
+      mat_any_source_s1 <= rcv_post_any_source;
+      mat_any_tag_s1 <= rcv_post_any_tag;
     end
   end
 
@@ -357,25 +363,28 @@ module mdo_matcher (
 
   // hash the envelope
   always @(posedge clk) begin
-    mat_op_s2   <= mat_op_s1;
-    mat_key_s2  <= mat_key_s1;
+    mat_op_s2 <= mat_op_s1;
+    mat_key_s2 <= mat_key_s1;
     mat_slot_s2 <= mat_slot_s1;
-    mat_id_s2   <= mat_id_s1;
-    mat_wild_s2 <= mat_wild_s1;
+    mat_id_s2 <= mat_id_s1;
+    mat_any_source_s2 <= mat_any_source_s1;
+    mat_any_tag_s2 <= mat_any_tag_s1;
     mat_set0_s2 <= hash_set(mat_key_s1, HASH0_MASKS);
     mat_set1_s2 <= hash_set(mat_key_s1, HASH1_MASKS);
-    mat_op_s3   <= mat_op_s2;
-    mat_key_s3  <= mat_key_s2;
+    mat_op_s3 <= mat_op_s2;
+    mat_key_s3 <= mat_key_s2;
     mat_slot_s3 <= mat_slot_s2;
-    mat_id_s3   <= mat_id_s2;
-    mat_wild_s3 <= mat_wild_s2;
+    mat_id_s3 <= mat_id_s2;
+    mat_any_source_s3 <= mat_any_source_s2;
+    mat_any_tag_s3 <= mat_any_tag_s2;
     mat_set0_s3 <= mat_set0_s2;
     mat_set1_s3 <= mat_set1_s2;
-    mat_op_s4   <= mat_op_s3;
-    mat_key_s4  <= mat_key_s3;
+    mat_op_s4 <= mat_op_s3;
+    mat_key_s4 <= mat_key_s3;
     mat_slot_s4 <= mat_slot_s3;
-    mat_id_s4   <= mat_id_s3;
-    mat_wild_s4 <= mat_wild_s3;
+    mat_id_s4 <= mat_id_s3;
+    mat_any_source_s4 <= mat_any_source_s3;
+    mat_any_tag_s4 <= mat_any_tag_s3;
     mat_set0_s4 <= mat_set0_s3;
     mat_set1_s4 <= mat_set1_s3;
   end
@@ -480,12 +489,11 @@ module mdo_matcher (
   wire [MDO_SLOT_W-1:0] mat_tail_s4 = mat_entry_s4[MDO_SLOT_W-1:0];
   wire [SEQ_W-1:0] mat_next_seq_s4 = mat_comm_word_s4[SEQ_W-1:0];
 
-  // Wildcard receives and exact receives whose two sets are full belong in
-  // the ordered store, which this matcher does not have yet, so those posts
-  // are handed back and the store never offers a candidate.
-  wire mat_store_found_s4 = 1'b0;
-  wire [MDO_SLOT_W-1:0] mat_store_slot_s4 = {MDO_SLOT_W{1'b0}};
-  wire [SEQ_W-1:0] mat_store_seq_s4 = {SEQ_W{1'b0}};
+  // first store hit of a match or unpost
+  wire mat_store_found_s4;
+  wire [MDO_SLOT_W-1:0] mat_store_slot_s4;
+  wire [SEQ_W-1:0] mat_store_seq_s4;
+  wire mat_store_full_s4;
 
   // pick the older of the FIFO head and the store entry
   wire [SEQ_W-1:0] mat_exact_seq_s4 = mat_record_rdata[RECORD_SEQ_LSB+:SEQ_W];
@@ -498,8 +506,13 @@ module mdo_matcher (
   wire [ENTRY_W-1:0] mat_pop_entry_s4 = (mat_head_s4 == mat_tail_s4) ? {ENTRY_W{1'b0}} :
       {1'b1, mat_key_s4, mat_next_rdata, mat_tail_s4};
 
-  // place a post
-  wire mat_post_ok_s4 = ~mat_wild_s4 & ~mat_quarter_busy_s4 & (mat_hit_s4 | mat_room_s4);
+  // place a post in the bins or, for a wildcard or two full sets, the store
+  wire mat_wild_s4 = mat_any_source_s4 | mat_any_tag_s4;
+  wire mat_post_bin_s4 = ~mat_wild_s4 & (mat_hit_s4 | mat_room_s4);
+  wire mat_post_ok_s4 = ~mat_quarter_busy_s4 & (mat_post_bin_s4 | ~mat_store_full_s4);
+  wire mat_post_store_s4 = mat_post_s4 & mat_post_ok_s4 & ~mat_post_bin_s4;
+  wire mat_store_remove_s4 = (mat_match_s4 & mat_store_found_s4 & ~mat_take_exact_s4)
+      | (mat_unpost_s4 & mat_store_found_s4);
   wire [CELL_W-1:0] mat_post_cell_s4 = mat_hit_s4 ? mat_hit_cell_s4 : mat_free_cell_s4;
   wire [SET_W-1:0] mat_post_set_s4 = mat_post_cell_s4[CELL_W-1] ? mat_set1_s4 : mat_set0_s4;
   wire [ENTRY_W-1:0] mat_post_entry_s4 = {
@@ -509,6 +522,7 @@ module mdo_matcher (
   // Receives are doubly linked, so an unpost from anywhere in a FIFO
   // finishes in one issue slot like a decision.
   wire mat_unpost_live_s4 = mat_unpost_s4 & mat_unpost_record_s4[RECORD_LIVE];
+  wire mat_unpost_bin_s4 = mat_unpost_live_s4 & ~mat_unpost_record_s4[RECORD_STORED];
   wire mat_unpost_head_s4 = (mat_slot_s4 == mat_head_s4);
   wire mat_unpost_tail_s4 = (mat_slot_s4 == mat_tail_s4);
   wire mat_unpost_inner_s4 = ~mat_unpost_head_s4 & ~mat_unpost_tail_s4;
@@ -535,14 +549,14 @@ module mdo_matcher (
       mat_prev_write_s5 <= 1'b0;
       mat_comm_write_s5 <= 1'b0;
     end else begin
-      mat_bin_write_s5 <= (mat_post_s4 & mat_post_ok_s4) | (mat_match_s4 & mat_take_exact_s4)
-          | (mat_unpost_live_s4 & ~mat_unpost_inner_s4);
+      mat_bin_write_s5 <= (mat_post_s4 & mat_post_ok_s4 & mat_post_bin_s4)
+          | (mat_match_s4 & mat_take_exact_s4) | (mat_unpost_bin_s4 & ~mat_unpost_inner_s4);
       mat_record_write_s5 <= (mat_post_s4 & mat_post_ok_s4) | (mat_match_s4 & mat_found_s4)
           | mat_unpost_live_s4;
-      mat_next_write_s5 <= (mat_post_s4 & mat_post_ok_s4 & mat_hit_s4)
-          | (mat_unpost_live_s4 & mat_unpost_inner_s4);
-      mat_prev_write_s5 <= (mat_post_s4 & mat_post_ok_s4 & mat_hit_s4)
-          | (mat_unpost_live_s4 & mat_unpost_inner_s4);
+      mat_next_write_s5 <= (mat_post_s4 & mat_post_ok_s4 & mat_post_bin_s4 & mat_hit_s4)
+          | (mat_unpost_bin_s4 & mat_unpost_inner_s4);
+      mat_prev_write_s5 <= (mat_post_s4 & mat_post_ok_s4 & mat_post_bin_s4 & mat_hit_s4)
+          | (mat_unpost_bin_s4 & mat_unpost_inner_s4);
       mat_comm_write_s5 <= (mat_post_s4 & mat_post_ok_s4) | (mat_match_s4 & mat_found_s4)
           | mat_unpost_live_s4;
     end
@@ -555,7 +569,12 @@ module mdo_matcher (
       mat_bin_entry_s5 <= mat_post_entry_s4;
       mat_record_slot_s5 <= mat_slot_s4;
       mat_record_data_s5 <= {
-        1'b1, mat_key_s4[KEY_W-1-:MDO_COMM_W], mat_next_seq_s4, mat_post_cell_s4, mat_post_set_s4
+        1'b1,
+        ~mat_post_bin_s4,
+        mat_key_s4[KEY_W-1-:MDO_COMM_W],
+        mat_next_seq_s4,
+        mat_post_cell_s4,
+        mat_post_set_s4
       };
       mat_next_slot_s5 <= mat_tail_s4;
       mat_next_data_s5 <= mat_slot_s4;
@@ -645,6 +664,33 @@ module mdo_matcher (
       .slt_prev_write(mat_prev_write_s5),
       .slt_prev_slot(mat_prev_slot_s5),
       .slt_prev_data(mat_prev_data_s5)
+  );
+
+  // ordered store
+  mdo_matcher_store #(
+      .SEQ_W(SEQ_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sto_find_valid_s1(mat_valid_s1 & (mat_op_s1 != OP_POST)),
+      .sto_find_by_slot_s1(mat_op_s1 == OP_UNPOST),
+      .sto_find_slot_s1(mat_slot_s1),
+      .sto_find_comm_s1(mat_key_s1[KEY_W-1-:MDO_COMM_W]),
+      .sto_find_rank_s1(mat_key_s1[MDO_TAG_W+:MDO_RANK_W]),
+      .sto_find_tag_s1(mat_key_s1[MDO_TAG_W-1:0]),
+      .sto_found_s4(mat_store_found_s4),
+      .sto_found_slot_s4(mat_store_slot_s4),
+      .sto_found_seq_s4(mat_store_seq_s4),
+      .sto_full_s4(mat_store_full_s4),
+      .sto_append_s4(mat_post_store_s4),
+      .sto_append_slot_s4(mat_slot_s4),
+      .sto_append_comm_s4(mat_key_s4[KEY_W-1-:MDO_COMM_W]),
+      .sto_append_rank_s4(mat_key_s4[MDO_TAG_W+:MDO_RANK_W]),
+      .sto_append_tag_s4(mat_key_s4[MDO_TAG_W-1:0]),
+      .sto_append_any_source_s4(mat_any_source_s4),
+      .sto_append_any_tag_s4(mat_any_tag_s4),
+      .sto_append_seq_s4(mat_next_seq_s4),
+      .sto_remove_s4(mat_store_remove_s4)
   );
 
   // communicator words, cleared by the first 64 cycles of the sweep

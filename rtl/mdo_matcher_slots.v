@@ -26,7 +26,7 @@ module mdo_matcher_slots (
 
   localparam SET_W = 10;
   localparam CELL_W = 3;
-  localparam RECORD_W = 1 + MDO_COMM_W + SEQ_W + CELL_W + SET_W;
+  localparam RECORD_W = 2 + MDO_COMM_W + SEQ_W + CELL_W + SET_W;
   localparam BANK_COUNT = 4;
   localparam BANK_W = 2;
   localparam BANK_DEPTH = MDO_SLOT_COUNT / BANK_COUNT;

@@ -40,7 +40,13 @@ module matcher_checker (
     input logic mat_next_write_s5,
     input logic mat_prev_write_s5,
     input logic mat_comm_read,
-    input logic mat_comm_write_s5
+    input logic mat_comm_write_s5,
+    input logic mat_unpost_s4,
+    input logic mat_unpost_live_s4,
+    input logic mat_unpost_bin_s4,
+    input logic mat_store_found_s4,
+    input logic mat_post_store_s4,
+    input logic mat_store_full_s4
 );
 
   localparam int ISSUE_GAP = 4;
@@ -221,6 +227,13 @@ module matcher_checker (
       !(mat_slot_read && (mat_record_write_s5 || mat_next_write_s5 || mat_prev_write_s5)));
   a_comm_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(mat_comm_read && mat_comm_write_s5));
+  // a slot record marks exactly the receives that sit in the store
+  a_store_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mat_unpost_s4 |-> mat_store_found_s4 == (mat_unpost_live_s4 && !mat_unpost_bin_s4));
+  a_store_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mat_post_store_s4 |-> !mat_store_full_s4);
+
   a_sweep_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       mat_init_active |-> !mat_bin_read && !mat_bin_write_s5 && !mat_slot_read && !mat_record_write_s5
@@ -228,4 +241,54 @@ module matcher_checker (
 
 endmodule
 
+module matcher_store_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic sto_find_valid_s1,
+    input logic sto_find_by_slot_s1,
+    input logic sto_append_s4,
+    input logic sto_remove_s4,
+    input logic sto_remove_s5,
+    input logic sto_found_s4,
+    input logic sto_full_s4,
+    input logic [512:0] sto_valid,
+    input logic [511:0] sto_hit_s2,
+    input logic [511:0] sto_mask_q
+);
+
+  logic by_slot_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) by_slot_s2 <= 1'b0;
+    else by_slot_s2 <= sto_find_valid_s1 && sto_find_by_slot_s1;
+  end
+
+  // live entries fill the bottom positions without a gap
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sto_valid[512:1] & ~sto_valid[511:0]) == '0);
+
+  // appends and removals never meet, and each has its entry
+  a_append_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sto_append_s4 && sto_remove_s5));
+  a_append_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sto_append_s4 |-> !sto_full_s4);
+  a_remove_found :
+  assert property (@(posedge clk) disable iff (!rst_n) sto_remove_s4 |-> sto_found_s4);
+  a_remove_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sto_remove_s5 |-> (sto_mask_q & ~{sto_mask_q[510:0], 1'b0} & sto_valid[511:0]) != '0);
+
+  // the shift mask covers the first hit and everything above it
+  a_mask_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sto_remove_s5 |-> (sto_mask_q[510:0] & ~sto_mask_q[511:1]) == '0);
+
+  // a slot sits in the store at most once
+  a_slot_once :
+  assert property (@(posedge clk) disable iff (!rst_n) by_slot_s2 |-> $onehot0(sto_hit_s2));
+
+endmodule
+
 bind mdo_matcher matcher_checker u_matcher_checker (.*);
+bind mdo_matcher_store matcher_store_checker u_matcher_store_checker (.*);

@@ -14,6 +14,8 @@ SOURCES = rtl_files(
         "mdo_loader_vertex",
         "mdo_loader_edge",
         "mdo_loader_header",
+        "mdo_loader_items",
+        "mdo_loader_sched",
         "mdo_loader",
     ]
 ) + [ROOT / "dv" / "sva" / "loader_checker.sv"]

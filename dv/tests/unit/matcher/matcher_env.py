@@ -15,6 +15,7 @@ SLOT_COUNT = 4096
 INIT_BOUND = 4096
 DECISION_BOUND = 24
 ISSUE_GAP = 4
+STORE_ENTRIES = 512
 
 PORT_FIELDS = {
     "post": ("slot", "sched", "comm", "rank", "tag", "any_source", "any_tag"),
@@ -75,7 +76,7 @@ class Bench:
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = MatcherModel(SEQ_W)
+        self.model = MatcherModel(SEQ_W, store_entries=STORE_ENTRIES)
         self.ports = {name: Port(dut, name) for name in PORT_FIELDS}
         self.expected_posts = deque()
         self.expected_decisions = deque()

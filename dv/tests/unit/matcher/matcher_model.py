@@ -36,13 +36,17 @@ class MatcherModel:
     """Posted receives per envelope in posting order, with per-communicator sequence quarters.
 
     Posts that need the ordered store (wildcards, or two full candidate sets)
-    are handed back, as are posts that would open a quarter of their
-    communicator's sequence space that still holds live receives.
+    go to a store of `store_entries` receives and are handed back when it is
+    full. With no store every such post is handed back. Posts that would open
+    a quarter of their communicator's sequence space that still holds live
+    receives are handed back too. A match takes the earliest posted receive
+    of the communicator that accepts the envelope.
     """
 
-    def __init__(self, seq_width=24):
+    def __init__(self, seq_width=24, store_entries=0):
         self.seq_width = seq_width
         self.quarter_shift = seq_width - 2
+        self.store_entries = store_entries
         self.clear()
 
     def clear(self):
@@ -53,8 +57,11 @@ class MatcherModel:
         self.occupancy = ({}, {})
         self.live = {}
         self.post_order = 0
-        self.handbacks = {"wildcard": 0, "quarter": 0, "full": 0}
+        self.handbacks = {"wildcard": 0, "quarter": 0, "full": 0, "store_full": 0}
         self.peak_live = 0
+        self.store = {}
+        self.peak_store = 0
+        self.by_comm = [dict() for _ in range(COMM_COUNT)]
 
     def __len__(self):
         return len(self.live)
@@ -62,7 +69,7 @@ class MatcherModel:
     def post(self, slot, comm, rank, tag, any_source=False, any_tag=False):
         """Return True if the receive is posted, False if it is handed back."""
         assert slot not in self.live, f"test error: slot {slot} posted twice"
-        if any_source or any_tag:
+        if (any_source or any_tag) and not self.store_entries:
             self.handbacks["wildcard"] += 1
             return False
         seq = self.next_seq[comm]
@@ -72,17 +79,29 @@ class MatcherModel:
             self.handbacks["quarter"] += 1
             return False
         key = envelope_key(comm, rank, tag)
-        if key not in self.queues:
+        stored = bool(any_source or any_tag)
+        if not stored and key not in self.queues:
             sets = (bin_set(0, key), bin_set(1, key))
             counts = [self.occupancy[bank].get(sets[bank], 0) for bank in (0, 1)]
             bank = 1 if counts[1] < counts[0] else 0
             if counts[bank] == WAYS:
-                self.handbacks["full"] += 1
+                if not self.store_entries:
+                    self.handbacks["full"] += 1
+                    return False
+                stored = True
+            else:
+                self.occupancy[bank][sets[bank]] = counts[bank] + 1
+                self.place[key] = (bank, sets[bank])
+                self.queues[key] = deque()
+        if stored:
+            if len(self.store) >= self.store_entries:
+                self.handbacks["store_full"] += 1
                 return False
-            self.occupancy[bank][sets[bank]] = counts[bank] + 1
-            self.place[key] = (bank, sets[bank])
-            self.queues[key] = deque()
-        self.queues[key].append(slot)
+            self.store[slot] = (comm, rank, tag, bool(any_source), bool(any_tag))
+            self.peak_store = max(self.peak_store, len(self.store))
+        else:
+            self.queues[key].append(slot)
+        self.by_comm[comm][slot] = (rank, tag, bool(any_source), bool(any_tag))
         self.live[slot] = (key, comm, seq, self.post_order)
         self.post_order += 1
         self.next_seq[comm] = (seq + 1) % (1 << self.seq_width)
@@ -92,6 +111,8 @@ class MatcherModel:
 
     def match(self, comm, rank, tag):
         """Remove and return the earliest posted receive matching the envelope, or None."""
+        if self.store_entries:
+            return self._match_any(comm, rank, tag)
         key = envelope_key(comm, rank, tag)
         queue = self.queues.get(key)
         if not queue:
@@ -99,6 +120,14 @@ class MatcherModel:
         slot = queue[0]
         self._remove(slot)
         return slot
+
+    def _match_any(self, comm, rank, tag):
+        # Scan the communicator in posting order, whatever structure holds each receive
+        for slot, (want_rank, want_tag, any_source, any_tag) in self.by_comm[comm].items():
+            if (any_source or want_rank == rank) and (any_tag or want_tag == tag):
+                self._remove(slot)
+                return slot
+        return None
 
     def unpost(self, slot):
         """Remove a posted receive; a slot that is not posted is ignored."""
@@ -110,6 +139,9 @@ class MatcherModel:
     def _remove(self, slot):
         key, comm, seq, _ = self.live.pop(slot)
         self.quarter_live[comm][seq >> self.quarter_shift] -= 1
+        del self.by_comm[comm][slot]
+        if self.store.pop(slot, None) is not None:
+            return
         queue = self.queues[key]
         queue.remove(slot)
         if not queue:

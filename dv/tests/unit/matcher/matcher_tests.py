@@ -321,8 +321,8 @@ async def unpost_positions(dut):
 
 
 @cocotb.test()
-async def full_sets_handed_back(dut):
-    """An exact receive whose two candidate sets are full is handed back."""
+async def full_sets_use_store(dut):
+    """An exact receive whose two candidate sets are full goes to the store and keeps its posting order."""
     bench = await started(dut, 16)
     comm, rank = 12, 34
     tags = TagSolver(comm, rank).tags(0x155, 0x2AA, 9)
@@ -333,19 +333,31 @@ async def full_sets_handed_back(dut):
         bench.post(600 + index, comm, rank, tag)
     bench.post(610, comm, rank, tags[0])
     await bench.drain()
-    assert bench.post_log[-2:] == [(608, False), (610, True)], bench.post_log
-    assert bench.model.handbacks["full"] == 1
+    assert bench.post_log[-2:] == [(608, True), (610, True)], bench.post_log
+    assert list(bench.model.store) == [608]
 
+    # a stored receive is matched, and its envelope goes back to the store
     start = len(bench.decision_log)
+    bench.match(comm, rank, tags[8])
+    await bench.drain()
+    bench.post(611, comm, rank, tags[8])
+    await bench.drain()
+    assert list(bench.model.store) == [611]
+
+    # Freeing a way lets the next receive of that envelope into the bins,
+    # behind the older one in the store.
     bench.match(comm, rank, tags[3])
     await bench.drain()
-    bench.post(608, comm, rank, tags[8])
+    bench.post(612, comm, rank, tags[8])
     await bench.drain()
-    assert bench.post_log[-1] == (608, True)
-    for tag in tags + [tags[0]]:
+    assert list(bench.model.store) == [611] and bench.model.queue_of(comm, rank, tags[8]) == [612]
+    for _ in range(3):
+        bench.match(comm, rank, tags[8])
+    await bench.drain()
+    for tag in tags[:3] + tags[4:8] + [tags[0]]:
         bench.match(comm, rank, tag)
     await bench.drain()
-    assert found_slots(bench, start) == [603, 600, 601, 602, None, 604, 605, 606, 607, 608, 610]
+    assert found_slots(bench, start) == [608, 603, 611, 612, None, 600, 601, 602, 604, 605, 606, 607, 610]
 
 
 @cocotb.test()
@@ -377,26 +389,77 @@ async def emptier_set_choice(dut):
     await bench.drain()
     assert bench.post_log[-1] == (720, True), bench.post_log[-1]
 
-    # Set d of bank 0 and set b of bank 1 are both full now.
+    # Set d of bank 0 and set b of bank 1 are both full now, so the store takes it.
     bench.post(721, comm, rank, solver.tags(set_d, set_b, 1)[0])
     await bench.drain()
-    assert bench.post_log[-1] == (721, False), bench.post_log[-1]
+    assert bench.post_log[-1] == (721, True), bench.post_log[-1]
+    assert list(bench.model.store) == [721]
 
 
 @cocotb.test()
-async def wildcards_handed_back(dut):
-    """Wildcard receives are handed back and leave exact matching untouched."""
+async def wildcards_in_posting_order(dut):
+    """Wildcard receives match in posting order with exact ones, and a post into a full store is handed back."""
     bench = await started(dut, 17)
     bench.post(1, 2, 3, 4)
     bench.post(2, 2, 3, 4, any_source=1)
     bench.post(3, 2, 3, 4, any_tag=1)
     bench.post(4, 2, 3, 4, any_source=1, any_tag=1)
+    bench.post(5, 2, 3, 4)
+    bench.post(6, 3, 3, 4, any_source=1)
     await bench.drain()
-    assert bench.post_log == [(1, True), (2, False), (3, False), (4, False)]
-    bench.match(2, 3, 4)
-    bench.match(2, 3, 4)
+    assert all(ok for _, ok in bench.post_log), bench.post_log
+    for envelope in ((2, 3, 4), (2, 8, 4), (2, 3, 9), (2, 8, 9), (2, 3, 4), (2, 3, 4), (3, 1, 4), (3, 1, 4)):
+        bench.match(*envelope)
     await bench.drain()
-    assert found_slots(bench) == [1, None]
+    assert found_slots(bench) == [1, 2, 3, 4, 5, None, 6, None]
+
+    # a wildcard posted before an exact receive with the same tag wins, and the reverse
+    start = len(bench.decision_log)
+    bench.post(10, 4, 0, 7, any_source=1)
+    bench.post(11, 4, 2, 7)
+    bench.post(12, 4, 2, 7)
+    bench.post(13, 4, 0, 7, any_source=1)
+    await bench.drain()
+    for _ in range(5):
+        bench.match(4, 2, 7)
+    await bench.drain()
+    assert found_slots(bench, start) == [10, 11, 12, 13, None]
+
+    # fill the store, then one more wildcard is handed back while exact posts go on
+    for slot in range(512):
+        bench.post(1000 + slot, slot % COMM_COUNT, 0, slot, any_source=1)
+    bench.post(1600, 5, 0, 77, any_tag=1)
+    bench.post(1601, 5, 6, 77)
+    await bench.drain()
+    assert bench.post_log[-2:] == [(1600, False), (1601, True)], bench.post_log[-2:]
+    assert len(bench.model.store) == 512
+
+    # match from the middle of the store, then the freed entry takes a new post
+    start = len(bench.decision_log)
+    bench.match(5, 9, 261)
+    await bench.drain()
+    bench.post(1600, 5, 0, 77, any_tag=1)
+    await bench.drain()
+    assert bench.post_log[-1] == (1600, True)
+    bench.match(5, 6, 77)
+    bench.match(5, 0, 77)
+    bench.match(5, 0, 77)
+    await bench.drain()
+    assert found_slots(bench, start) == [1261, 1601, 1600, None]
+
+    # unpost from the bottom, the middle and the top, then empty the store by matches
+    for slot in (1000, 1300, 1511, 1511):
+        bench.unpost(slot)
+    await bench.drain()
+    start = len(bench.decision_log)
+    for slot in range(512):
+        bench.match(slot % COMM_COUNT, 1, slot)
+    await bench.drain()
+    want = [None if slot in (0, 261, 300, 511) else 1000 + slot for slot in range(512)]
+    assert found_slots(bench, start) == want
+    assert len(bench.model) == 0
+    rate, latency = bench.log_measurements("back-to-back from the store", start)
+    assert rate >= 1 / 4 and latency <= DECISION_BOUND
 
 
 @cocotb.test()

@@ -5,7 +5,8 @@ from pathlib import Path
 from mdo_build import ROOT, rtl_files, run
 
 HERE = Path(__file__).resolve().parent
-SOURCES = rtl_files(["mdo_ram_sp", "mdo_matcher_bins", "mdo_matcher_slots", "mdo_matcher"]) + [
+SOURCES = rtl_files(["mdo_ram_sp", "mdo_matcher_bins", "mdo_matcher_slots", "mdo_matcher_store",
+                     "mdo_matcher"]) + [
     ROOT / "dv" / "sva" / "matcher_checker.sv"
 ]
 FULL_WIDTH_TESTS = [
@@ -14,9 +15,9 @@ FULL_WIDTH_TESTS = [
     "full_capacity",
     "churn_mixed",
     "unpost_positions",
-    "full_sets_handed_back",
+    "full_sets_use_store",
     "emptier_set_choice",
-    "wildcards_handed_back",
+    "wildcards_in_posting_order",
     "reset_in_traffic",
 ]
 NARROW_TESTS = ["quarter_handback", "churn_narrow_sequence", "unpost_before_any_post"]
