@@ -28,6 +28,9 @@ mdo_matcher_slots.v
 mdo_matcher_store.v
 mdo_matcher.v
 mdo_send_list.v
+mdo_send_issue.v
+mdo_send_commit.v
+mdo_send_drain.v
 mdo_send.v
 mdo_recv_bitmap.v
 mdo_recv_front.v

@@ -1,4 +1,4 @@
-// Send slot lists behind one directory
+// Send slot list with a pipelined directory
 
 module mdo_send_list #(
     parameter KEY_W = 22,
@@ -7,74 +7,276 @@ module mdo_send_list #(
 ) (
     clk,
     rst_n,
+    lst_phase,
     lst_init_done,
-    lst_cmd_valid,
-    lst_cmd_op,
-    lst_cmd_key,
-    lst_cmd_slot,
-    lst_idle,
-    lst_found,
-    lst_full,
-    lst_slot,
+    lst_req_valid,
+    lst_req_insert,
+    lst_req_key,
+    lst_view_hit,
+    lst_view_live,
+    lst_view_head,
+    lst_view_tail,
+    lst_view_full,
+    lst_read_valid,
+    lst_read_slot,
+    lst_append_valid,
+    lst_append_slot,
+    lst_link_prev_live,
+    lst_link_prev,
+    lst_link_next_live,
+    lst_link_next,
+    lst_commit_op,
+    lst_commit_slot,
+    lst_walk_valid,
+    lst_walk_slot,
+    lst_walk_next_live,
+    lst_walk_next,
     lst_occupied
 );
 
   `include "mdo_limits.vh"
 
-  // list operations
-  localparam OP_APPEND = 2'd0;
-  localparam OP_REMOVE = 2'd1;
-  localparam OP_HEAD = 2'd2;
-  localparam OP_NEXT = 2'd3;
+  // commit operations
+  localparam CM_NONE = 2'd0;
+  localparam CM_APPEND = 2'd1;
+  localparam CM_UNLINK = 2'd2;
 
-  // directory operations, the hashed index codes
-  localparam DIR_LOOKUP = 2'd0;
-  localparam DIR_INSERT = 2'd1;
-  localparam DIR_DELETE = 2'd2;
-  localparam DIR_UPDATE = 2'd3;
+  // hashed index operation codes
+  localparam HIX_LOOKUP = 2'd0;
+  localparam HIX_INSERT = 2'd1;
+  localparam HIX_DELETE = 2'd2;
+  localparam HIX_UPDATE = 2'd3;
 
-  localparam VALUE_W = 2 * MDO_SLOT_W;
+  // pipeline phases
+  localparam PH_REQUEST = 2'd1;
+  localparam PH_VIEW = 2'd2;
+  localparam PH_COMMIT = 2'd3;
+
+  // directory value {live, head, tail}
+  localparam VALUE_W = 1 + 2 * MDO_SLOT_W;
   localparam LINK_W = 1 + MDO_SLOT_W;
-
-  // sequencer states
-  localparam L_IDLE = 3'd0;
-  localparam L_APPEND = 3'd1;
-  localparam L_TAIL = 3'd2;
-  localparam L_REMOVE = 3'd3;
-  localparam L_HEAD = 3'd4;
-  localparam L_NEXT = 3'd5;
-  localparam L_FINISH = 3'd6;
 
   input wire clk;
   input wire rst_n;
+  input wire [1:0] lst_phase;
   output wire lst_init_done;
-  input wire lst_cmd_valid;
-  input wire [1:0] lst_cmd_op;
-  input wire [KEY_W-1:0] lst_cmd_key;
-  input wire [MDO_SLOT_W-1:0] lst_cmd_slot;
-  output wire lst_idle;
-  output reg lst_found;
-  output reg lst_full;
-  output reg [MDO_SLOT_W-1:0] lst_slot;
+  input wire lst_req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire lst_req_insert;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [KEY_W-1:0] lst_req_key;
+  output wire lst_view_hit;
+  output wire lst_view_live;
+  output wire [MDO_SLOT_W-1:0] lst_view_head;
+  output wire [MDO_SLOT_W-1:0] lst_view_tail;
+  output wire lst_view_full;
+  input wire lst_read_valid;
+  input wire [MDO_SLOT_W-1:0] lst_read_slot;
+  input wire lst_append_valid;
+  input wire [MDO_SLOT_W-1:0] lst_append_slot;
+  output wire lst_link_prev_live;
+  output wire [MDO_SLOT_W-1:0] lst_link_prev;
+  output wire lst_link_next_live;
+  output wire [MDO_SLOT_W-1:0] lst_link_next;
+  input wire [1:0] lst_commit_op;
+  input wire [MDO_SLOT_W-1:0] lst_commit_slot;
+  input wire lst_walk_valid;
+  input wire [MDO_SLOT_W-1:0] lst_walk_slot;
+  output wire lst_walk_next_live;
+  output wire [MDO_SLOT_W-1:0] lst_walk_next;
   output wire [DIR_COUNT-1:0] lst_occupied;
 
-  reg [2:0] lst_state_q;
-  reg [MDO_SLOT_W-1:0] lst_slot_q;
+  wire phase_request = (lst_phase == PH_REQUEST);
 
-  // directory request, one outstanding
-  reg dir_req_valid_q;
-  reg [1:0] dir_req_op_q;
-  reg [KEY_W-1:0] dir_req_key_q;
-  reg [VALUE_W-1:0] dir_req_value_q;
-  wire dir_req_ready;
-  wire dir_rsp_valid;
-  wire dir_rsp_hit;
-  wire dir_rsp_full;
-  wire [VALUE_W-1:0] dir_rsp_value;
+  // a request the index could not take, for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lst_index_stall;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire phase_view = (lst_phase == PH_VIEW);
+  wire phase_commit = (lst_phase == PH_COMMIT);
 
-  wire cmd_take = lst_cmd_valid & (lst_state_q == L_IDLE);
+  // ---------------------------------------------------------------
+  // Operation windows: A is in stages 1 to 4, B in stages 5 to 8
+  // ---------------------------------------------------------------
 
-  // link RAMs
+  reg lst_valid_a;
+  reg lst_valid_b;
+  reg [KEY_W-1:0] lst_key_a;
+  reg [KEY_W-1:0] lst_key_b;
+  reg lst_forward_a;
+  reg lst_forward_b;
+  reg lst_next_same_b;
+
+  wire request_same = lst_req_valid & lst_valid_a & (lst_req_key == lst_key_a) & (DIRECT == 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lst_valid_a <= 1'b0;
+      lst_valid_b <= 1'b0;
+      lst_forward_a <= 1'b0;
+      lst_forward_b <= 1'b0;
+      lst_next_same_b <= 1'b0;
+    end else if (phase_request) begin
+      lst_valid_a <= lst_req_valid;
+      lst_valid_b <= lst_valid_a;
+      lst_forward_a <= request_same;
+      lst_forward_b <= lst_forward_a;
+      lst_next_same_b <= request_same;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase_request) begin
+      lst_key_a <= lst_req_key;
+      lst_key_b <= lst_key_a;
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // Directory
+  // ---------------------------------------------------------------
+
+  reg dir_modify_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [1:0] dir_modify_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [VALUE_W-1:0] dir_modify_value;
+
+  // B's final directory entry, forwarded to the next operation on the same key
+  reg final_live_q;
+  reg [MDO_SLOT_W-1:0] final_head_q;
+  reg [MDO_SLOT_W-1:0] final_tail_q;
+
+  // directory answer at the view phase
+  wire dir_hit;
+  wire dir_inserted;
+  wire dir_full;
+  wire [VALUE_W-1:0] dir_value;
+
+  generate
+    if (DIRECT != 0) begin : g_direct
+      // Directory in flops, read and written in B's own window
+      reg [ DIR_COUNT-1:0] dir_live_q;
+      reg [MDO_SLOT_W-1:0] dir_head_q [0:DIR_COUNT-1];
+      reg [MDO_SLOT_W-1:0] dir_tail_q [0:DIR_COUNT-1];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dir_live_q <= {DIR_COUNT{1'b0}};
+        end else if (dir_modify_valid) begin
+          dir_live_q[lst_key_b] <= dir_modify_value[VALUE_W-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (dir_modify_valid) begin
+          dir_head_q[lst_key_b] <= dir_modify_value[MDO_SLOT_W+:MDO_SLOT_W];
+          dir_tail_q[lst_key_b] <= dir_modify_value[MDO_SLOT_W-1:0];
+        end
+      end
+
+      assign lst_index_stall = 1'b0;
+      assign dir_hit = dir_live_q[lst_key_b];
+      assign dir_inserted = 1'b0;
+      assign dir_full = 1'b0;
+      assign dir_value = {dir_live_q[lst_key_b], dir_head_q[lst_key_b], dir_tail_q[lst_key_b]};
+      assign lst_init_done = 1'b1;
+      assign lst_occupied = dir_live_q;
+    end else begin : g_hashed
+      // Directory in the shared hashed index. Lookups go out in the
+      // request phase and modifications in the commit phase, so the index
+      // never blocks either.
+      wire hix_req_ready;
+      wire hix_rsp_valid;
+      wire hix_rsp_tag;
+      wire hix_rsp_hit;
+      wire hix_rsp_full;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire hix_rsp_duplicate;
+      wire hix_valid_unused = hix_rsp_valid;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [VALUE_W-1:0] hix_rsp_value;
+
+      wire hix_req_valid = (phase_request & lst_req_valid) | dir_modify_valid;
+      wire [1:0] hix_req_op = dir_modify_valid ? dir_modify_op :
+          (lst_req_insert ? HIX_INSERT : HIX_LOOKUP);
+      wire [KEY_W-1:0] hix_req_key = dir_modify_valid ? lst_key_b : lst_req_key;
+      wire [VALUE_W-1:0] hix_req_value = dir_modify_valid ? dir_modify_value : {VALUE_W{1'b0}};
+
+      mdo_hash_index #(
+          .KEY_W  (KEY_W),
+          .VALUE_W(VALUE_W),
+          .TAG_W  (1)
+      ) u_index (
+          .clk(clk),
+          .rst_n(rst_n),
+          .hix_init_done(lst_init_done),
+          .hix_req_valid(hix_req_valid),
+          .hix_req_ready(hix_req_ready),
+          .hix_req_op(hix_req_op),
+          .hix_req_key(hix_req_key),
+          .hix_req_value(hix_req_value),
+          .hix_req_tag(dir_modify_valid),
+          .hix_rsp_valid(hix_rsp_valid),
+          .hix_rsp_tag(hix_rsp_tag),
+          .hix_rsp_hit(hix_rsp_hit),
+          .hix_rsp_full(hix_rsp_full),
+          .hix_rsp_duplicate(hix_rsp_duplicate),
+          .hix_rsp_value(hix_rsp_value)
+      );
+
+      // An insert that missed and found room placed the key itself.
+      reg insert_a;
+      reg insert_b;
+      always @(posedge clk) begin
+        if (phase_request) begin
+          insert_a <= lst_req_valid & lst_req_insert;
+          insert_b <= insert_a;
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire tag_unused = hix_rsp_tag;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign lst_index_stall = hix_req_valid & ~hix_req_ready;
+      assign dir_hit = hix_rsp_hit;
+      assign dir_inserted = insert_b & ~hix_rsp_hit & ~hix_rsp_full;
+      assign dir_full = insert_b & hix_rsp_full;
+      assign dir_value = hix_rsp_hit ? hix_rsp_value : {VALUE_W{1'b0}};
+      assign lst_occupied = {DIR_COUNT{1'b0}};
+    end
+  endgenerate
+
+  // view of B's list: the previous operation's result when it had the same key
+  wire view_live = lst_forward_b ? final_live_q : dir_value[VALUE_W-1];
+  wire [MDO_SLOT_W-1:0] view_head = lst_forward_b ? final_head_q :
+      dir_value[MDO_SLOT_W+:MDO_SLOT_W];
+  wire [MDO_SLOT_W-1:0] view_tail = lst_forward_b ? final_tail_q : dir_value[MDO_SLOT_W-1:0];
+
+  assign lst_view_hit  = dir_hit | dir_inserted;
+  assign lst_view_live = view_live;
+  assign lst_view_head = view_head;
+  assign lst_view_tail = view_tail;
+  assign lst_view_full = dir_full;
+
+  // hold the view into the commit phase
+  reg present_q;
+  reg live_q;
+  reg [MDO_SLOT_W-1:0] head_q;
+  reg [MDO_SLOT_W-1:0] tail_q;
+  always @(posedge clk) begin
+    if (phase_view) begin
+      present_q <= lst_valid_b & (dir_hit | dir_inserted | (DIRECT != 0));
+      live_q <= view_live;
+      head_q <= view_head;
+      tail_q <= view_tail;
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // Link RAMs
+  // ---------------------------------------------------------------
+
   reg prev_en;
   reg prev_we;
   reg [MDO_SLOT_W-1:0] prev_addr;
@@ -112,234 +314,106 @@ module mdo_send_list #(
       .ram_rdata(next_rdata)
   );
 
-  // decode the directory answer
-  wire [MDO_SLOT_W-1:0] rsp_head = dir_rsp_value[MDO_SLOT_W+:MDO_SLOT_W];
-  wire [MDO_SLOT_W-1:0] rsp_tail = dir_rsp_value[MDO_SLOT_W-1:0];
-  wire prev_live = prev_rdata[MDO_SLOT_W];
-  wire next_live = next_rdata[MDO_SLOT_W];
-  wire [MDO_SLOT_W-1:0] prev_slot = prev_rdata[MDO_SLOT_W-1:0];
-  wire [MDO_SLOT_W-1:0] next_slot = next_rdata[MDO_SLOT_W-1:0];
-  wire [MDO_SLOT_W-1:0] remove_head = prev_live ? rsp_head : next_slot;
-  wire [MDO_SLOT_W-1:0] remove_tail = next_live ? rsp_tail : prev_slot;
+  wire link_prev_live = prev_rdata[MDO_SLOT_W];
+  wire link_next_live = next_rdata[MDO_SLOT_W];
+  wire [MDO_SLOT_W-1:0] link_prev = prev_rdata[MDO_SLOT_W-1:0];
+  wire [MDO_SLOT_W-1:0] link_next = next_rdata[MDO_SLOT_W-1:0];
 
-  // drive the link RAMs
+  assign lst_link_prev_live = link_prev_live;
+  assign lst_link_prev = link_prev;
+  assign lst_link_next_live = link_next_live;
+  assign lst_link_next = link_next;
+  assign lst_walk_next_live = link_next_live;
+  assign lst_walk_next = link_next;
+
+  wire commit_append = phase_commit & lst_valid_b & (lst_commit_op == CM_APPEND);
+  wire commit_unlink = phase_commit & lst_valid_b & (lst_commit_op == CM_UNLINK);
+
+  // View phase: read the links of a leaving slot or write those of a new
+  // tail. Commit phase: patch the neighbours. The walker reads in the two
+  // phases between.
   always @(*) begin
     prev_en = 1'b0;
     prev_we = 1'b0;
-    prev_addr = lst_slot_q;
-    prev_wdata = {LINK_W{1'b0}};
+    prev_addr = lst_read_slot;
+    prev_wdata = {view_live, view_tail};
     next_en = 1'b0;
     next_we = 1'b0;
-    next_addr = lst_slot_q;
+    next_addr = lst_read_slot;
     next_wdata = {LINK_W{1'b0}};
-    case (lst_state_q)
-      L_IDLE: begin
-        if (cmd_take && lst_cmd_op == OP_REMOVE) begin
-          prev_en   = 1'b1;
-          prev_addr = lst_cmd_slot;
-          next_en   = 1'b1;
-          next_addr = lst_cmd_slot;
-        end
-        if (cmd_take && lst_cmd_op == OP_NEXT) begin
-          next_en   = 1'b1;
-          next_addr = lst_cmd_slot;
-        end
-      end
-      L_APPEND: begin
-        if (dir_rsp_valid) begin
-          prev_en = 1'b1;
-          prev_we = 1'b1;
-          prev_wdata = {dir_rsp_hit, rsp_tail};
-          next_en = 1'b1;
-          next_we = 1'b1;
-          if (dir_rsp_hit) begin
-            next_addr  = rsp_tail;
-            next_wdata = {1'b1, lst_slot_q};
-          end
-        end
-      end
-      L_TAIL: begin
+    if (phase_view && lst_valid_b) begin
+      if (lst_append_valid) begin
+        prev_en   = 1'b1;
+        prev_we   = 1'b1;
+        prev_addr = lst_append_slot;
+        next_en   = 1'b1;
+        next_we   = 1'b1;
+        next_addr = lst_append_slot;
+      end else if (lst_read_valid) begin
+        prev_en = 1'b1;
         next_en = 1'b1;
-        next_we = 1'b1;
       end
-      L_REMOVE: begin
-        if (dir_rsp_valid && dir_rsp_hit) begin
-          prev_en = next_live;
-          prev_we = 1'b1;
-          prev_addr = next_slot;
-          prev_wdata = prev_rdata;
-          next_en = prev_live;
-          next_we = 1'b1;
-          next_addr = prev_slot;
-          next_wdata = next_rdata;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // sequence one list operation
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lst_state_q <= L_IDLE;
-      dir_req_valid_q <= 1'b0;
-      lst_found <= 1'b0;
-      lst_full <= 1'b0;
-    end else begin
-      if (dir_req_valid_q && dir_req_ready) begin
-        dir_req_valid_q <= 1'b0;
-      end
-      case (lst_state_q)
-        L_IDLE: begin
-          if (cmd_take) begin
-            lst_found <= 1'b0;
-            lst_full  <= 1'b0;
-            if (lst_cmd_op == OP_NEXT) begin
-              lst_state_q <= L_NEXT;
-            end else begin
-              dir_req_valid_q <= 1'b1;
-              case (lst_cmd_op)
-                OP_APPEND: lst_state_q <= L_APPEND;
-                OP_REMOVE: lst_state_q <= L_REMOVE;
-                default:   lst_state_q <= L_HEAD;
-              endcase
-            end
-          end
-        end
-        L_APPEND: begin
-          if (dir_rsp_valid) begin
-            dir_req_valid_q <= 1'b1;
-            lst_state_q <= dir_rsp_hit ? L_TAIL : L_FINISH;
-          end
-        end
-        L_TAIL: begin
-          lst_state_q <= L_FINISH;
-        end
-        L_REMOVE: begin
-          if (dir_rsp_valid) begin
-            dir_req_valid_q <= dir_rsp_hit;
-            lst_state_q <= dir_rsp_hit ? L_FINISH : L_IDLE;
-          end
-        end
-        L_HEAD: begin
-          if (dir_rsp_valid) begin
-            lst_found   <= dir_rsp_hit;
-            lst_state_q <= L_IDLE;
-          end
-        end
-        L_NEXT: begin
-          lst_found   <= next_live;
-          lst_state_q <= L_IDLE;
-        end
-        default: begin
-          if (dir_rsp_valid) begin
-            lst_full <= dir_rsp_full;
-            lst_state_q <= L_IDLE;
-          end
-        end
-      endcase
+    end
+    if (commit_append && live_q) begin
+      next_en = 1'b1;
+      next_we = 1'b1;
+      next_addr = tail_q;
+      next_wdata = {1'b1, lst_commit_slot};
+    end
+    if (commit_unlink) begin
+      prev_en = link_next_live;
+      prev_we = 1'b1;
+      prev_addr = link_next;
+      prev_wdata = prev_rdata;
+      next_en = link_prev_live;
+      next_we = 1'b1;
+      next_addr = link_prev;
+      next_wdata = next_rdata;
+    end
+    if (lst_walk_valid) begin
+      next_en   = 1'b1;
+      next_addr = lst_walk_slot;
     end
   end
 
-  // hold the operands
+  // ---------------------------------------------------------------
+  // Commit: B's final entry and the directory write
+  // ---------------------------------------------------------------
+
+  reg final_live;
+  reg [MDO_SLOT_W-1:0] final_head;
+  reg [MDO_SLOT_W-1:0] final_tail;
+
+  always @(*) begin
+    final_live = live_q;
+    final_head = head_q;
+    final_tail = tail_q;
+    if (commit_append) begin
+      final_live = 1'b1;
+      final_head = live_q ? head_q : lst_commit_slot;
+      final_tail = lst_commit_slot;
+    end
+    if (commit_unlink) begin
+      final_live = link_prev_live | link_next_live;
+      final_head = link_prev_live ? head_q : link_next;
+      final_tail = link_next_live ? tail_q : link_prev;
+    end
+  end
+
+  // A key that the next operation also uses stays in the index, empty, so
+  // the next operation's own lookup, already on its way, stays true.
+  always @(*) begin
+    dir_modify_valid = phase_commit & present_q;
+    dir_modify_op = (final_live | lst_next_same_b | (DIRECT != 0)) ? HIX_UPDATE : HIX_DELETE;
+    dir_modify_value = {final_live, final_head, final_tail};
+  end
+
   always @(posedge clk) begin
-    if (cmd_take) begin
-      lst_slot_q <= lst_cmd_slot;
-      dir_req_key_q <= lst_cmd_key;
-      dir_req_op_q <= DIR_LOOKUP;
-    end
-    if (lst_state_q == L_APPEND && dir_rsp_valid) begin
-      dir_req_op_q <= dir_rsp_hit ? DIR_UPDATE : DIR_INSERT;
-      dir_req_value_q <= dir_rsp_hit ? {rsp_head, lst_slot_q} : {lst_slot_q, lst_slot_q};
-    end
-    if (lst_state_q == L_REMOVE && dir_rsp_valid) begin
-      dir_req_op_q <= (prev_live | next_live) ? DIR_UPDATE : DIR_DELETE;
-      dir_req_value_q <= {remove_head, remove_tail};
-    end
-    if (lst_state_q == L_HEAD && dir_rsp_valid) begin
-      lst_slot <= rsp_head;
-    end
-    if (lst_state_q == L_NEXT) begin
-      lst_slot <= next_slot;
+    if (phase_commit) begin
+      final_live_q <= final_live;
+      final_head_q <= final_head;
+      final_tail_q <= final_tail;
     end
   end
-
-  assign lst_idle = (lst_state_q == L_IDLE);
-
-  generate
-    if (DIRECT != 0) begin : g_direct
-      // Directory in flops, indexed by the key itself
-      reg [DIR_COUNT-1:0] dir_valid_q;
-      reg [VALUE_W-1:0] dir_value_q[0:DIR_COUNT-1];
-      reg dir_rsp_valid_q;
-      reg dir_rsp_hit_q;
-      reg [VALUE_W-1:0] dir_rsp_value_q;
-      wire dir_take = dir_req_valid_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          dir_valid_q <= {DIR_COUNT{1'b0}};
-          dir_rsp_valid_q <= 1'b0;
-        end else begin
-          dir_rsp_valid_q <= dir_take;
-          if (dir_take && dir_req_op_q == DIR_INSERT) begin
-            dir_valid_q[dir_req_key_q] <= 1'b1;
-          end
-          if (dir_take && dir_req_op_q == DIR_DELETE) begin
-            dir_valid_q[dir_req_key_q] <= 1'b0;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (dir_take) begin
-          dir_rsp_hit_q   <= dir_valid_q[dir_req_key_q];
-          dir_rsp_value_q <= dir_value_q[dir_req_key_q];
-        end
-        if (dir_take && (dir_req_op_q == DIR_INSERT || dir_req_op_q == DIR_UPDATE)) begin
-          dir_value_q[dir_req_key_q] <= dir_req_value_q;
-        end
-      end
-
-      assign dir_req_ready = 1'b1;
-      assign dir_rsp_valid = dir_rsp_valid_q;
-      assign dir_rsp_hit   = dir_rsp_hit_q;
-      assign dir_rsp_full  = 1'b0;
-      assign dir_rsp_value = dir_rsp_value_q;
-      assign lst_init_done = 1'b1;
-      assign lst_occupied  = dir_valid_q;
-    end else begin : g_hashed
-      // Directory in the shared hashed index
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire hix_rsp_tag;
-      wire hix_rsp_duplicate;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      mdo_hash_index #(
-          .KEY_W  (KEY_W),
-          .VALUE_W(VALUE_W),
-          .TAG_W  (1)
-      ) u_index (
-          .clk(clk),
-          .rst_n(rst_n),
-          .hix_init_done(lst_init_done),
-          .hix_req_valid(dir_req_valid_q),
-          .hix_req_ready(dir_req_ready),
-          .hix_req_op(dir_req_op_q),
-          .hix_req_key(dir_req_key_q),
-          .hix_req_value(dir_req_value_q),
-          .hix_req_tag(1'b0),
-          .hix_rsp_valid(dir_rsp_valid),
-          .hix_rsp_tag(hix_rsp_tag),
-          .hix_rsp_hit(dir_rsp_hit),
-          .hix_rsp_full(dir_rsp_full),
-          .hix_rsp_duplicate(hix_rsp_duplicate),
-          .hix_rsp_value(dir_rsp_value)
-      );
-
-      assign lst_occupied = {DIR_COUNT{1'b0}};
-    end
-  endgenerate
 
 endmodule

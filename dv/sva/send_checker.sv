@@ -1,8 +1,9 @@
-// Send engine checker
+// Send engine checkers
 
 module send_checker (
     input logic clk,
     input logic rst_n,
+    input logic [1:0] snd_phase_q,
     input logic snd_init_done,
     input logic dsp_snd_valid,
     input logic snd_dsp_ready,
@@ -17,40 +18,27 @@ module send_checker (
     input logic rsv_snd_cpl_ready,
     input logic [5:0] snd_cpl_sched,
     input logic [14:0] snd_cpl_vertex,
-    input logic [63:0] abt_aborting,
-    input logic [63:0] snd_busy,
-    input logic snd_abort_valid,
     input logic snd_cnt_stale,
     input logic snd_cnt_unmatched,
-    input logic [5:0] snd_state_q,
     input logic [12:0] stack_count_q,
-    input logic [12:0] pq_count_q,
-    input logic pq_en,
-    input logic pq_we,
-    input logic take_drain,
-    input logic post_slot,
-    input logic stack_en,
-    input logic stack_we,
-    input logic env_cmd_valid,
-    input logic env_idle,
-    input logic peer_cmd_valid,
-    input logic peer_idle,
-    input logic match_cmd_valid,
-    input logic match_idle,
-    input logic sched_cmd_valid,
-    input logic sched_idle,
-    input logic cpl_in_ready
+    input logic [12:0] dr_queue_count,
+    input logic iss_pop,
+    input logic stack_push,
+    input logic cm_cpl_valid,
+    input logic cpl_in_ready,
+    input logic st_write_valid,
+    input logic dr_st_read_valid,
+    input logic dr_st_write_valid,
+    input logic st_read_valid,
+    input logic init_active_q
 );
 
-  localparam logic [5:0] S_INIT = 6'd0;
-  localparam logic [5:0] S_IDLE = 6'd1;
-  localparam logic [5:0] S_FIN_WRITE = 6'd18;
   localparam int SLOTS = 4096;
 
-  // control message held until taken
+  // FIN_ACK held until taken
   a_ctl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snd_ctl_valid && !xp_snd_ctl_ready |=> snd_ctl_valid && $stable(
+      snd_ctl_valid && !xp_snd_ctl_ready && snd_ctl_data[3:0] == 4'd5 |=> snd_ctl_valid && $stable(
       snd_ctl_data
   ) && $stable(
       snd_ctl_peer
@@ -76,50 +64,39 @@ module send_checker (
   a_init_stays :
   assert property (@(posedge clk) disable iff (!rst_n) snd_init_done |=> snd_init_done);
 
-  // ready only for a presented request, and one intake per cycle
+  // ready only for a presented request, one intake per issue phase
   a_msg_ready_valid :
   assert property (@(posedge clk) disable iff (!rst_n) snd_msg_ready |-> xp_snd_msg_valid);
   a_dsp_ready_valid :
   assert property (@(posedge clk) disable iff (!rst_n) snd_dsp_ready |-> dsp_snd_valid);
   a_one_intake :
   assert property (@(posedge clk) disable iff (!rst_n) !(snd_msg_ready && snd_dsp_ready));
-
-  // requests taken only in the idle state
-  a_take_idle :
+  a_intake_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (snd_msg_ready || snd_dsp_ready || take_drain) |-> snd_state_q == S_IDLE);
+      (snd_msg_ready || snd_dsp_ready) |-> snd_phase_q == 2'd0);
 
-  // pending queue: no overflow or underflow
-  a_pq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pq_count_q <= SLOTS);
-  a_pq_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pq_en && pq_we |-> pq_count_q < SLOTS || take_drain);
-  a_pq_pop_data :
-  assert property (@(posedge clk) disable iff (!rst_n) take_drain |-> pq_count_q != 0);
-
-  // free stack: no overflow or underflow
+  // free stack: no overflow or underflow, one change per cycle
   a_stack_bound :
   assert property (@(posedge clk) disable iff (!rst_n) stack_count_q <= SLOTS);
   a_stack_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) post_slot |-> stack_count_q != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) iss_pop |-> stack_count_q != 0);
   a_stack_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stack_en && stack_we && snd_state_q != S_INIT |-> stack_count_q < SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n || init_active_q)
+      stack_push |-> stack_count_q < SLOTS && !iss_pop);
 
-  // list commands only to idle lists
-  a_env_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) env_cmd_valid |-> env_idle);
-  a_peer_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) peer_cmd_valid |-> peer_idle);
-  a_match_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) match_cmd_valid |-> match_idle);
-  a_sched_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_cmd_valid |-> sched_idle);
+  // pending queue holds each slot at most once
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dr_queue_count <= SLOTS);
+
+  // slot RAM: one user per cycle
+  a_state_port :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active_q) $onehot0(
+      {st_write_valid, st_read_valid, dr_st_read_valid, dr_st_write_valid}
+  ));
 
   // a completion is pushed only with room
   a_cpl_room :
-  assert property (@(posedge clk) disable iff (!rst_n) snd_state_q == S_FIN_WRITE |-> cpl_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) cm_cpl_valid |-> cpl_in_ready);
 
   // control message type is one the sender owns
   a_ctl_type :
@@ -132,16 +109,94 @@ module send_checker (
   a_unmatched_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) snd_cnt_unmatched |=> !snd_cnt_unmatched);
 
-  // the whole pending set is empty when no slot is held
-  a_idle_empty :
+endmodule
+
+module send_commit_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] cm_phase,
+    input logic op_b_valid,
+    input logic op_b_squash,
+    input logic is_post,
+    input logic is_answer,
+    input logic is_take,
+    input logic answer_ok,
+    input logic take_ok,
+    input logic [1:0] word_state,
+    input logic word_in_env,
+    input logic cm_push_valid,
+    input logic cm_walk_valid,
+    input logic cm_confirm
+);
+
+  wire commit = (cm_phase == 2'd3) && op_b_valid && !op_b_squash;
+
+  // a post takes a free slot
+  a_post_free :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && is_post |-> word_state == 2'd0);
+
+  // the head of an envelope list is an unmatched send in that list
+  a_answer_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snd_init_done && snd_busy == 64'd0 && snd_state_q == S_IDLE |-> stack_count_q == SLOTS);
+      commit && is_answer && answer_ok |-> word_state == 2'd1 && word_in_env);
+
+  // a take finds the send it was given or looks again
+  a_take_result :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && is_take |-> answer_ok == take_ok);
+
+  // follow-up work always opens or continues a chain
+  a_walk_confirms :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_walk_valid |-> cm_confirm);
+
+  // nothing is pushed outside the commit phase
+  a_push_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) (cm_push_valid || cm_walk_valid) |-> commit);
+
+endmodule
+
+module send_issue_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic fu_in_valid,
+    input logic fu_in_ready,
+    input logic squash_a,
+    input logic replay_valid_q,
+    input logic take_replay,
+    input logic walk_read,
+    input logic [1:0] iss_phase
+);
+
+  // the follow-up queue never overflows
+  a_followup_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fu_in_valid |-> fu_in_ready);
+
+  // the replay register is free when an op is squashed
+  a_replay_free :
+  assert property (@(posedge clk) disable iff (!rst_n) squash_a |-> !replay_valid_q || take_replay);
+
+  // the walker reads only in the phases the list leaves free
+  a_walk_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_read |-> iss_phase inside {2'd0, 2'd1});
+
+endmodule
+
+module send_list_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic lst_init_done,
+    input logic lst_index_stall
+);
+
+  // the fixed phases never meet a blocked index
+  a_index_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !lst_init_done) !lst_index_stall);
 
 endmodule
 
 bind mdo_send send_checker u_send_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .snd_phase_q(snd_phase_q),
     .snd_init_done(snd_init_done),
     .dsp_snd_valid(dsp_snd_valid),
     .snd_dsp_ready(snd_dsp_ready),
@@ -156,27 +211,112 @@ bind mdo_send send_checker u_send_checker (
     .rsv_snd_cpl_ready(rsv_snd_cpl_ready),
     .snd_cpl_sched(snd_cpl_sched),
     .snd_cpl_vertex(snd_cpl_vertex),
-    .abt_aborting(abt_aborting),
-    .snd_busy(snd_busy),
-    .snd_abort_valid(snd_abort_valid),
     .snd_cnt_stale(snd_cnt_stale),
     .snd_cnt_unmatched(snd_cnt_unmatched),
-    .snd_state_q(snd_state_q),
     .stack_count_q(stack_count_q),
-    .pq_count_q(pq_count_q),
-    .pq_en(pq_en),
-    .pq_we(pq_we),
-    .take_drain(take_drain),
-    .post_slot(post_slot),
-    .stack_en(stack_en),
-    .stack_we(stack_we),
-    .env_cmd_valid(env_cmd_valid),
-    .env_idle(env_idle),
-    .peer_cmd_valid(peer_cmd_valid),
-    .peer_idle(peer_idle),
-    .match_cmd_valid(match_cmd_valid),
-    .match_idle(match_idle),
-    .sched_cmd_valid(sched_cmd_valid),
-    .sched_idle(sched_idle),
-    .cpl_in_ready(cpl_in_ready)
+    .dr_queue_count(dr_queue_count),
+    .iss_pop(iss_pop),
+    .stack_push(stack_push),
+    .cm_cpl_valid(cm_cpl_valid),
+    .cpl_in_ready(cpl_in_ready),
+    .st_write_valid(st_write_valid),
+    .dr_st_read_valid(dr_st_read_valid),
+    .dr_st_write_valid(dr_st_write_valid),
+    .st_read_valid(st_read_valid),
+    .init_active_q(init_active_q)
+);
+
+// Send engine control message register
+module send_drain_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_valid_q,
+    input logic ctl_announce_q,
+    input logic ctl_held,
+    input logic ctl_taken,
+    input logic ctl_withdraw,
+    input logic snd_ctl_valid,
+    input logic [511:0] snd_ctl_data,
+    input logic [15:0] snd_ctl_peer,
+    input logic [5:0] snd_ctl_sched
+);
+
+  // loaded message kept until taken or withdrawn
+  a_ctl_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_valid_q && !ctl_taken && !ctl_withdraw |=> ctl_valid_q && $stable(
+      snd_ctl_data
+  ) && $stable(
+      snd_ctl_peer
+  ) && $stable(
+      snd_ctl_sched
+  ));
+
+  // only SND_RDY and ACK are held or withdrawn
+  a_ctl_announce :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_valid_q |-> ctl_announce_q == (snd_ctl_data[3:0] != 4'd5));
+
+  a_ctl_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snd_ctl_valid == (ctl_valid_q && !ctl_held));
+
+  a_ctl_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_withdraw |-> ctl_valid_q && ctl_announce_q && !ctl_taken);
+
+  c_ctl_withdraw :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_withdraw);
+
+endmodule
+
+bind mdo_send_drain send_drain_checker u_send_drain_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctl_valid_q(ctl_valid_q),
+    .ctl_announce_q(ctl_announce_q),
+    .ctl_held(ctl_held),
+    .ctl_taken(ctl_taken),
+    .ctl_withdraw(ctl_withdraw),
+    .snd_ctl_valid(snd_ctl_valid),
+    .snd_ctl_data(snd_ctl_data),
+    .snd_ctl_peer(snd_ctl_peer),
+    .snd_ctl_sched(snd_ctl_sched)
+);
+
+bind mdo_send_commit send_commit_checker u_send_commit_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cm_phase(cm_phase),
+    .op_b_valid(op_b_valid),
+    .op_b_squash(op_b_squash),
+    .is_post(is_post),
+    .is_answer(is_answer),
+    .is_take(is_take),
+    .answer_ok(answer_ok),
+    .take_ok(take_ok),
+    .word_state(word_state),
+    .word_in_env(word_in_env),
+    .cm_push_valid(cm_push_valid),
+    .cm_walk_valid(cm_walk_valid),
+    .cm_confirm(cm_confirm)
+);
+
+bind mdo_send_issue send_issue_checker u_send_issue_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fu_in_valid(fu_in_valid),
+    .fu_in_ready(fu_in_ready),
+    .squash_a(squash_a),
+    .replay_valid_q(replay_valid_q),
+    .take_replay(take_replay),
+    .walk_read(walk_read),
+    .iss_phase(iss_phase)
+);
+
+bind mdo_send_list send_list_checker u_send_list_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lst_init_done(lst_init_done),
+    .lst_index_stall(lst_index_stall)
 );

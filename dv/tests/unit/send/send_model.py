@@ -235,7 +235,15 @@ class SenderModel:
     def live_count(self, sched):
         return sum(1 for s in self.sends if s.sched == sched)
 
-    # a control message committed to the transmit side
+    # a control message offered to the transport names its send's slot
+    def observe(self, data):
+        m = decode_msg(data)
+        if m["type"] in (SND_RDY, ACK):
+            s = self.by_addr.get(m["addr"])
+            if s is not None and s in self.sends and s.slot is None:
+                self.bind(s, m["sslot"], m["sgen"])
+
+    # a control message taken by the transport
     def outbound(self, data, peer, sched):
         m = decode_msg(data)
         kind = m["type"]

@@ -9,8 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from mdo_defs import D
-from send_model import (ACK, FIN, FIN_ACK, RCV_CANCEL, RCV_RDY, SND_RDY, SenderModel, decode_msg, make_desc,
-                        make_msg)
+from send_model import (ACK, FIN, FIN_ACK, NAMES, RCV_CANCEL, RCV_RDY, SND_RDY, SenderModel, decode_msg,
+                        make_desc, make_msg)
 
 INCARNATION = 5
 SLOTS = 4096
@@ -21,7 +21,7 @@ class SendEnv:
 
     def __init__(self, dut, ready_chance=1.0, seed=1):
         self.dut = dut
-        self.log = logging.getLogger("send")
+        self.log = logging.getLogger("cocotb.send")
         self.rng = random.Random(seed)
         self.model = SenderModel(INCARNATION, self.log)
         self.ready_chance = ready_chance
@@ -30,6 +30,7 @@ class SendEnv:
         self.cycle = 0
         self.ctl_prev_valid = 0
         self.ctl_prev_taken = 0
+        self.shown = []
         self.out = []
         self.stale = 0
         self.unmatched = 0
@@ -38,6 +39,7 @@ class SendEnv:
         self.msg_wait = 0
         self.msg_wait_max = 0
         self.done_posts = 0
+        self.intakes = []
 
     async def start(self):
         dut = self.dut
@@ -81,13 +83,22 @@ class SendEnv:
             dut.rsv_snd_cpl_ready.value = int(self.rng.random() < 0.7)
             await ReadOnly()
             self.cycle += 1
-            # a control message that became visible is committed
+            # A FIN_ACK is committed once offered, because its slot is freed then.
+            # A SND_RDY or ACK leaves only when taken, and an offer just names its slot.
             valid = int(dut.snd_ctl_valid.value)
+            data = int(dut.snd_ctl_data.value) if valid else 0
+            fin_ack = valid and decode_msg(data)["type"] == FIN_ACK
+            taken = valid and int(dut.xp_snd_ctl_ready.value)
+            leaves = False
             if valid and (not self.ctl_prev_valid or self.ctl_prev_taken):
-                data = int(dut.snd_ctl_data.value)
+                self.shown.append((self.cycle, decode_msg(data)))
+                self.model.observe(data)
+                leaves = fin_ack
+            if taken and not fin_ack:
+                leaves = True
+            if leaves:
                 self.out.append(decode_msg(data))
                 self.model.outbound(data, int(dut.snd_ctl_peer.value), int(dut.snd_ctl_sched.value))
-            taken = valid and int(dut.xp_snd_ctl_ready.value)
             self.ctl_prev_valid, self.ctl_prev_taken = valid, taken
             # completions
             if int(dut.snd_cpl_valid.value) and int(dut.rsv_snd_cpl_ready.value):
@@ -99,12 +110,14 @@ class SendEnv:
                 if not (int(dut.abt_aborting.value) >> sched) & 1:
                     self.model.post(desc)
                 self.done_posts += 1
+                self.intakes.append((self.cycle, "post"))
             # inbox message taken at the next edge
             if int(dut.xp_snd_msg_valid.value):
                 if int(dut.snd_msg_ready.value):
                     data, peer = self.msgs.popleft()
                     self.model.inbound(data, peer)
                     self.msg_wait = 0
+                    self.intakes.append((self.cycle, peer))
                 else:
                     self.msg_wait += 1
                     self.msg_wait_max = max(self.msg_wait_max, self.msg_wait)
@@ -134,7 +147,8 @@ class SendEnv:
         while quiet < cycles:
             await RisingEdge(self.dut.clk)
             spent += 1
-            assert spent < limit, f"engine did not settle: owed {self.model.owed()}"
+            assert spent < limit, (f"engine did not settle: owed {self.model.owed()}, {len(self.descs)} posts and "
+                                   f"{len(self.msgs)} messages waiting, owing {[x for x in self.model.sends if x.owe]}")
             busy = (self.descs and not ignore_descs) or self.msgs or int(self.dut.snd_ctl_valid.value) or int(self.dut.snd_cpl_valid.value)
             quiet = 0 if busy else quiet + 1
 
@@ -272,6 +286,45 @@ async def fin_cancels_pending(dut):
 
 
 @cocotb.test()
+async def cancel_in_output_register(dut):
+    """An ACK that waits in the output for control credit is withdrawn by the FIN or RCV_CANCEL that cancels it."""
+    env = await make_env(dut, ready_chance=1.0, seed=28)
+    env.post(sched=5, vertex=1, comm=5, rank=6, peer=50, tag=2, addr=0x1000)
+    env.post(sched=5, vertex=2, comm=5, rank=6, peer=50, tag=3, addr=0x2000)
+    await env.settle()
+    s0, s1 = env.send_of(0x1000), env.send_of(0x2000)
+
+    # stall the output, then let each send answer a request so its ACK waits in the register
+    env.ready_chance = 0.0
+    env.rcv_rdy(peer=50, comm=5, dst_rank=6, tag=2, rslot=3, rgen=0x7)
+    await ClockCycles(dut.clk, 200)
+    assert env.shown[-1][1]["type"] == ACK and env.shown[-1][1]["addr"] == 0x1000, "ACK(S0) not offered"
+    env.log.info("ACK(S0) waits in the output, FIN(S0) arrives")
+    env.fin(peer=50, sslot=s0.slot, sgen=s0.gen, rslot=3, rgen=0x7)
+    await ClockCycles(dut.clk, 200)
+    env.ready_chance = 1.0
+    await env.settle()
+    env.check()
+    kinds = [m["type"] for m in env.out if m["sslot"] == s0.slot]
+    assert kinds == [SND_RDY, FIN_ACK], f"S0 sent {[NAMES[k] for k in kinds]} after the FIN cancelled its ACK"
+
+    env.ready_chance = 0.0
+    start = len(env.out)
+    env.rcv_rdy(peer=50, comm=5, dst_rank=6, tag=3, rslot=4, rgen=0x8)
+    await ClockCycles(dut.clk, 200)
+    assert env.shown[-1][1]["type"] == ACK and env.shown[-1][1]["addr"] == 0x2000, "ACK(S1) not offered"
+    env.log.info("ACK(S1) waits in the output, RCV_CANCEL of its receive arrives")
+    env.cancel(peer=50, rslot=4, rgen=0x8)
+    await ClockCycles(dut.clk, 200)
+    env.ready_chance = 1.0
+    await env.settle()
+    env.check()
+    kinds = [m["type"] for m in env.out[start:]]
+    assert kinds == [SND_RDY], f"S1 sent {[NAMES[k] for k in kinds]} after the cancel, expected one SND_RDY"
+    assert s1.state == "unmatched"
+
+
+@cocotb.test()
 async def one_peer_many_sends(dut):
     """64 sends to one peer on one communicator, first with 64 tags, then with one tag."""
     env = await make_env(dut, ready_chance=0.8, seed=7)
@@ -332,7 +385,7 @@ async def control_backpressure(dut):
         env.rcv_rdy(peer=70 + i % 4, comm=8, dst_rank=1, tag=i % 8, rslot=i, rgen=0x500 + i % 3)
     await ClockCycles(dut.clk, 20000)
     assert not env.msgs, f"{len(env.msgs)} inbox messages still waiting under back-pressure"
-    assert len([m for m in env.out]) == 1, "more than one message left a stalled output"
+    assert not env.out and len(env.shown) == 1, "a stalled output offered more than one message or let one go"
     env.log.info("longest inbox wait %d cycles", env.msg_wait_max)
     env.ready_chance = 0.3
     await env.settle()
@@ -378,21 +431,40 @@ async def abort_schedule(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def random_traffic(dut):
-    env = await make_env(dut, ready_chance=0.5, seed=11)
-    rng = random.Random(11)
+    await random_run(dut, seed=11, steps=1500, gap=40)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def random_traffic_dense(dut):
+    """Stimulus in consecutive cycles, so most ops meet the previous op's slot or key."""
+    await random_run(dut, seed=12, steps=3000, gap=3, mapped=True)
+
+
+async def random_run(dut, seed, steps, gap, mapped=False):
+    """Random posts, requests, finishes and cancels. With `mapped`, every rank of a communicator is one
+    peer, as the rank map makes it, and a RCV_RDY comes from the peer of the rank it names."""
+    env = await make_env(dut, ready_chance=0.5, seed=seed)
+    rng = random.Random(seed)
     addr = 0x100000
     rgen = {}
-    for step in range(1500):
+
+    for step in range(steps):
         choice = rng.random()
         if choice < 0.3:
             addr += 0x100
-            env.post(sched=rng.randrange(4), vertex=step, comm=rng.randrange(2), rank=rng.randrange(2),
-                     peer=rng.randrange(2), tag=rng.randrange(3), addr=addr)
+            sched, comm, rank = rng.randrange(4), rng.randrange(2), rng.randrange(2)
+            peer = 2 * comm + rank if mapped else rng.randrange(2)
+            env.post(sched=sched, vertex=step, comm=comm, rank=rank, peer=peer, tag=rng.randrange(3), addr=addr)
         elif choice < 0.6:
             r = rng.randrange(16)
             rgen[r] = rgen.get(r, 0x500) + (1 if rng.random() < 0.5 else 0)
             kind = rng.random()
-            env.rcv_rdy(peer=rng.randrange(2), comm=rng.randrange(2), dst_rank=rng.randrange(2),
+            if mapped:
+                comm, rank = rng.randrange(2), rng.randrange(2)
+                peer = 2 * comm + rank
+            else:
+                peer, comm, rank = rng.randrange(2), rng.randrange(2), rng.randrange(2)
+            env.rcv_rdy(peer=peer, comm=comm, dst_rank=rank,
                         tag=rng.randrange(3), rslot=r, rgen=rgen[r], any_tag=kind < 0.2,
                         any_source=0.2 <= kind < 0.35)
         elif choice < 0.85:
@@ -405,11 +477,224 @@ async def random_traffic(dut):
                 env.fin(peer=s.peer, sslot=s.slot, sgen=sgen, rslot=r, rgen=g)
         elif choice < 0.9:
             r = rng.randrange(16)
-            env.cancel(peer=rng.randrange(2), rslot=r, rgen=rgen.get(r, 0x500))
+            env.cancel(peer=rng.randrange(4) if mapped else rng.randrange(2), rslot=r, rgen=rgen.get(r, 0x500))
         else:
             env.ready_chance = rng.choice([0.0, 0.2, 0.9])
-        await ClockCycles(dut.clk, rng.randrange(1, 40))
+        await ClockCycles(dut.clk, rng.randrange(1, gap))
     env.ready_chance = 0.6
     await env.settle()
     env.check()
     assert env.model.sent["FIN_ACK"] > 20 and env.model.sent["ACK"] > 20
+
+
+def intake_rate(env, start, label):
+    """Intakes per cycle from the first to the last intake after `start`, and report it."""
+    cycles = [cycle for cycle, _ in env.intakes[start:]]
+    assert len(cycles) > 8, f"{label}: only {len(cycles)} intakes"
+    rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
+    env.log.info("%s: %d intakes in %d cycles, %.3f per cycle (one every %.2f cycles)", label, len(cycles),
+                 cycles[-1] - cycles[0], rate, 1 / rate)
+    return rate
+
+
+async def rate_stages(dut, peers, seed):
+    """Posts, then answers with posts, then finishes with answers, each stage a back-to-back stream."""
+    env = await make_env(dut, ready_chance=1.0, seed=seed)
+    count = 192
+    rates = {}
+
+    def send_fields(i, base):
+        return dict(sched=i % 8, vertex=i, comm=5, rank=i % peers, peer=100 + i % peers, tag=i % 6,
+                    addr=base + 0x100 * i)
+
+    # posts alone
+    start = len(env.intakes)
+    for i in range(count):
+        env.post(**send_fields(i, 0x100000))
+    await env.settle(cycles=100)
+    rates["posts"] = intake_rate(env, start, f"{peers} peers, posts")
+
+    # a specific RCV_RDY for every send, with a second batch of posts
+    start = len(env.intakes)
+    for i in range(count):
+        f = send_fields(i, 0x100000)
+        env.rcv_rdy(peer=f["peer"], comm=5, dst_rank=f["rank"], tag=f["tag"], rslot=i, rgen=0x500)
+        env.post(**send_fields(i, 0x200000))
+    await env.settle(cycles=100)
+    rates["answers and posts"] = intake_rate(env, start, f"{peers} peers, RCV_RDY and posts")
+
+    # FIN of the answered sends, with RCV_RDYs for the second batch
+    start = len(env.intakes)
+    for i in range(count):
+        s = env.send_of(0x100000 + 0x100 * i)
+        env.fin(peer=s.peer, sslot=s.slot, sgen=s.gen, rslot=s.rslot, rgen=s.rgen)
+        f = send_fields(i, 0x200000)
+        env.rcv_rdy(peer=f["peer"], comm=5, dst_rank=f["rank"], tag=f["tag"], rslot=1000 + i, rgen=0x600)
+    await env.settle(cycles=100)
+    rates["finishes and answers"] = intake_rate(env, start, f"{peers} peers, FIN and RCV_RDY")
+    env.check()
+    assert sum(env.completions.values()) == count
+    for label, rate in rates.items():
+        assert rate >= 0.25, f"{peers} peers, {label}: {rate:.3f} intakes per cycle, below one every 4 cycles"
+
+
+@cocotb.test()
+async def sustained_rate_many_peers(dut):
+    """Sustained intake of posts and inbound messages over 8 peers, one every 4 cycles."""
+    await rate_stages(dut, peers=8, seed=21)
+
+
+@cocotb.test()
+async def sustained_rate_one_peer(dut):
+    """The same streams with every send on one peer, so every op meets the last one's keys."""
+    await rate_stages(dut, peers=1, seed=22)
+
+
+@cocotb.test()
+async def back_to_back_one_slot(dut):
+    """Messages for one send slot arrive in consecutive issue slots."""
+    env = await make_env(dut, ready_chance=0.0, seed=23)
+    for i in range(4):
+        env.post(sched=2, vertex=i, comm=3, rank=1, peer=7, tag=4, addr=0x1000 * (i + 1))
+    env.ready_chance = 1.0
+    await env.settle()
+    s0 = env.send_of(0x1000)
+    # S0 answers R1, then a FIN naming R2 (S0's SND_RDY started R2), its duplicate, and a request for R1 again
+    env.rcv_rdy(peer=7, comm=3, dst_rank=1, tag=4, rslot=1, rgen=0x501)
+    env.fin(peer=7, sslot=s0.slot, sgen=s0.gen, rslot=2, rgen=0x502)
+    env.fin(peer=7, sslot=s0.slot, sgen=s0.gen, rslot=2, rgen=0x502)
+    env.rcv_rdy(peer=7, comm=3, dst_rank=1, tag=4, rslot=3, rgen=0x503)
+    await env.settle()
+    env.check()
+    assert s0.state == "done" or s0 not in env.model.sends
+    # the request of R1 that S0 took went to S1, the next one to S2
+    assert env.send_of(0x2000).rslot == 1 and env.send_of(0x3000).rslot == 3
+    # a finish and a cancel of the same receive back to back
+    s1 = env.send_of(0x2000)
+    env.fin(peer=7, sslot=s1.slot, sgen=s1.gen, rslot=1, rgen=0x501)
+    env.cancel(peer=7, rslot=3, rgen=0x503)
+    env.cancel(peer=7, rslot=3, rgen=0x503)
+    await env.settle()
+    env.check()
+    assert env.send_of(0x3000).state == "unmatched"
+    assert env.stale == 0
+
+
+@cocotb.test()
+async def back_to_back_one_key(dut):
+    """Posts and requests on one envelope alternate in consecutive issue slots."""
+    env = await make_env(dut, ready_chance=1.0, seed=24)
+    for i in range(40):
+        env.post(sched=3, vertex=i, comm=4, rank=2, peer=9, tag=77, addr=0x10000 + 0x100 * i)
+        env.rcv_rdy(peer=9, comm=4, dst_rank=2, tag=77, rslot=i, rgen=0x510)
+    # requests that empty the list, then a post that must reuse the key at once
+    for i in range(3):
+        env.rcv_rdy(peer=9, comm=4, dst_rank=2, tag=77, rslot=100 + i, rgen=0x510)
+    env.post(sched=3, vertex=50, comm=4, rank=2, peer=9, tag=77, addr=0x20000)
+    env.rcv_rdy(peer=9, comm=4, dst_rank=2, tag=77, rslot=200, rgen=0x510)
+    await env.settle()
+    env.check()
+    # whatever the interleaving of the two streams, the earliest send answers first
+    taken = [env.send_of(0x10000 + 0x100 * i).rslot for i in range(40)]
+    taken = [r for r in taken if r is not None]
+    assert len(taken) >= 30 and taken == sorted(taken), f"sends of one envelope answered out of order: {taken}"
+    for s in list(env.model.sends):
+        env.fin(peer=9, sslot=s.slot, sgen=s.gen, rslot=s.rslot, rgen=s.rgen)
+    await env.settle()
+    env.check()
+    assert sum(env.completions.values()) == len([a for a in env.model.by_addr])
+
+
+@cocotb.test()
+async def fin_restarts_many(dut):
+    """A FIN restarts 48 sends matched to its receive while other peers' messages keep being taken."""
+    env = await make_env(dut, ready_chance=1.0, seed=25)
+    many = 48
+    for i in range(many):
+        env.post(sched=4, vertex=i, comm=6, rank=1, peer=11, tag=i % 3, addr=0x10000 + 0x100 * i)
+    for i in range(64):
+        env.post(sched=5, vertex=i, comm=6, rank=2, peer=12, tag=5, addr=0x40000 + 0x100 * i)
+    await env.settle()
+    # duplicate ANY_TAG requests of one receive R match every send of peer 11 to it
+    for _ in range(many):
+        env.rcv_rdy(peer=11, comm=6, dst_rank=1, tag=0, rslot=9, rgen=0x520, any_tag=True)
+    await env.settle()
+    matched = [env.send_of(0x10000 + 0x100 * i) for i in range(many)]
+    assert all(s.state == "matched" and s.rslot == 9 for s in matched)
+    # R was started by the first send: the other 47 restart while peer 12 keeps talking
+    first = matched[0]
+    start = len(env.intakes)
+    env.fin(peer=11, sslot=first.slot, sgen=first.gen, rslot=9, rgen=0x520)
+    for i in range(64):
+        env.rcv_rdy(peer=12, comm=6, dst_rank=2, tag=5, rslot=300 + i, rgen=0x530)
+    await env.settle()
+    env.check()
+    assert all(s.state == "unmatched" for s in matched[1:])
+    fin_cycle = env.intakes[start][0]
+    others = [cycle for cycle, peer in env.intakes[start + 1:]]
+    last_restart = max(cycle for cycle, _ in env.intakes[start:])
+    env.log.info("FIN at cycle %d, %d requests of peer 12 taken by cycle %d (the 47 restarts share issue slots)",
+                 fin_cycle, len(others), last_restart)
+    assert len(others) == 64
+    # every request of peer 12 went in while the walk was running, not after it
+    assert others[0] - fin_cycle <= 16, f"first request of another peer waited {others[0] - fin_cycle} cycles"
+    for s in list(env.model.sends):
+        if s.state == "matched":
+            env.fin(peer=s.peer, sslot=s.slot, sgen=s.gen, rslot=s.rslot, rgen=s.rgen)
+    await env.settle()
+    env.check()
+
+
+@cocotb.test()
+async def wildcard_answered_by_snd_rdy(dut):
+    """ANY_SOURCE and ANY_TAG requests get a new SND_RDY, never an ACK, and the send keeps the flags."""
+    env = await make_env(dut, ready_chance=1.0, seed=26)
+    for i in range(4):
+        env.post(sched=6, vertex=i, comm=8, rank=3, peer=13, tag=20 + i, addr=0x1000 * (i + 1))
+    await env.settle()
+    env.rcv_rdy(peer=13, comm=8, dst_rank=3, tag=21, rslot=40, rgen=0x540, any_source=True)
+    env.rcv_rdy(peer=13, comm=8, dst_rank=3, tag=0, rslot=41, rgen=0x541, any_tag=True)
+    await env.settle()
+    env.check()
+    assert env.model.sent["ACK"] == 0 and env.model.sent["SND_RDY"] == 6
+    s1, s0 = env.send_of(0x2000), env.send_of(0x1000)
+    assert (s1.rslot, s1.wild, s1.any_tag) == (40, True, False)
+    assert (s0.rslot, s0.wild, s0.any_tag) == (41, True, True)
+    # S1's SND_RDY started another receive: the wildcard request of R40 is answered again by SND_RDY
+    env.post(sched=6, vertex=9, comm=8, rank=3, peer=13, tag=21, addr=0x9000)
+    await env.settle()
+    env.fin(peer=13, sslot=s1.slot, sgen=s1.gen, rslot=50, rgen=0x550)
+    await env.settle()
+    env.check()
+    again = env.send_of(0x9000)
+    assert (again.state, again.rslot, again.wild) == ("matched", 40, True)
+    assert env.model.sent["ACK"] == 0
+
+
+@cocotb.test()
+async def cancel_from_one_peer(dut):
+    """RCV_CANCEL restarts only the sends of its own peer matched to the named receive and generation."""
+    env = await make_env(dut, ready_chance=0.0, seed=27)
+    for i in range(3):
+        env.post(sched=7, vertex=i, comm=9, rank=1, peer=21, tag=1, addr=0x1000 * (i + 1))
+        env.post(sched=7, vertex=10 + i, comm=9, rank=2, peer=22, tag=1, addr=0x10000 * (i + 1))
+    env.ready_chance = 1.0
+    await env.settle()
+    # both peers' copies of an ANY_SOURCE receive (slot 5) and one older generation
+    env.rcv_rdy(peer=21, comm=9, dst_rank=1, tag=1, rslot=5, rgen=0x560, any_source=True)
+    env.rcv_rdy(peer=22, comm=9, dst_rank=2, tag=1, rslot=5, rgen=0x560, any_source=True)
+    env.rcv_rdy(peer=21, comm=9, dst_rank=1, tag=1, rslot=5, rgen=0x55F)
+    await env.settle()
+    # a stalled output keeps the restarted SND_RDY owed, then the cancel and a duplicate arrive
+    env.ready_chance = 0.0
+    env.cancel(peer=21, rslot=5, rgen=0x560)
+    env.cancel(peer=21, rslot=5, rgen=0x560)
+    env.cancel(peer=21, rslot=6, rgen=0x560)
+    await ClockCycles(dut.clk, 400)
+    env.ready_chance = 1.0
+    await env.settle()
+    env.check()
+    assert env.send_of(0x1000).state == "unmatched"
+    assert env.send_of(0x2000).state == "matched" and env.send_of(0x2000).rgen == 0x55F
+    assert env.send_of(0x10000).state == "matched"
+    assert env.unmatched == 0
