@@ -54,6 +54,12 @@ mdo_mover_rxd.v
 mdo_mover_write.v
 mdo_mover.v
 mdo_fp_add.v
+mdo_fp_mul_round.v
+mdo_int_mul.v
+mdo_fp_mul.v
+mdo_reduce_minmax.v
+mdo_reduce_half.v
+mdo_reduce_quarter.v
 mdo_reduce_lane_a.v
 mdo_reduce_lane_h.v
 mdo_reduce.v

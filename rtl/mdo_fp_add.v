@@ -11,7 +11,8 @@ module mdo_fp_add #(
     add_narrow,
     add_bypass,
     add_bypass_word,
-    add_result
+    add_result,
+    add_overflow
 );
 
   localparam W = 1 + EXP_W + FRAC_W;
@@ -34,6 +35,7 @@ module mdo_fp_add #(
   input wire add_bypass;
   input wire [W-1:0] add_bypass_word;
   output wire [W-1:0] add_result;
+  output wire add_overflow;
 
   function integer clog2;
     input integer value;
@@ -176,6 +178,7 @@ module mdo_fp_add #(
   reg add_nan_s4;
   reg add_inf_s4;
   reg add_narrow_s4;
+  reg add_bypass_s4;
 
   // Exact cancellation gives +0, and only -0 + -0 keeps the minus sign.
   always @(posedge clk) begin
@@ -186,6 +189,7 @@ module mdo_fp_add #(
     add_nan_s4 <= add_nan_s3;
     add_inf_s4 <= add_inf_s3;
     add_narrow_s4 <= add_narrow_s3;
+    add_bypass_s4 <= add_bypass_s3;
   end
 
   // stage 5: round to nearest even, at the full or the narrow precision
@@ -199,8 +203,9 @@ module mdo_fp_add #(
 
   generate
     if (NARROW_FRAC_W > 0) begin : g_narrow
-      wire narrow_guard = frac[NARROW_POS-1];
-      wire narrow_sticky = |frac[NARROW_POS-2:0] | guard | sticky;
+      wire [NARROW_POS+1:0] narrow_low = {frac[NARROW_POS-1:0], guard, sticky};
+      wire narrow_guard = narrow_low[NARROW_POS+1];
+      wire narrow_sticky = |narrow_low[NARROW_POS:0];
       wire narrow_up = narrow_guard & (narrow_sticky | frac[NARROW_POS]);
       assign truncated = add_narrow_s4 ?
           {unrounded[EXP_W+FRAC_W-1:NARROW_POS], {NARROW_POS{1'b0}}} : unrounded;
@@ -219,5 +224,9 @@ module mdo_fp_add #(
   assign add_result = add_nan_s4 ? CANONICAL_NAN :
       (add_inf_s4 | add_ovf_s4) ? {add_sign_s4, EXP_MAX, {FRAC_W{1'b0}}} :
       {add_sign_s4, rounded};
+
+  // flag a finite sum that rounded to infinity
+  assign add_overflow = ~add_nan_s4 & ~add_inf_s4 & ~add_bypass_s4 &
+      (add_ovf_s4 | (rounded[EXP_W+FRAC_W-1:FRAC_W] == EXP_MAX));
 
 endmodule

@@ -22,12 +22,9 @@ module mdo_reduce #(
   `include "mdo_msg.vh"
   `include "mdo_reduce.vh"
 
-  localparam SEL_W = 2;
-  localparam [SEL_W-1:0] SEL_ZERO = 2'd0;
-  localparam [SEL_W-1:0] SEL_SUM = 2'd1;
-  localparam [SEL_W-1:0] SEL_PAIR = 2'd2;
   localparam LANES_A = MDO_BEAT_W / 32;
   localparam LANES_H = MDO_BEAT_W / 64;
+  localparam CONTROL_W = MDO_FMT_W + MDO_ROP_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -44,112 +41,94 @@ module mdo_reduce #(
 
   genvar i;
 
-  // saturation applies only to FP8
-  wire unused_saturate = mov_red_saturate;
-
   // stage 0: register the operands, which arrive late from the reorder buffer
   reg red_valid_s0;
   reg [15:0] red_user_s0;
   reg [MDO_FMT_W-1:0] red_format_s0;
   reg [MDO_ROP_W-1:0] red_operator_s0;
+  reg red_saturate_s0;
   reg [MDO_BEAT_W-1:0] red_a_s0;
   reg [MDO_BEAT_W-1:0] red_b_s0;
 
   always @(posedge clk) begin
     red_format_s0 <= mov_red_format;
     red_operator_s0 <= mov_red_operator;
+    red_saturate_s0 <= mov_red_saturate;
     red_a_s0 <= mov_red_data_a;
     red_b_s0 <= mov_red_data_b;
   end
 
-  // decode format and operator
-  wire op_sum = (red_operator_s0 == MDO_ROP_SUM);
-  wire fmt_fp32 = (red_format_s0 == MDO_FMT_FP32);
-  wire fmt_bf16 = (red_format_s0 == MDO_FMT_BF16);
-  wire fmt_int32 = (red_format_s0 == MDO_FMT_INT32);
-  wire fmt_fp64 = (red_format_s0 == MDO_FMT_FP64);
-  wire fmt_int64 = (red_format_s0 == MDO_FMT_INT64);
-  wire lane_int;
-  wire lane_bf16;
-  wire [SEL_W-1:0] select;
-
-  // Pairs the loader rejects, and every operator not built yet, give an
-  // all-zero beat.
-  generate
-    if (VARIANT == MDO_VARIANT_A) begin : g_decode_a
-      wire unused_decode = fmt_fp64 | fmt_int64;
-      assign lane_int = fmt_int32;
-      assign lane_bf16 = fmt_bf16;
-      assign select = !op_sum ? SEL_ZERO : (fmt_fp32 | fmt_int32) ? SEL_SUM :
-          fmt_bf16 ? SEL_PAIR : SEL_ZERO;
-    end else begin : g_decode_h
-      wire unused_decode = fmt_fp32 | fmt_bf16 | fmt_int32;
-      assign lane_int = fmt_int64;
-      assign lane_bf16 = 1'b0;
-      assign select = (op_sum & (fmt_fp64 | fmt_int64)) ? SEL_SUM : SEL_ZERO;
-    end
-  endgenerate
-
-  // stages 1 to 4: result select beside the lanes
-  reg [SEL_W-1:0] red_select_s1;
-  reg [SEL_W-1:0] red_select_s2;
-  reg [SEL_W-1:0] red_select_s3;
-  reg [SEL_W-1:0] red_select_s4;
+  // stages 1 to 6: format, operator and saturation beside the lanes
+  reg [CONTROL_W-1:0] red_control_s1;
+  reg [CONTROL_W-1:0] red_control_s2;
+  reg [CONTROL_W-1:0] red_control_s3;
+  reg [CONTROL_W-1:0] red_control_s4;
+  reg [CONTROL_W-1:0] red_control_s5;
+  reg [CONTROL_W-1:0] red_control_s6;
 
   always @(posedge clk) begin
-    red_select_s1 <= select;
-    red_select_s2 <= red_select_s1;
-    red_select_s3 <= red_select_s2;
-    red_select_s4 <= red_select_s3;
+    red_control_s1 <= {red_saturate_s0, red_operator_s0, red_format_s0};
+    red_control_s2 <= red_control_s1;
+    red_control_s3 <= red_control_s2;
+    red_control_s4 <= red_control_s3;
+    red_control_s5 <= red_control_s4;
+    red_control_s6 <= red_control_s5;
   end
 
-  // lanes
-  wire [MDO_BEAT_W-1:0] result;
+  // lanes and the output register
+  reg [MDO_BEAT_W-1:0] red_data_s7;
 
   generate
     if (VARIANT == MDO_VARIANT_A) begin : g_lanes_a
-      for (i = 0; i < LANES_A; i = i + 1) begin : g_lane
-        wire [31:0] wide;
-        wire [15:0] narrow;
+      wire [MDO_BEAT_W-1:0] result;
+      reg  [MDO_BEAT_W-1:0] red_data_s6;
+      wire [ CONTROL_W-1:0] unused_control = red_control_s6;
 
+      for (i = 0; i < LANES_A; i = i + 1) begin : g_lane
         mdo_reduce_lane_a u_lane (
             .clk(clk),
             .lane_a(red_a_s0[i*32+:32]),
             .lane_b(red_b_s0[i*32+:32]),
-            .lane_int(lane_int),
-            .lane_bf16(lane_bf16),
-            .lane_wide(wide),
-            .lane_narrow(narrow)
+            .lane_format(red_format_s0),
+            .lane_operator(red_operator_s0),
+            .lane_format_s5(red_control_s5[MDO_FMT_W-1:0]),
+            .lane_operator_s5(red_control_s5[MDO_FMT_W+:MDO_ROP_W]),
+            .lane_saturate_s5(red_control_s5[CONTROL_W-1]),
+            .lane_result(result[i*32+:32])
         );
+      end
 
-        assign result[i*32+:32] = (red_select_s4 == SEL_SUM) ? wide :
-            (red_select_s4 == SEL_PAIR) ? {wide[31:16], narrow} : 32'd0;
+      // The COE-A lanes finish a stage early and wait one cycle, so both
+      // variants have the same latency.
+      always @(posedge clk) begin
+        red_data_s6 <= result;
+        red_data_s7 <= red_data_s6;
       end
     end else begin : g_lanes_h
-      wire unused_bf16 = lane_bf16;
+      wire [MDO_BEAT_W-1:0] result;
+      wire unused_saturate = red_saturate_s0;
+      wire [1:0] unused_control = {red_control_s4[CONTROL_W-1], red_control_s6[CONTROL_W-1]};
 
       for (i = 0; i < LANES_H; i = i + 1) begin : g_lane
-        wire [63:0] sum;
-
         mdo_reduce_lane_h u_lane (
             .clk(clk),
             .lane_a(red_a_s0[i*64+:64]),
             .lane_b(red_b_s0[i*64+:64]),
-            .lane_int(lane_int),
-            .lane_sum(sum)
+            .lane_format(red_format_s0),
+            .lane_operator(red_operator_s0),
+            .lane_format_s4(red_control_s4[MDO_FMT_W-1:0]),
+            .lane_operator_s4(red_control_s4[MDO_FMT_W+:MDO_ROP_W]),
+            .lane_format_s6(red_control_s6[MDO_FMT_W-1:0]),
+            .lane_operator_s6(red_control_s6[MDO_FMT_W+:MDO_ROP_W]),
+            .lane_result(result[i*64+:64])
         );
+      end
 
-        assign result[i*64+:64] = (red_select_s4 == SEL_SUM) ? sum : 64'd0;
+      always @(posedge clk) begin
+        red_data_s7 <= result;
       end
     end
   endgenerate
-
-  // stage 5: output register
-  reg [MDO_BEAT_W-1:0] red_data_s5;
-
-  always @(posedge clk) begin
-    red_data_s5 <= result;
-  end
 
   // valid and user beside the data
   reg red_valid_s1;
@@ -157,11 +136,15 @@ module mdo_reduce #(
   reg red_valid_s3;
   reg red_valid_s4;
   reg red_valid_s5;
+  reg red_valid_s6;
+  reg red_valid_s7;
   reg [15:0] red_user_s1;
   reg [15:0] red_user_s2;
   reg [15:0] red_user_s3;
   reg [15:0] red_user_s4;
   reg [15:0] red_user_s5;
+  reg [15:0] red_user_s6;
+  reg [15:0] red_user_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,12 +154,16 @@ module mdo_reduce #(
       red_valid_s3 <= 1'b0;
       red_valid_s4 <= 1'b0;
       red_valid_s5 <= 1'b0;
+      red_valid_s6 <= 1'b0;
+      red_valid_s7 <= 1'b0;
       red_user_s0  <= 16'd0;
       red_user_s1  <= 16'd0;
       red_user_s2  <= 16'd0;
       red_user_s3  <= 16'd0;
       red_user_s4  <= 16'd0;
       red_user_s5  <= 16'd0;
+      red_user_s6  <= 16'd0;
+      red_user_s7  <= 16'd0;
     end else begin
       red_valid_s0 <= mov_red_valid;
       red_valid_s1 <= red_valid_s0;
@@ -184,17 +171,21 @@ module mdo_reduce #(
       red_valid_s3 <= red_valid_s2;
       red_valid_s4 <= red_valid_s3;
       red_valid_s5 <= red_valid_s4;
+      red_valid_s6 <= red_valid_s5;
+      red_valid_s7 <= red_valid_s6;
       red_user_s0  <= mov_red_user;
       red_user_s1  <= red_user_s0;
       red_user_s2  <= red_user_s1;
       red_user_s3  <= red_user_s2;
       red_user_s4  <= red_user_s3;
       red_user_s5  <= red_user_s4;
+      red_user_s6  <= red_user_s5;
+      red_user_s7  <= red_user_s6;
     end
   end
 
-  assign red_out_valid = red_valid_s5;
-  assign red_out_data  = red_data_s5;
-  assign red_out_user  = red_user_s5;
+  assign red_out_valid = red_valid_s7;
+  assign red_out_data  = red_data_s7;
+  assign red_out_user  = red_user_s7;
 
 endmodule

@@ -28,11 +28,17 @@ module reduce_checker #(
   input logic [MDO_BEAT_W-1:0] red_out_data;
   input logic [15:0] red_out_user;
 
-  // pairs built in each variant
-  wire sum_a = (mov_red_format == MDO_FMT_FP32) || (mov_red_format == MDO_FMT_BF16) ||
-      (mov_red_format == MDO_FMT_INT32);
-  wire sum_h = (mov_red_format == MDO_FMT_FP64) || (mov_red_format == MDO_FMT_INT64);
-  wire built = (mov_red_operator == MDO_ROP_SUM) && (VARIANT == MDO_VARIANT_A ? sum_a : sum_h);
+  // legal pairs of each variant
+  wire op_arithmetic = (mov_red_operator == MDO_ROP_SUM) || (mov_red_operator == MDO_ROP_MIN) ||
+      (mov_red_operator == MDO_ROP_MAX);
+  wire op_bitwise = (mov_red_operator == MDO_ROP_AND) || (mov_red_operator == MDO_ROP_OR) ||
+      (mov_red_operator == MDO_ROP_XOR);
+  wire legal_a = op_arithmetic && (mov_red_format <= MDO_FMT_INT32);
+  wire float_h = (mov_red_format == MDO_FMT_FP64) || (mov_red_format == MDO_FMT_FP32);
+  wire int_h = (mov_red_format == MDO_FMT_INT64) || (mov_red_format == MDO_FMT_INT32);
+  wire arithmetic_h = op_arithmetic || (mov_red_operator == MDO_ROP_PROD);
+  wire legal_h = (float_h && arithmetic_h) || (int_h && (arithmetic_h || op_bitwise));
+  wire built = (VARIANT == MDO_VARIANT_A) ? legal_a : legal_h;
 
   // shadow of the pipeline
   logic [MDO_RED_LATENCY-1:0] valid_hist;
