@@ -312,13 +312,13 @@ module mdo_csr #(
       w_strb_q  <= {STRB_W{1'b0}};
       b_valid_q <= 1'b0;
     end else begin
-      if (s_axil_awvalid && !aw_held_q) begin
+      if (s_axil_awvalid && s_axil_awready) begin
         aw_held_q <= 1'b1;
         aw_addr_q <= s_axil_awaddr[MDO_AXIL_ADDR_W-1:2];
       end else if (write_fire) begin
         aw_held_q <= 1'b0;
       end
-      if (s_axil_wvalid && !w_held_q) begin
+      if (s_axil_wvalid && s_axil_wready) begin
         w_held_q <= 1'b1;
         w_data_q <= s_axil_wdata;
         w_strb_q <= s_axil_wstrb;

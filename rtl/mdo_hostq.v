@@ -24,6 +24,7 @@ module mdo_hostq (
     hq_cnt_command,
     hq_cnt_completion,
     hq_cnt_interrupt,
+    hq_cnt_abort,
     hq_rd_req_valid,
     mov_hq_rd_req_ready,
     hq_rd_req_addr,
@@ -101,6 +102,7 @@ module mdo_hostq (
   output wire hq_cnt_command;
   output wire hq_cnt_completion;
   output wire hq_cnt_interrupt;
+  output wire hq_cnt_abort;
   output wire hq_rd_req_valid;
   input wire mov_hq_rd_req_ready;
   output wire [63:0] hq_rd_req_addr;
@@ -275,6 +277,9 @@ module mdo_hostq (
   wire [MDO_SCHED_COUNT-1:0] abort_done_hit = {{(MDO_SCHED_COUNT - 1) {1'b0}}, abt_done_valid} << abt_done_sched;
   wire [MDO_SCHED_COUNT-1:0] run_live = handle_running & ~run_pending_q;
   wire [MDO_SCHED_COUNT-1:0] run_end_set = (run_done_hit | abort_done_hit) & run_live;
+
+  // An abort counts only when it ends the run, not when the run end won the race.
+  assign hq_cnt_abort = |(abort_done_hit & run_live & ~run_done_hit);
 
   // load and unload ends, at most one of each outstanding
   reg load_pending_q;

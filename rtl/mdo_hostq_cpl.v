@@ -268,7 +268,9 @@ module mdo_hostq_cpl (
       timer_q <= {MDO_IRQ_TIMER_W{1'b0}};
       fatal_pending_q <= 1'b0;
     end else begin
-      if (start_irq) begin
+      if (!csr_irq_enable) begin
+        unreported_q <= {UNREPORTED_W{1'b0}};
+      end else if (start_irq) begin
         unreported_q <= {{(UNREPORTED_W - 1) {1'b0}}, cpl_cnt_completion};
       end else if (cpl_cnt_completion && unreported_q != {UNREPORTED_W{1'b1}}) begin
         unreported_q <= unreported_q + 1'b1;

@@ -28,7 +28,9 @@ module csr_checker (
     input wire rankmap_ram_en,
     input wire rankmap_ram_we,
     input wire [1:0] comm_cmd_q,
-    input wire [1:0] rankmap_cmd_q
+    input wire [1:0] rankmap_cmd_q,
+    input wire aw_held_q,
+    input wire w_held_q
 );
 
   // transactions accepted and not yet answered
@@ -83,6 +85,12 @@ module csr_checker (
   a_r_after_ar : assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open_q != 0);
   a_one_write : assert property (@(posedge clk) disable iff (!rst_n) aw_open_q <= 2'd2 && w_open_q <= 2'd2);
   a_one_read : assert property (@(posedge clk) disable iff (!rst_n) ar_open_q <= 2'd1);
+
+  // a held address or data word comes only from a handshake
+  a_aw_held_by_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(aw_held_q) |-> $past(aw_fire));
+  a_w_held_by_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(w_held_q) |-> $past(w_fire));
 
   // side effects
   a_credit_idle : assert property (@(posedge clk) disable iff (!rst_n) csr_credit_load |-> $past(xp_idle));

@@ -42,7 +42,11 @@ module hostq_checker (
     input wire [63:0] run_pending_q,
     input wire load_busy_q,
     input wire load_pending_q,
-    input wire ldr_load_done_valid
+    input wire ldr_load_done_valid,
+    input wire hq_cnt_abort,
+    input wire abt_done_valid,
+    input wire [5:0] abt_done_sched,
+    input wire [63:0] run_aborted_q
 );
 
   // read requests
@@ -109,6 +113,15 @@ module hostq_checker (
   a_run_done_live :
   assert property (@(posedge clk) disable iff (!rst_n) rsv_run_done_valid |-> run_live[rsv_run_done_handle]);
   a_pending_running : assert property (@(posedge clk) disable iff (!rst_n) (run_pending_q & ~handle_running) == 64'd0);
+
+  // an abort is counted exactly when it ends a run, which then completes ABORTED
+  a_abort_count_ends_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_cnt_abort |=> $past(abt_done_valid) && run_pending_q[$past(abt_done_sched)] && run_aborted_q[$past(abt_done_sched)]);
+  a_abort_count_when_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abt_done_valid && run_live[abt_done_sched] && !(rsv_run_done_valid && rsv_run_done_handle == abt_done_sched)
+      |-> hq_cnt_abort);
 
   // fatal state is sticky with a known cause
   a_fatal_sticky : assert property (@(posedge clk) disable iff (!rst_n) hq_fatal |=> hq_fatal && $stable(hq_fatal_cause));

@@ -566,3 +566,52 @@ async def reset_in_traffic(dut):
     assert await bench.read(D.REG_WR_TIMEOUT) == 0
     await bench.write(D.REG_WR_TIMEOUT, 0xA5)
     assert await bench.read(D.REG_WR_TIMEOUT) == 0xA5
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def write_held_across_reset(dut):
+    """AW and W held through the release of reset are taken once, and B follows both handshakes."""
+    dut.s_axil_bready.value = 1
+    dut.s_axil_arvalid.value = 0
+    dut.s_axil_rready.value = 0
+    dut.s_axil_araddr.value = 0
+    dut.s_axil_awaddr.value = D.REG_WR_TIMEOUT
+    dut.s_axil_wdata.value = 0x5EED_0001
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    bench.use_master = False
+    await bench.start()
+
+    # watch every cycle from the release, a ready seen in a cycle takes the transfer at its end
+    aw_cycle = w_cycle = b_cycle = None
+    for cycle in range(20):
+        await ReadOnly()
+        if aw_cycle is None and int(dut.s_axil_awready.value):
+            aw_cycle = cycle
+        if w_cycle is None and int(dut.s_axil_wready.value):
+            w_cycle = cycle
+        if int(dut.s_axil_bvalid.value):
+            b_cycle = cycle
+            break
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if aw_cycle is not None:
+            dut.s_axil_awvalid.value = 0
+        if w_cycle is not None:
+            dut.s_axil_wvalid.value = 0
+    dut._log.info(f"AW taken in cycle {aw_cycle}, W in cycle {w_cycle}, BVALID in cycle {b_cycle}")
+    assert aw_cycle is not None and w_cycle is not None, "AW or W never accepted"
+    assert b_cycle is not None, "no write response"
+    assert b_cycle > max(aw_cycle, w_cycle), "BVALID in the cycle of the AW and W handshakes"
+
+    # take B and check that exactly one write took effect
+    await FallingEdge(dut.clk)
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    await ClockCycles(dut.clk, 10)
+    await ReadOnly()
+    assert int(dut.s_axil_bvalid.value) == 0, "a second write response"
+    assert int(dut.csr_wr_timeout.value) == 0x5EED_0001

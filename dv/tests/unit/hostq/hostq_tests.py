@@ -86,6 +86,7 @@ class HostqBench:
         self.unload_done_queue = deque()
         self.aborts = []
         self.done_count = 0
+        self.abort_count = 0
         self.cycle = 0
         self.done_cycles = []
         self.irq_cycles = []
@@ -291,6 +292,7 @@ class HostqBench:
             if int(dut.hq_cnt_completion.value):
                 self.done_count += 1
                 self.done_cycles.append(self.cycle)
+            self.abort_count += int(dut.hq_cnt_abort.value)
             if int(dut.hq_wr_req_valid.value) and int(dut.mov_hq_wr_req_ready.value):
                 if int(dut.hq_wr_req_addr.value) == IRQ_ADDR // BEAT * BEAT:
                     self.irq_cycles.append(self.cycle)
@@ -355,6 +357,8 @@ class HostqBench:
         got = {entry["cookie"]: entry for entry in self.completions}
         assert len(got) == len(self.completions), "a cookie completed twice"
         assert not self.violations, self.violations[:5]
+        aborted = [entry for entry in self.completions if entry["opcode"] == D.CMD_RUN and entry["status"] == D.ST_ABORTED]
+        assert self.abort_count == len(aborted), f"abort counter {self.abort_count}, {len(aborted)} RUN completions ABORTED"
         for cookie, fields in expected.items():
             assert cookie in got, f"no completion for cookie {cookie:#x}"
             for name, value in fields.items():
@@ -490,6 +494,20 @@ async def simultaneous_ends(dut):
     await bench.wait_completions(len(expected))
     bench.check(expected)
 
+    dut._log.info("abort ends that lose to the run end are not counted")
+    bench.held_runs = {6, 7}
+    await bench.submit([command(D.CMD_RUN, handle, 0x40 + handle) for handle in (6, 7)])
+    await ClockCycles(dut.clk, 100)
+    assert sorted(bench.runs_started[-2:]) == [6, 7]
+    bench.run_done_queue.extend([[0, 7], [0, 6]])
+    bench.abort_done_queue.extend([[0, 7, D.ERR_HOST_ABORT], [4, 6, D.ERR_HOST_ABORT]])
+    for handle in (6, 7):
+        expected[0x40 + handle] = ok(D.CMD_RUN, handle)
+    await bench.wait_completions(len(expected))
+    await ClockCycles(dut.clk, 50)
+    bench.check(expected)
+    assert bench.abort_count == 3, f"abort counter {bench.abort_count}, expected 3"
+
 
 @cocotb.test(timeout_time=800, timeout_unit="us")
 async def ring_wrap(dut):
@@ -579,8 +597,18 @@ async def interrupt_coalescing(dut):
     await bench.wait_completions(11)
     await ClockCycles(dut.clk, 400)
     assert len(bench.irq_writes) == irq_count
+
+    dut._log.info("completions while disabled are not carried over")
+    dut.csr_irq_enable.value = 1
+    await ClockCycles(dut.clk, 200)
+    assert len(bench.irq_writes) == irq_count, "interrupt for completions written while disabled"
+    await bench.submit([command(0, 0, 0x73)])
+    await bench.wait_completions(12)
+    await ClockCycles(dut.clk, 100)
+    assert len(bench.irq_writes) == irq_count + 1, bench.irq_writes
+    assert bench.irq_cycles[-1] > bench.done_cycles[-1], "interrupt before the completion it reports"
     expected = {0x60 + index: status(0, D.ST_BAD_COMMAND) for index in range(8)}
-    expected.update({cookie: status(0, D.ST_BAD_COMMAND) for cookie in (0x70, 0x71, 0x72)})
+    expected.update({cookie: status(0, D.ST_BAD_COMMAND) for cookie in (0x70, 0x71, 0x72, 0x73)})
     bench.check(expected)
 
 
