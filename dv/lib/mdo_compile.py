@@ -198,6 +198,23 @@ def ring_allreduce(ranks, rank, total_bytes, fmt=D.FMT_FP32, op=D.ROP_SUM, comm=
     return _finish(image)
 
 
+def ring_allgather(ranks, rank, block_bytes, comm=0, base_addr=0x4000_0000):
+    """Ring allgather in place: rank r's block sits at r times the aligned block size in buffer 0."""
+    block = align(block_bytes)
+    image = ScheduleImage(buffers=[Buffer(base_addr, block * ranks)])
+    right = (rank + 1) % ranks
+    left = (rank - 1) % ranks
+    steps = []
+    for step in range(ranks - 1):
+        send_block = (rank - step) % ranks
+        recv_block = (rank - step - 1) % ranks
+        send = image.add(Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=send_block * block, length=block_bytes, comm=comm, rank=right, tag=step))
+        receive = image.add(Vertex(opcode=D.OPC_RECV, buf_b=0, off_b=recv_block * block, length=block_bytes, comm=comm, rank=left, tag=step))
+        steps.append([send, receive])
+    _link_steps(image, steps)
+    return _finish(image)
+
+
 def recursive_doubling_allreduce(ranks, rank, total_bytes, fmt=D.FMT_FP32, op=D.ROP_SUM, comm=0, base_addr=0x4000_0000):
     """Exchange with rank ^ 2^k, reducing into two buffers in turn.
 

@@ -91,7 +91,7 @@ class _LatencyRead(AxiSlaveRead, Memory):
             size = int(ar.arsize)
             burst = int(ar.arburst)
             self.owner.on_read(arid, addr, beats, size, burst)
-            due = int(get_sim_time("ps")) + self.owner.read_latency * CLOCK_NS * 1000
+            due = int(get_sim_time("ps")) + self.owner.read_delay(addr) * CLOCK_NS * 1000
             order = self.owner.rng.random() if self.owner.reorder else self._sequence
             heapq.heappush(self._due, (due, order, self._sequence, arid, addr, beats))
             self._sequence += 1
@@ -106,7 +106,9 @@ class _LatencyRead(AxiSlaveRead, Memory):
             now = int(get_sim_time("ps"))
             due = self._due[0][0]
             if due > now:
-                await Timer(due - now, "ps")
+                # A read with a shorter latency can become due first
+                self._due_event.clear()
+                await First(Timer(due - now, "ps"), self._due_event.wait())
                 continue
 
             # Pick among the bursts already due
@@ -210,6 +212,7 @@ class HostMemory(Memory):
         self.write_errors = []
         self.watchers = []
         self.violations = []
+        self.slow_reads = []
         bus = AxiBus.from_prefix(dut, "m_axi")
         self.write_if = _LatencyWrite(bus.write, clock, reset, self.mem, self)
         self.read_if = _LatencyRead(bus.read, clock, reset, self.mem, self)
@@ -221,6 +224,16 @@ class HostMemory(Memory):
 
     def inject_write_error(self, low, high, resp=AxiResp.SLVERR):
         self.write_errors.append((low, high, resp))
+
+    def set_read_latency(self, low, high, latency):
+        """Reads that start in [low, high) take `latency` cycles; the last range given wins."""
+        self.slow_reads.insert(0, (low, high, latency))
+
+    def read_delay(self, addr):
+        for low, high, latency in self.slow_reads:
+            if low <= addr < high:
+                return latency
+        return self.read_latency
 
     def clear_errors(self):
         self.read_errors.clear()
@@ -405,6 +418,15 @@ class TopEnv:
     def inject_read_error(self, low, high, resp=AxiResp.SLVERR):
         self.mem.inject_read_error(low, high, resp)
         self.model.read_faults.append((low, high))
+
+    def inject_write_error(self, low, high, resp=AxiResp.SLVERR):
+        self.mem.inject_write_error(low, high, resp)
+        self.model.write_faults.append((low, high))
+
+    def clear_errors(self):
+        self.mem.clear_errors()
+        self.model.read_faults.clear()
+        self.model.write_faults.clear()
 
     # Rings
 

@@ -53,6 +53,8 @@ REGISTERS = {
 }
 
 FREE, LOADED, RUNNING, STALLED, ABORTING = "free", "loaded", "running", "stalled", "aborting"
+# An abort that the caller knows is still draining
+DRAINING = "draining"
 
 
 class ModelAmbiguity(Exception):
@@ -89,7 +91,7 @@ class Expect:
 
     def __str__(self):
         return (
-            f"expect op {self.opcode} {status_name(self.status)} cookie {self.cookie:#x} handle {self.handle} "
+            f"expect op {self.opcode} {status_name(self.status) if self.status is not None else '*'} cookie {self.cookie:#x} handle {self.handle} "
             f"error {error_name(self.error) if self.error is not None else '*'} detail {self.detail}"
         )
 
@@ -116,6 +118,7 @@ class CoeModel:
         self.variant = variant
         self.memory = SparseBytes()
         self.read_faults = []
+        self.write_faults = []
         self.reset()
 
     def reset(self):
@@ -131,6 +134,7 @@ class CoeModel:
         self.pending = {}
         self.unknown = {}
         self.engines = OperationEngines(self.memory, Reducer(self.variant))
+        self.engines.faults = (self.read_faults, self.write_faults)
 
     # Registers
 
@@ -263,7 +267,7 @@ class CoeModel:
         if handle is None or handle.state == FREE:
             expect.status = D.ST_BAD_HANDLE
             return expect
-        if handle.state == STALLED:
+        if handle.state in (STALLED, DRAINING):
             expect.status = D.ST_BUSY
             return expect
         if handle.state in (RUNNING, ABORTING):
@@ -271,7 +275,11 @@ class CoeModel:
         result = execute_run(handle.schedule, command.handle, self.engines)
         expect.pending = True
         handle.run_expect = expect
-        if result.finished:
+        if result.error:
+            handle.state = ABORTING
+            expect.status = D.ST_ABORTED
+            expect.error = result.error
+        elif result.finished:
             handle.state = RUNNING
         elif self.regs[D.REG_RUN_TIMEOUT]:
             handle.state = ABORTING
@@ -286,7 +294,7 @@ class CoeModel:
         handle = self._handle(command)
         if handle is None or handle.state == FREE:
             expect.status = D.ST_BAD_HANDLE
-        elif handle.state == STALLED:
+        elif handle.state in (STALLED, DRAINING):
             expect.status = D.ST_BUSY
         elif handle.state in (RUNNING, ABORTING):
             raise ModelAmbiguity(f"UNLOAD of handle {command.handle} while its run or abort may be finishing")
@@ -310,19 +318,58 @@ class CoeModel:
             raise ModelAmbiguity(f"ABORT of handle {command.handle} while its run may be finishing")
         return expect
 
-    def retire(self, cookie):
-        """Account for a completion the testbench has seen; return its Expect."""
+    def retire(self, cookie, seen=None):
+        """Account for a completion the testbench has seen; return its Expect.
+
+        A RUN whose outcome the specification leaves to timing has status
+        None, and the status of the completion seen decides the counters.
+        """
         expect = self.pending.pop(cookie)
         self.counters[D.CNT_COMPLETIONS] += 1
         if expect.opcode == D.CMD_RUN and expect.pending:
             handle = self.handles[expect.handle]
             handle.state = LOADED
             handle.run_expect = None
-            if expect.status == D.ST_OK:
+            status = expect.status if expect.status is not None or seen is None else seen.status
+            if status == D.ST_OK:
                 self.counters[D.CNT_RUNS_FINISHED] += 1
-            elif expect.status == D.ST_ABORTED:
+            elif status == D.ST_ABORTED:
                 self.counters[D.CNT_ABORTS] += 1
         return expect
+
+    # Knowledge the caller has about timing
+
+    def run_unfinished(self, index):
+        """The caller knows that the run or abort of handle `index` has not ended yet."""
+        handle = self.handles[index]
+        if handle.state == RUNNING:
+            handle.state = STALLED
+        elif handle.state == ABORTING:
+            handle.state = DRAINING
+
+    def charge_error(self, index, code):
+        """An error charged to the schedule of handle `index`: the first one of a run decides ERROR."""
+        handle = self.handles[index]
+        if handle.state in (RUNNING, STALLED):
+            handle.state = DRAINING if handle.state == STALLED else ABORTING
+            handle.run_expect.status = D.ST_ABORTED
+            handle.run_expect.error = code
+
+    def abort_race(self, command):
+        """ABORT that meets the end of its run: the ABORT is OK, and the RUN is OK or ABORTED with HOST_ABORT."""
+        handle = self._handle(command)
+        if handle is None or handle.state != RUNNING:
+            return self.command(command)
+        self.counters[D.CNT_COMMANDS] += 1
+        expect = Expect(D.CMD_ABORT, D.ST_OK, command.cookie, handle=command.handle & 0xFF)
+        handle.run_expect.status = None
+        handle.run_expect.error = None
+        self.pending[command.cookie] = expect
+        return expect
+
+    def run_outcome_allowed(self, cqe):
+        """Whether a RUN completion left open by abort_race is one of its two outcomes."""
+        return (cqe.status, cqe.error) in ((D.ST_OK, 0), (D.ST_ABORTED, D.ERR_HOST_ABORT))
 
     def handle_state(self, index):
         return self.handles[index].state

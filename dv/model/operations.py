@@ -7,6 +7,21 @@ class NotModelled(Exception):
     """The operation needs a part of the engine the model does not cover yet."""
 
 
+class OperationError(Exception):
+    """An error response that aborts the schedule, with its ERROR code."""
+
+    def __init__(self, code):
+        super().__init__(f"error {code:#x}")
+        self.code = code
+
+
+def _meets(faults, addr, length):
+    """Whether a beat-aligned access of [addr, addr + length) meets a fault range."""
+    low = addr // D.BEAT_BYTES * D.BEAT_BYTES
+    high = -(-(addr + length) // D.BEAT_BYTES) * D.BEAT_BYTES
+    return any(start < high and end > low for start, end in faults)
+
+
 class OperationEngines:
     """Runs one released vertex and reports whether it completes.
 
@@ -19,11 +34,14 @@ class OperationEngines:
     def __init__(self, memory, reducer=None):
         self.memory = memory
         self.reducer = reducer
+        # Read and write fault ranges that answer with an error response
+        self.faults = ((), ())
 
     def execute(self, handle, operation):
         if operation.opcode == D.OPC_NOP:
             return True
         if operation.opcode == D.OPC_COPY:
+            self._check_faults(operation)
             data = self.memory.read(operation.addr_a, operation.length)
             self.memory.write(operation.addr_b, data)
             return True
@@ -34,6 +52,17 @@ class OperationEngines:
         if operation.opcode in (D.OPC_PUT, D.OPC_GET):
             return self.one_sided(handle, operation)
         raise NotModelled(f"opcode {operation.opcode}")
+
+    def _check_faults(self, operation):
+        read_faults, write_faults = self.faults
+        bad_read = _meets(read_faults, operation.addr_a, operation.length)
+        bad_write = _meets(write_faults, operation.addr_b, operation.length)
+        if bad_read and bad_write:
+            raise NotModelled("read and write errors in one copy, whose order is free")
+        if bad_read:
+            raise OperationError(D.ERR_AXI_READ)
+        if bad_write:
+            raise OperationError(D.ERR_AXI_WRITE)
 
     # Rendezvous send: post a slot, announce SND_RDY, complete on FIN
     def send(self, handle, operation):

@@ -2,12 +2,15 @@
 
 from collections import deque
 
+from .operations import OperationError
+
 
 class RunResult:
-    def __init__(self, finished, released, order):
+    def __init__(self, finished, released, order, error=0):
         self.finished = finished
         self.released = released
         self.order = order
+        self.error = error
 
 
 def execute_run(schedule, handle, engines):
@@ -33,7 +36,11 @@ def execute_run(schedule, handle, engines):
         vertex = ready.popleft()
         released[vertex] += 1
         order.append(vertex)
-        if not engines.execute(handle, schedule.operations[vertex]):
+        try:
+            done = engines.execute(handle, schedule.operations[vertex])
+        except OperationError as failure:
+            return RunResult(False, released, order, failure.code)
+        if not done:
             continue
         for successor in schedule.successors(vertex):
             counters[successor] -= 1

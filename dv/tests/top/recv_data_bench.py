@@ -1,12 +1,11 @@
 """Receive and reduce-on-receive data movement at the top level."""
 
 import heapq
+import os
 import random
 
 import cocotb
-import ml_dtypes
 import numpy as np
-import softfloatpy as sf
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
@@ -18,6 +17,7 @@ from mdo_ring import SQE_BYTES, load, run
 from mdo_transport import EngineTransport, Fabric, PeerEndpoint, pauses, response_beats
 from model.memory import SparseBytes
 from model.protocol import Communicator, PeerRank, SendOp
+from model.reduce import FLOAT_TYPE, LEGAL, Reducer
 
 PEERS = (11, 12, 13, 14)
 REMOTE = 0x9000_0000
@@ -25,61 +25,34 @@ OPERAND = DATA_BASE
 RESULT = DATA_BASE + 0x0100_0000
 PLAIN = DATA_BASE + 0x0200_0000
 GUARD = 256
-CANONICAL_NAN = {D.FMT_BF16: 0x7FC0, D.FMT_FP32: 0x7FC0_0000, D.FMT_FP64: 0x7FF8_0000_0000_0000}
-FORMAT_NAMES = {D.FMT_BF16: "BF16", D.FMT_FP32: "FP32", D.FMT_FP64: "FP64", D.FMT_INT32: "INT32", D.FMT_INT64: "INT64"}
+FORMAT_NAMES = {
+    D.FMT_FP32: "FP32",
+    D.FMT_BF16: "BF16",
+    D.FMT_FP16: "FP16",
+    D.FMT_E4M3: "E4M3",
+    D.FMT_E5M2: "E5M2",
+    D.FMT_INT32: "INT32",
+    D.FMT_FP64: "FP64",
+    D.FMT_INT64: "INT64",
+}
+OPERATOR_NAMES = {
+    D.ROP_SUM: "SUM",
+    D.ROP_PROD: "PROD",
+    D.ROP_MIN: "MIN",
+    D.ROP_MAX: "MAX",
+    D.ROP_AND: "AND",
+    D.ROP_OR: "OR",
+    D.ROP_XOR: "XOR",
+}
 
 # Exponent width of each floating-point format
-EXPONENT_BITS = {D.FMT_BF16: 8, D.FMT_FP32: 8, D.FMT_FP64: 11}
-UNSIGNED = {2: np.uint16, 4: np.uint32, 8: np.uint64}
+EXPONENT_BITS = {D.FMT_BF16: 8, D.FMT_FP16: 5, D.FMT_E4M3: 4, D.FMT_E5M2: 5, D.FMT_FP32: 8, D.FMT_FP64: 11}
+UNSIGNED = {1: np.uint8, 2: np.uint16, 4: np.uint32, 8: np.uint64}
 
 
-# Reference sums, written from the reduction numerics of the interface specification
-
-
-def sum_bf16(operand, received):
-    """convert(fp32(a) + fp32(b)) with one FP32 addition, NaN made canonical."""
-    a = np.frombuffer(operand, np.uint16).astype(np.uint32) << 16
-    b = np.frombuffer(received, np.uint16).astype(np.uint32) << 16
-    with np.errstate(all="ignore"):
-        wide = a.view(np.float32) + b.view(np.float32)
-    narrow = wide.astype(ml_dtypes.bfloat16).view(np.uint16).copy()
-    narrow[np.isnan(wide)] = CANONICAL_NAN[D.FMT_BF16]
-    return narrow.tobytes()
-
-
-def _softfloat_sum(operand, received, size, kind, add, nan):
-    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
-    out = bytearray(len(operand))
-    for index in range(0, len(operand), size):
-        a = kind.from_bytes(operand[index : index + size][::-1])
-        b = kind.from_bytes(received[index : index + size][::-1])
-        result = add(a, b)
-        bits = nan if result.is_nan() else int.from_bytes(result.to_bytes(), "big")
-        out[index : index + size] = bits.to_bytes(size, "little")
-    return bytes(out)
-
-
-def sum_fp32(operand, received):
-    return _softfloat_sum(operand, received, 4, sf.Float32, sf.f32_add, CANONICAL_NAN[D.FMT_FP32])
-
-
-def sum_fp64(operand, received):
-    return _softfloat_sum(operand, received, 8, sf.Float64, sf.f64_add, CANONICAL_NAN[D.FMT_FP64])
-
-
-def sum_int(operand, received, size):
-    dtype = UNSIGNED[size]
-    return (np.frombuffer(operand, dtype) + np.frombuffer(received, dtype)).astype(dtype).tobytes()
-
-
-def expected_sum(fmt, operand, received):
-    if fmt == D.FMT_BF16:
-        return sum_bf16(operand, received)
-    if fmt == D.FMT_FP32:
-        return sum_fp32(operand, received)
-    if fmt == D.FMT_FP64:
-        return sum_fp64(operand, received)
-    return sum_int(operand, received, ELEMENT_BYTES[fmt])
+def expected_result(fmt, operand, received, op=D.ROP_SUM, saturate=False):
+    """Result bytes from the reference model."""
+    return Reducer(variant()).combine(fmt, op, saturate, operand, received)
 
 
 # Operand generators
@@ -93,9 +66,10 @@ def float_values(rng, fmt, count):
     mantissa_bits = width - 1 - exponent_bits
     bias = (1 << (exponent_bits - 1)) - 1
     top = (1 << exponent_bits) - 1
+    spread = min(12, bias)
     sign = rng.integers(0, 2, count, dtype=np.uint64)
     mantissa = rng.integers(0, 1 << mantissa_bits, count, dtype=np.uint64)
-    exponent = rng.integers(bias - 12, bias + 12, count, dtype=np.uint64)
+    exponent = rng.integers(bias - spread, bias + spread, count, dtype=np.uint64)
     kind = rng.integers(0, 16, count)
     exponent[kind == 0] = 0
     exponent[kind == 1] = rng.integers(1, top, int((kind == 1).sum()), dtype=np.uint64)
@@ -106,18 +80,51 @@ def float_values(rng, fmt, count):
     return values
 
 
+def special_values(fmt):
+    """Zeros, subnormals, the largest finite values, infinities and NaNs of a floating-point format."""
+    width = 8 * ELEMENT_BYTES[fmt]
+    exponent_bits = EXPONENT_BITS[fmt]
+    mantissa_bits = width - 1 - exponent_bits
+    bias = (1 << (exponent_bits - 1)) - 1
+    sign = 1 << (width - 1)
+    top = (1 << exponent_bits) - 1
+    one = bias << mantissa_bits
+    codes = np.arange(1 << min(width, 16), dtype=np.uint64) if width <= 16 else None
+    if codes is not None:
+        # Largest finite value and NaNs from the format's own definition (E4M3 has no infinity)
+        with np.errstate(invalid="ignore"):
+            floats = codes.astype(UNSIGNED[ELEMENT_BYTES[fmt]]).view(FLOAT_TYPE[fmt]).astype(np.float64)
+        finite = codes[np.isfinite(floats) & (codes < sign)]
+        largest = int(finite[-1])
+        nan_codes = [int(c) for c in codes[np.isnan(floats)]]
+        nans = [nan_codes[0], nan_codes[len(nan_codes) // 4], nan_codes[-1]]
+        infinity = [int(c) for c in codes[np.isinf(floats)]]
+    else:
+        largest = ((top - 1) << mantissa_bits) | ((1 << mantissa_bits) - 1)
+        nans = [top << mantissa_bits | 1 << (mantissa_bits - 1), top << mantissa_bits | 1, sign | top << mantissa_bits | 5]
+        infinity = [top << mantissa_bits, sign | top << mantissa_bits]
+    values = [0, sign, 1, sign | 1, (1 << mantissa_bits) - 1, 1 << mantissa_bits, one, sign | one, largest, sign | largest, largest - 1]
+    return values + nans + infinity
+
+
 def operands(rng, fmt, length):
-    """Operand and received data; a fifth of the pairs nearly cancel."""
+    """Operand and received data; a fifth of the pairs nearly cancel, and every pair of special values leads."""
     count = length // ELEMENT_BYTES[fmt]
     dtype = UNSIGNED[ELEMENT_BYTES[fmt]]
     if fmt not in EXPONENT_BITS:
         data = rng.integers(0, 1 << 63, 2 * count, dtype=np.uint64)
+        data[rng.random(2 * count) < 0.1] ^= np.uint64(0xFFFF_FFFF_FFFF_FFF0)
         return data[:count].astype(dtype).tobytes(), data[count:].astype(dtype).tobytes()
     width = 8 * ELEMENT_BYTES[fmt]
     a = float_values(rng, fmt, count)
     b = float_values(rng, fmt, count)
     near = rng.random(count) < 0.2
     b[near] = (a[near] ^ np.uint64(1 << (width - 1))) ^ rng.integers(0, 8, int(near.sum()), dtype=np.uint64)
+    specials = special_values(fmt)
+    pairs = [(x, y) for x in specials for y in specials][:count]
+    for index, (x, y) in enumerate(pairs):
+        a[index] = x
+        b[index] = y
     return a.astype(dtype).tobytes(), b.astype(dtype).tobytes()
 
 
@@ -266,11 +273,12 @@ def post_send(peer, tag, data, addr):
     peer.rank.post_send(SendOp(0, 0, tag, len(data), addr))
 
 
-def reduce_vertex(fmt, rank, tag, length, off_a=0, off_b=0, buf_a=0, buf_b=1):
+def reduce_vertex(fmt, rank, tag, length, off_a=0, off_b=0, buf_a=0, buf_b=1, op=D.ROP_SUM, saturate=False):
     return Vertex(
         opcode=D.OPC_RECV_REDUCE,
         fmt=fmt,
-        op=D.ROP_SUM,
+        op=op,
+        saturate=saturate,
         buf_a=buf_a,
         off_a=off_a,
         buf_b=buf_b,
@@ -322,14 +330,16 @@ async def settle(env, transport, cycles=400):
         env.soft(False, f"transport: {problem}")
 
 
-def check_reduction(env, fmt, operand, received, result_addr, what):
-    want = expected_sum(fmt, operand, received)
+def check_reduction(env, fmt, operand, received, result_addr, what, op=D.ROP_SUM, saturate=False):
+    """Compare the result buffer with the model; return the expected bytes."""
+    want = expected_result(fmt, operand, received, op, saturate)
     seen = env.mem.read(result_addr, len(want))
     if seen != want:
         count, lines = element_mismatches(fmt, operand, received, want, seen)
         env.soft(False, f"{what}: {count} of {len(want) // ELEMENT_BYTES[fmt]} {FORMAT_NAMES[fmt]} elements differ; " + "; ".join(lines))
     else:
         env.log.info("%s: %d %s elements bit-exact", what, len(want) // ELEMENT_BYTES[fmt], FORMAT_NAMES[fmt])
+    return want
 
 
 def check_unchanged(env, addr, data, what):
@@ -377,6 +387,82 @@ async def reduce_bf16_8k(dut):
 async def reduce_fp64_8k(dut):
     """RECV_REDUCE of 8 KB FP64 SUM on COE-H, bit-exact."""
     await single_reduce(dut, D.FMT_FP64, 8192, seed=4)
+
+
+def sweep_cases(fmt):
+    """(operator, saturate) of every receive in a format sweep; SATURATE toggles where it must be ignored."""
+    cases = []
+    for op in LEGAL[variant()][fmt]:
+        if fmt in (D.FMT_E4M3, D.FMT_E5M2):
+            cases += [(op, False), (op, True)]
+        else:
+            cases.append((op, len(cases) % 2 == 1))
+    return cases
+
+
+def outcome_counts(fmt, result):
+    """Counts of NaN, infinite, subnormal and largest-magnitude elements in result bytes."""
+    size = ELEMENT_BYTES[fmt]
+    bits = np.frombuffer(result, UNSIGNED[size])
+    with np.errstate(invalid="ignore"):
+        values = bits.view(FLOAT_TYPE[fmt]).astype(np.float64)
+    magnitude = np.abs(values[np.isfinite(values)])
+    smallest_normal = 2.0 ** (2 - (1 << (EXPONENT_BITS[fmt] - 1)))
+    return {
+        "NaN": int(np.isnan(values).sum()),
+        "infinite": int(np.isinf(values).sum()),
+        "subnormal": int(((magnitude > 0) & (magnitude < smallest_normal)).sum()),
+        "largest": int((magnitude == magnitude.max()).sum()) if len(magnitude) else 0,
+    }
+
+
+@top_test(cycles=200_000)
+async def reduce_sweep(dut):
+    """Every operator of one format (MDO_RECV_FORMAT) as concurrent RECV_REDUCEs, bit-exact against the model."""
+    fmt = {name: code for code, name in FORMAT_NAMES.items()}[os.environ["MDO_RECV_FORMAT"]]
+    assert fmt in LEGAL[variant()], f"{FORMAT_NAMES[fmt]} is not a format of this variant"
+    cases = sweep_cases(fmt)
+    length = 3072
+    stride = 0x4000
+    off_a, off_b = 0x300, 0x680
+    env, transport, (peer,) = await setup(dut, busy=0.2)
+    rng = np.random.default_rng(20 + fmt)
+    image = ScheduleImage(buffers=[Buffer(OPERAND, stride * len(cases)), Buffer(RESULT, stride * len(cases))])
+    data = []
+    for index, (op, saturate) in enumerate(cases):
+        operand, received = operands(rng, fmt, length)
+        env.write_host(OPERAND + index * stride + off_a, operand)
+        env.write_host(RESULT + index * stride, guard_pattern(stride))
+        post_send(peer, 60 + index, received, REMOTE + index * stride + 0x80)
+        image.add(
+            reduce_vertex(fmt, 1, 60 + index, length, off_a=index * stride + off_a, off_b=index * stride + off_b, op=op, saturate=saturate)
+        )
+        data.append((op, saturate, operand, received))
+    image.root = list(range(len(cases)))
+    handle = await env.load(image)
+    cqe = await run_schedule(env, handle, transport=transport)
+    env.soft(cqe.status == D.ST_OK, f"RUN completed {status_name(cqe.status)} {error_name(cqe.error)}")
+    await settle(env, transport)
+
+    # Check every result and the bytes around it
+    overflows = 0
+    for index, (op, saturate, operand, received) in enumerate(data):
+        what = f"{FORMAT_NAMES[fmt]} {OPERATOR_NAMES[op]} saturate {int(saturate)}"
+        want = check_reduction(env, fmt, operand, received, RESULT + index * stride + off_b, what, op, saturate)
+        if fmt in EXPONENT_BITS:
+            env.log.info("%s: expected outcomes %s", what, outcome_counts(fmt, want))
+        if fmt in (D.FMT_E4M3, D.FMT_E5M2) and op == D.ROP_SUM:
+            other = expected_result(fmt, operand, received, op, not saturate)
+            overflows += sum(1 for x, y in zip(want, other) if x != y)
+        pattern = guard_pattern(stride)
+        check_unchanged(env, RESULT + index * stride, pattern[:off_b], f"bytes before the {what} result")
+        check_unchanged(env, RESULT + index * stride + off_b + length, pattern[off_b + length :], f"bytes past the {what} result")
+        check_unchanged(env, OPERAND + index * stride + off_a, operand, f"{what} operand")
+    if fmt in (D.FMT_E4M3, D.FMT_E5M2):
+        env.log.info("%s: %d overflowing sums checked", FORMAT_NAMES[fmt], overflows)
+        env.soft(overflows > 0, "no FP8 sum overflowed, so SATURATE went unchecked")
+    env.soft(len(peer.rank.completed()) == len(cases), f"{len(peer.rank.completed())} of {len(cases)} peer sends completed")
+    env.finish(transport_idle=False)
 
 
 def piece_of(wr):
@@ -525,27 +611,48 @@ async def wait_cookie(env, cookie, stash, limit):
 @top_test(cycles=250_000)
 async def reduce_operand_slverr(dut):
     """SLVERR on an operand read in mid-reduction aborts the run; another schedule then runs normally."""
-    await operand_slverr(dut, piece=9)
+    await reduction_error(dut, piece=9)
 
 
 @top_test(cycles=250_000)
 async def reduce_operand_slverr_first_piece(dut):
     """SLVERR on the operand read of the first piece, before any data has arrived."""
-    await operand_slverr(dut, piece=0)
+    await reduction_error(dut, piece=0)
 
 
-async def operand_slverr(dut, piece):
-    fmt = D.FMT_FP32 if variant() == 0 else D.FMT_FP64
+@top_test(cycles=250_000)
+async def reduce_operand_slverr_other(dut):
+    """SLVERR on an operand read in mid-reduction of saturating E5M2 MAX (COE-A) or FP64 PROD (COE-H)."""
+    if variant() == D.VARIANT_A:
+        await reduction_error(dut, piece=5, fmt=D.FMT_E5M2, op=D.ROP_MAX, saturate=True)
+    else:
+        await reduction_error(dut, piece=5, fmt=D.FMT_FP64, op=D.ROP_PROD)
+
+
+@top_test(cycles=250_000)
+async def reduce_result_slverr(dut):
+    """SLVERR on a result write in mid-reduction aborts the run with AXI_WRITE; another schedule then runs normally."""
+    await reduction_error(dut, piece=9, side="result")
+
+
+async def reduction_error(dut, piece, side="operand", fmt=None, op=D.ROP_SUM, saturate=False):
+    """SLVERR on one beat of a 32 KB reduction, on the operand read or the result write of `piece`."""
+    if fmt is None:
+        fmt = D.FMT_FP32 if variant() == D.VARIANT_A else D.FMT_FP64
+    expected_error = D.ERR_AXI_READ if side == "operand" else D.ERR_AXI_WRITE
     length = 32 * 1024
     env, transport, (peer,) = await setup(dut)
     rng = np.random.default_rng(6)
     operand, received = operands(rng, fmt, length)
     env.write_host(OPERAND, operand)
     post_send(peer, 40, received, REMOTE)
-    bad = OPERAND + piece * D.PIECE_BYTES + 3 * 128
-    env.inject_read_error(bad, bad + 128)
+    bad = (OPERAND if side == "operand" else RESULT) + piece * D.PIECE_BYTES + 3 * 128
+    if side == "operand":
+        env.inject_read_error(bad, bad + 128)
+    else:
+        env.mem.inject_write_error(bad, bad + 128)
     image = ScheduleImage(buffers=[Buffer(OPERAND, length), Buffer(RESULT, length)], root=[0])
-    image.add(reduce_vertex(fmt, 1, 40, length))
+    image.add(reduce_vertex(fmt, 1, 40, length, op=op, saturate=saturate))
     failing = await env.load(image)
     aborts_before = await env.read_counter(D.CNT_ABORTS)
 
@@ -555,17 +662,22 @@ async def operand_slverr(dut, piece):
     await post_raw(env, run(failing, cookie))
     cqe = await wait_cookie(env, cookie, stash, 40_000)
     if cqe is None:
-        env.soft(False, "RUN with an operand SLVERR never completed (expected ABORTED AXI_READ)")
+        env.soft(False, f"RUN with an {side} SLVERR never completed (expected ABORTED {error_name(expected_error)})")
         env.log.error("state: %s", transport_state(env, transport))
         env.log.error("abort counter %d, writes %s", await env.read_counter(D.CNT_ABORTS), env.mem.write_log[-8:])
     else:
         env.soft(
-            cqe.status == D.ST_ABORTED and cqe.error == D.ERR_AXI_READ,
-            f"RUN with an operand SLVERR completed {status_name(cqe.status)} {error_name(cqe.error)}, expected ABORTED AXI_READ",
+            cqe.status == D.ST_ABORTED and cqe.error == expected_error,
+            f"RUN with an {side} SLVERR completed {status_name(cqe.status)} {error_name(cqe.error)}, "
+            f"expected ABORTED {error_name(expected_error)}",
         )
         aborts = await env.read_counter(D.CNT_ABORTS)
         env.soft(aborts == aborts_before + 1, f"abort counter moved from {aborts_before} to {aborts}")
-    env.soft(bool(env.mem.reads_in(bad, bad + 128)), "the faulty operand line was never read")
+    if side == "operand":
+        env.soft(bool(env.mem.reads_in(bad, bad + 128)), "the faulty operand line was never read")
+    else:
+        written = [entry for entry in env.mem.write_log if entry[2] <= bad < entry[2] + entry[3] * 128]
+        env.soft(bool(written), "the faulty result line was never written")
 
     # Load and run another schedule on fresh buffers
     small = 4096
@@ -573,7 +685,7 @@ async def operand_slverr(dut, piece):
     env.write_host(OPERAND + 0x10_0000, operand2)
     post_send(peer, 41, received2, REMOTE + 0x10_0000)
     image2 = ScheduleImage(buffers=[Buffer(OPERAND + 0x10_0000, small), Buffer(RESULT + 0x10_0000, small)], root=[0])
-    image2.add(reduce_vertex(fmt, 1, 41, small))
+    image2.add(reduce_vertex(fmt, 1, 41, small, op=op, saturate=saturate))
     addr, image_bytes = env.place_image(image2)
     cookie2 = env.next_cookie()
     await post_raw(env, load(addr, image_bytes, cookie2))
@@ -588,7 +700,7 @@ async def operand_slverr(dut, piece):
             f"RUN of another schedule after the SLVERR: {second if second is not None else 'no completion'}",
         )
         await settle(env, transport)
-        check_reduction(env, fmt, operand2, received2, RESULT + 0x10_0000, "reduction after the SLVERR")
+        check_reduction(env, fmt, operand2, received2, RESULT + 0x10_0000, "reduction after the SLVERR", op, saturate)
     if cqe is None:
         late = stash.get(cookie)
         env.soft(False, f"first RUN completion after the second run: {late}")
@@ -598,9 +710,10 @@ async def operand_slverr(dut, piece):
 # Throughput
 
 
-async def throughput(dut, fmt, transport_latency, seed):
+async def throughput(dut, fmt, transport_latency, seed, op=D.ROP_SUM):
     """256 KiB RECV_REDUCE, 640-cycle memory latency, transport offering one beat per cycle."""
     length = 256 * 1024
+    what = f"{FORMAT_NAMES[fmt]} {OPERATOR_NAMES[op]}"
     env, transport, (peer,) = await setup(dut, read_latency=640, write_latency=640, transport_latency=transport_latency)
     transport.set_busy(0)
     rng = np.random.default_rng(seed)
@@ -608,26 +721,30 @@ async def throughput(dut, fmt, transport_latency, seed):
     env.write_host(OPERAND, operand)
     post_send(peer, 50, received, REMOTE)
     image = ScheduleImage(buffers=[Buffer(OPERAND, length), Buffer(RESULT, length)], root=[0])
-    image.add(reduce_vertex(fmt, 1, 50, length))
+    image.add(reduce_vertex(fmt, 1, 50, length, op=op))
     handle = await env.load(image)
     meter = PortMeter(dut)
-    cqe = await run_schedule(env, handle, limit=400_000)
+    cqe = await run_schedule(env, handle, limit=400_000, transport=transport)
     meter.running = False
     env.soft(cqe.status == D.ST_OK, f"RUN completed {status_name(cqe.status)} {error_name(cqe.error)}")
     await settle(env, transport)
-    check_reduction(env, fmt, operand, received, RESULT, f"{FORMAT_NAMES[fmt]} SUM of 256 KiB")
+    check_reduction(env, fmt, operand, received, RESULT, f"{what} of 256 KiB", op)
 
-    # Measure both channels from first to last beat
+    # Measure both channels from the first accepted beat to the last beat of the segment
     beats, cycles, idle, stalled = meter.window(meter.rxd)
     # The completion entry write comes after the result, so only the result beats count
     w_beats, w_cycles, w_idle, w_stalled = meter.window(meter.write, length // D.BEAT_BYTES)
     rate = beats / cycles if cycles else 0.0
     w_rate = w_beats / w_cycles if w_cycles else 0.0
 
+    # Report the wait for the first operand as a latency, apart from the rate
+    offered = next((index for index, state in enumerate(meter.rxd) if state), None)
+    first = meter.rxd.index(2) if 2 in meter.rxd else None
+    first_wait = first - offered if first is not None and offered is not None else None
+
     # Find where the receive stream was held
-    first = meter.rxd.index(2)
     runs = []
-    position = first
+    position = first if first is not None else len(meter.rxd)
     while position < len(meter.rxd):
         if meter.rxd[position] == 1:
             end = position
@@ -638,7 +755,7 @@ async def throughput(dut, fmt, transport_latency, seed):
         else:
             position += 1
     runs.sort(reverse=True)
-    dut._log.info("longest tready-low runs (cycles, at cycle after first beat): %s", runs[:6])
+    dut._log.info("longest tready-low runs after the first beat (cycles, at cycle): %s", runs[:6])
     dut._log.info(
         "s_axis_rxd: %d beats in %d cycles, %.3f beats per cycle (%d cycles with no beat offered, %d with tready low)",
         beats,
@@ -647,8 +764,12 @@ async def throughput(dut, fmt, transport_latency, seed):
         idle,
         stalled,
     )
+    dut._log.info("s_axis_rxd: first beat accepted %s cycles after it was offered", first_wait)
     dut._log.info("m_axi W: %d beats in %d cycles, %.3f beats per cycle (%d idle, %d with wready low)", w_beats, w_cycles, w_rate, w_idle, w_stalled)
-    print(f"THROUGHPUT {FORMAT_NAMES[fmt]} transport latency {transport_latency}: rxd {rate:.3f} W {w_rate:.3f} beats per cycle")
+    print(
+        f"THROUGHPUT {what} transport latency {transport_latency}: rxd {rate:.3f} W {w_rate:.3f} beats per cycle, "
+        f"first beat waited {first_wait} cycles"
+    )
     env.soft(beats == length // D.BEAT_BYTES, f"{beats} receive beats, expected {length // D.BEAT_BYTES}")
     env.soft(rate >= 0.9, f"s_axis_rxd rate {rate:.3f} beats per cycle, target 0.9")
     env.soft(w_rate >= 0.9, f"m_axi W rate {w_rate:.3f} beats per cycle, target 0.9")
@@ -666,6 +787,16 @@ async def throughput_bf16_long(dut):
 
 
 @top_test(cycles=400_000)
+async def throughput_e4m3_short(dut):
+    await throughput(dut, D.FMT_E4M3, (16, 32), seed=14)
+
+
+@top_test(cycles=400_000)
+async def throughput_e4m3_long(dut):
+    await throughput(dut, D.FMT_E4M3, (640, 700), seed=15)
+
+
+@top_test(cycles=400_000)
 async def throughput_fp64_short(dut):
     await throughput(dut, D.FMT_FP64, (16, 32), seed=12)
 
@@ -673,3 +804,13 @@ async def throughput_fp64_short(dut):
 @top_test(cycles=400_000)
 async def throughput_fp64_long(dut):
     await throughput(dut, D.FMT_FP64, (640, 700), seed=13)
+
+
+@top_test(cycles=400_000)
+async def throughput_fp64_prod_short(dut):
+    await throughput(dut, D.FMT_FP64, (16, 32), seed=16, op=D.ROP_PROD)
+
+
+@top_test(cycles=400_000)
+async def throughput_fp64_prod_long(dut):
+    await throughput(dut, D.FMT_FP64, (640, 700), seed=17, op=D.ROP_PROD)

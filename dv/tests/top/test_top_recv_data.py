@@ -15,13 +15,19 @@ from mdo_build import BUILD, run_top  # noqa: E402
 
 SHORT_LATENCY_MISS = pytest.mark.xfail(
     strict=True,
-    reason="known issue: 0.770 beats per cycle with a short transport latency, under the 0.9 target",
+    reason="known issue: 0.771 beats per cycle with a short transport latency, under the 0.9 target; "
+    "the engine takes the first 3 beats and then holds tready low for 562 cycles until the first operand arrives",
 )
+FORMATS = {0: ["FP32", "BF16", "FP16", "E4M3", "E5M2", "INT32"], 1: ["FP64", "FP32", "INT64", "INT32"]}
 
 
-def _run(variant, folder, cases):
+def _run(variant, folder, cases, extra_env=None):
     """Run `cases` on the shared build of the variant in build/verify5/<folder>."""
-    run_top(variant, "recv_data_bench", BUILD / "verify5" / folder, cases, label=f"verify5/{folder}")
+    run_top(variant, "recv_data_bench", BUILD / "verify5" / folder, cases, extra_env=extra_env, label=f"verify5/{folder}")
+
+
+def _sweep_cases():
+    return [pytest.param(variant, fmt, id=f"{'ah'[variant]}-{fmt}") for variant in (0, 1) for fmt in FORMATS[variant]]
 
 
 def test_recv_data_a():
@@ -38,8 +44,22 @@ def test_recv_data_a():
     )
 
 
+@pytest.mark.parametrize("variant, fmt", _sweep_cases())
+def test_recv_reduce_sweep(variant, fmt):
+    """Every operator of one format as concurrent receives, bit-exact against the model."""
+    _run(variant, f"sweep_{'ah'[variant]}_{fmt}", ["reduce_sweep"], {"MDO_RECV_FORMAT": fmt})
+
+
 def test_recv_slverr_a():
     _run(0, "slverr_a", ["reduce_operand_slverr"])
+
+
+def test_recv_slverr_other_a():
+    _run(0, "slverr_other_a", ["reduce_operand_slverr_other"])
+
+
+def test_recv_result_slverr_a():
+    _run(0, "result_slverr_a", ["reduce_result_slverr"])
 
 
 def test_recv_throughput_long_a():
@@ -51,12 +71,29 @@ def test_recv_throughput_short_a():
     _run(0, "throughput_short_a", ["throughput_bf16_short"])
 
 
+def test_recv_throughput_e4m3_long_a():
+    _run(0, "throughput_e4m3_long_a", ["throughput_e4m3_long"])
+
+
+@SHORT_LATENCY_MISS
+def test_recv_throughput_e4m3_short_a():
+    _run(0, "throughput_e4m3_short_a", ["throughput_e4m3_short"])
+
+
 def test_recv_data_h():
     _run(1, "data_h", ["reduce_fp64_8k", "reduce_operand_slverr_first_piece"])
 
 
 def test_recv_slverr_h():
     _run(1, "slverr_h", ["reduce_operand_slverr"])
+
+
+def test_recv_slverr_other_h():
+    _run(1, "slverr_other_h", ["reduce_operand_slverr_other"])
+
+
+def test_recv_result_slverr_h():
+    _run(1, "result_slverr_h", ["reduce_result_slverr"])
 
 
 def test_recv_throughput_long_h():
@@ -66,3 +103,12 @@ def test_recv_throughput_long_h():
 @SHORT_LATENCY_MISS
 def test_recv_throughput_short_h():
     _run(1, "throughput_short_h", ["throughput_fp64_short"])
+
+
+def test_recv_throughput_prod_long_h():
+    _run(1, "throughput_prod_long_h", ["throughput_fp64_prod_long"])
+
+
+@SHORT_LATENCY_MISS
+def test_recv_throughput_prod_short_h():
+    _run(1, "throughput_prod_short_h", ["throughput_fp64_prod_short"])

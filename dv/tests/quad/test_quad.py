@@ -1,0 +1,63 @@
+"""Collectives on the four-rank top, one shared build per variant."""
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+# The runner passes sys.path to the simulator as PYTHONPATH
+for path in (HERE.parents[1] / "lib", HERE.parents[1], HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import pytest  # noqa: E402
+
+import mdo_build  # noqa: E402
+from quad_build import TOPLEVEL, quad_build  # noqa: E402
+
+TRANSPORT_ERROR_IGNORED = pytest.mark.xfail(
+    strict=True,
+    reason="known issue: after an RDMA read completes with an error status, the run completion read back says RUN_TIMEOUT, not TRANSPORT",
+)
+
+
+def _run(variant, folder, cases):
+    """Run `cases` of quad_bench on the shared quad build of the variant in build/quad/<folder>."""
+    mdo_build.test(
+        quad_build(variant),
+        TOPLEVEL,
+        "quad_bench",
+        mdo_build.BUILD / "quad" / folder,
+        cases,
+        seed=1,
+        extra_env={"MDO_VARIANT": str(variant)},
+        label=f"quad/{folder}",
+    )
+
+
+def test_quad_allreduce_a():
+    _run(
+        0,
+        "allreduce_a",
+        ["ring_allreduce_bf16", "ring_allreduce_fp32", "doubling_allreduce_fp32", "doubling_allreduce_two_ranks", "ring_allreduce_int_three_ranks"],
+    )
+
+
+def test_quad_movement_a():
+    _run(0, "movement_a", ["binomial_broadcast", "ring_allgather", "sparse_neighbor_exchange"])
+
+
+def test_quad_stress_a():
+    _run(0, "stress_a", ["ring_allreduce_bf16_rerun", "ring_allreduce_tight_credits", "two_collectives_at_once", "ring_allreduce_bf16_large"])
+
+
+@TRANSPORT_ERROR_IGNORED
+def test_quad_abort_a():
+    _run(0, "abort_a", ["read_error_without_data", "read_error_with_data"])
+
+
+def test_quad_allreduce_h():
+    _run(1, "allreduce_h", ["ring_allreduce_fp64", "doubling_allreduce_fp64", "doubling_allreduce_two_ranks"])
+
+
+def test_quad_movement_h():
+    _run(1, "movement_h", ["binomial_broadcast", "ring_allreduce_tight_credits", "ring_allreduce_int_three_ranks"])

@@ -1,0 +1,49 @@
+"""Host queue benches of mdo_coe_top: interrupts, abort, counters, fatal errors and reset."""
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+# The runner passes sys.path to the simulator as PYTHONPATH
+for path in (HERE.parents[1] / "lib", HERE.parents[1], HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import pytest  # noqa: E402
+
+from mdo_build import BUILD, run_top  # noqa: E402
+
+# Copies, rings and registers look the same on both variants, so COE-A runs them
+CASES = [
+    "irq_by_count",
+    "irq_by_timer",
+    "irq_timer_edge",
+    "fatal_sq_read",
+    "fatal_cq_write",
+    "irq_write_error",
+    "abort_handle_states",
+    "abort_race_sweep",
+    "abort_64_reads",
+    "copy_read_errors",
+    "copy_write_errors",
+    "counters_host_events",
+    "counters_message_drops",
+    "counters_wr_timeouts",
+    "reset_during_fetch",
+    "reset_during_copies",
+    "reset_first_cycle_write",
+]
+
+# Cases that fail on the design, each with its reason
+KNOWN = {}
+
+
+def _params():
+    for case in CASES:
+        marks = [pytest.mark.xfail(strict=False, reason=KNOWN[case])] if case in KNOWN else []
+        yield pytest.param(case, marks=marks, id=case)
+
+
+@pytest.mark.parametrize("case", list(_params()))
+def test_top_host(case):
+    run_top(0, "host_bench", BUILD / "verify_host" / case, case, label=f"verify_host/{case}")
