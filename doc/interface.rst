@@ -608,7 +608,7 @@ are 64 bits wide, start at 0 after reset and wrap.
      - Runs that finished without an abort
    * - 3
      - ABORTS
-     - Aborts completed
+     - Runs that completed ABORTED
    * - 4
      - STALE_DROPS
      - Control messages dropped because a generation did not match
@@ -1320,6 +1320,12 @@ A SEND, RECV and RECV_REDUCE each hold one protocol slot from the time they
 start until they are freed. There are 4,096 send slots and 4,096 receive
 slots. An operation that finds no free slot waits until one is freed.
 
+Up to 512 posted receives with ANY_SOURCE or ANY_TAG can wait for a message
+at once, across all schedules. Receives with a specific source and tag use
+the same space when more distinct envelopes meet in the engine's hashed
+tables than those hold. A receive that finds this space full waits until a
+receive leaves it, and receives of other schedules are posted meanwhile.
+
 Transport
 =========
 
@@ -1527,8 +1533,9 @@ carries.
      - Envelope of the send, both slots and generations
    * - RCV_CANCEL
      - Receiver
-     - RCV_SLOT and RCV_GEN of a posted receive aborted after its RCV_RDY
-       left
+     - RCV_SLOT and RCV_GEN of a receive whose RCV_RDY left and which will
+       not take an answer to it (a posted receive that aborts, or an
+       ANY_SOURCE receive that starts)
 
 A message of any other TYPE is dropped.
 
@@ -1598,6 +1605,14 @@ any RCV_RDY that it still owes is cancelled. Without this rule an
 announcement that leaves after the transfer has started could get the send
 matched a second time.
 
+The copies of an ANY_SOURCE receive leave one at a time as control credit
+allows, in no specified order. When the receive starts, the copies that have
+not left are cancelled, and every other rank that got a copy is sent a
+RCV_CANCEL. The rank whose SND_RDY or ACK started the receive gets no
+RCV_CANCEL, because the FIN reaches it. A sender that took a copy may hold a
+send matched to the receive, and the RCV_CANCEL returns that send to
+unmatched so that it is announced again.
+
 Protocol rules
 --------------
 
@@ -1610,7 +1625,8 @@ rule below holds whatever that order is.
 
 A send slot is free, unmatched, matched (it answered a RCV_RDY and holds that
 receive slot and generation) or done (its FIN arrived and FIN_ACK is owed). A
-receive slot is free, posted, started or waiting for FIN_ACK. A slot's
+receive slot is free, posted, started, waiting for FIN_ACK, or closing (it
+owes a RCV_CANCEL after its FIN_ACK arrived or after its abort). A slot's
 generation advances when the slot is freed, and a message that names a free
 slot is dropped whatever its generation.
 
@@ -1632,8 +1648,12 @@ The sender follows these rules.
    than R, the request of R' was never served, so it is answered again as in
    rule 2 with the flags that S kept. A FIN at another send generation runs
    only the first step and gets no FIN_ACK.
-#. A RCV_CANCEL restarts every send matched to its receive slot and
-   generation.
+#. A RCV_CANCEL from peer P that names receive slot R and generation G
+   restarts every send matched to R at G of peer P, as in the first step of
+   rule 3. A restarted send becomes unmatched, any ACK it owes is cancelled
+   and it records SND_RDY (one entry, so a SND_RDY that it already owes is
+   not sent twice). A RCV_CANCEL that names no matched send is dropped, and no
+   counter increments.
 #. A done send is freed when its FIN_ACK has left.
 
 The receiver follows these rules.
@@ -1646,10 +1666,15 @@ The receiver follows these rules.
    dropped before the matcher is asked, so a duplicate never removes a
    receive. A message that passes starts the earliest-posted eligible receive.
    The receive slot named by an ACK is only a hint.
-#. A receive that starts cancels any RCV_RDY it still owes.
+#. A receive that starts cancels any RCV_RDY it still owes. An ANY_SOURCE
+   receive also records RCV_CANCEL, with its own RCV_SLOT and RCV_GEN, for
+   every rank whose copy has left, except the rank whose SND_RDY or ACK started
+   it. FIN and these RCV_CANCELs leave in any order.
 #. FIN is recorded when every RDMA read of the transfer has completed and
    every write of its data has its write response.
-#. A FIN_ACK at the slot's generation completes and frees the receive.
+#. A FIN_ACK at the slot's generation completes the receive. The slot is
+   freed when no RCV_CANCEL is owed, and otherwise when the last one has
+   left.
 
 A slot of an aborting schedule is handled as follows. The slot never waits
 for FIN or FIN_ACK, and its generation advances when it is freed, so a late
@@ -1658,11 +1683,14 @@ message from the peer is dropped.
 * An aborting send cancels any SND_RDY or ACK it owes and is freed once an owed
   FIN_ACK has left. If it was matched, the request it held is answered again by
   another unmatched send as in sender rule 3.
-* An aborting posted receive leaves the matcher. If its RCV_RDY has not left,
-  the entry is cancelled and the slot is freed at once. Otherwise the slot owes
-  a RCV_CANCEL and is freed when the RCV_CANCEL has left.
-* An aborting started receive waits for its RDMA reads to end, records FIN and
-  is freed when the FIN has left.
+* An aborting posted receive leaves the matcher, and any RCV_RDY or copy it
+  still owes is cancelled. If no RCV_RDY or copy has left, the slot is freed
+  at once. Otherwise the slot owes a RCV_CANCEL to every rank that got one
+  and is freed when the last RCV_CANCEL has left.
+* An aborting started receive waits for its RDMA reads to end, records FIN
+  and is freed when the FIN and any RCV_CANCEL it owes have left. A FIN_ACK
+  that reaches it after the FIN has left is dropped and counter 4
+  increments, as if the slot were free.
 
 A receive whose send was aborted after the transfer started never gets
 FIN_ACK. It ends when the run timeout of its own schedule aborts it.
@@ -1894,6 +1922,11 @@ handle or resource.
    * - The same send announced twice
      - At most one receive is matched. The second SND_RDY or ACK fails the
        conflict check and is dropped.
+   * - A FIN or RCV_CANCEL that restarts sends, and a RCV_RDY from another
+       peer right behind it
+     - The RCV_RDY can take a restarted send. If the rank map sends the rank
+       that the RCV_RDY names to another peer than the one it came from,
+       whether it sees the restarts is free.
    * - A message after its slot was freed or reused
      - Dropped by the generation check, counter 4 increments.
    * - A data beat or completion after its work request timed out

@@ -37,6 +37,9 @@ mdo_recv_front.v
 mdo_recv_issue.v
 mdo_recv_prefetch.v
 mdo_recv_update.v
+mdo_recv_list.v
+mdo_recv_xfer.v
+mdo_recv_out.v
 mdo_recv.v
 mdo_xport_lvt.v
 mdo_xport_issue.v

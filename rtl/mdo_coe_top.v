@@ -140,6 +140,18 @@ module mdo_coe_top #(
   wire [MDO_RANKMAP_W-1:0] ldr_rankmap_rd_index;
   wire [MDO_PEER_W-1:0] csr_rankmap_rd_peer;
 
+  // The receive engine reads the communicator table and the rank map on the
+  // loader's ports in cycles that the loader leaves free.
+  wire rcv_comm_rd_valid;
+  wire [MDO_COMM_W-1:0] rcv_comm_rd_id;
+  wire rcv_rankmap_rd_valid;
+  wire [MDO_RANKMAP_W-1:0] rcv_rankmap_rd_index;
+  wire comm_rd_valid = ldr_comm_rd_valid | rcv_comm_rd_valid;
+  wire [MDO_COMM_W-1:0] comm_rd_id = ldr_comm_rd_valid ? ldr_comm_rd_id : rcv_comm_rd_id;
+  wire rankmap_rd_valid = ldr_rankmap_rd_valid | rcv_rankmap_rd_valid;
+  wire [MDO_RANKMAP_W-1:0] rankmap_rd_index = ldr_rankmap_rd_valid ? ldr_rankmap_rd_index :
+      rcv_rankmap_rd_index;
+
   // status and counters
   wire [15:0] hq_sq_head;
   wire [15:0] hq_cq_tail;
@@ -150,6 +162,7 @@ module mdo_coe_top #(
   wire hq_cnt_command;
   wire hq_cnt_completion;
   wire hq_cnt_interrupt;
+  wire hq_cnt_abort;
   wire abt_cnt_abort;
   wire snd_cnt_stale;
   wire rcv_cnt_stale;
@@ -450,11 +463,15 @@ module mdo_coe_top #(
     {1'b0, xp_cnt_timeout},
     {snd_cnt_unmatched & rcv_cnt_unmatched, snd_cnt_unmatched ^ rcv_cnt_unmatched},
     {snd_cnt_stale & rcv_cnt_stale, snd_cnt_stale ^ rcv_cnt_stale},
-    {1'b0, abt_cnt_abort},
+    {1'b0, hq_cnt_abort},
     {1'b0, rsv_run_done_valid},
     {1'b0, hq_cnt_completion},
     {1'b0, hq_cnt_command}
   };
+
+  // The host queue counts ABORTS, because only it knows whether an abort or
+  // the end of the run decided the RUN completion.
+  wire unused_abort_count = abt_cnt_abort;
 
   // registers
   mdo_csr #(
@@ -506,14 +523,14 @@ module mdo_coe_top #(
       .hq_fatal(hq_fatal),
       .hq_fatal_cause(hq_fatal_cause),
       .xp_idle(xp_idle),
-      .ldr_comm_rd_valid(ldr_comm_rd_valid),
-      .ldr_comm_rd_id(ldr_comm_rd_id),
+      .ldr_comm_rd_valid(comm_rd_valid),
+      .ldr_comm_rd_id(comm_rd_id),
       .csr_comm_rd_enabled(csr_comm_rd_enabled),
       .csr_comm_rd_size(csr_comm_rd_size),
       .csr_comm_rd_rank(csr_comm_rd_rank),
       .csr_comm_rd_base(csr_comm_rd_base),
-      .ldr_rankmap_rd_valid(ldr_rankmap_rd_valid),
-      .ldr_rankmap_rd_index(ldr_rankmap_rd_index),
+      .ldr_rankmap_rd_valid(rankmap_rd_valid),
+      .ldr_rankmap_rd_index(rankmap_rd_index),
       .csr_rankmap_rd_peer(csr_rankmap_rd_peer),
       .cnt_inc(cnt_inc)
   );
@@ -543,6 +560,7 @@ module mdo_coe_top #(
       .hq_cnt_command(hq_cnt_command),
       .hq_cnt_completion(hq_cnt_completion),
       .hq_cnt_interrupt(hq_cnt_interrupt),
+      .hq_cnt_abort(hq_cnt_abort),
       .hq_rd_req_valid(hq_rd_req_valid),
       .mov_hq_rd_req_ready(mov_hq_rd_req_ready),
       .hq_rd_req_addr(hq_rd_req_addr),
@@ -878,6 +896,15 @@ module mdo_coe_top #(
       .rcv_ctl_peer(rcv_ctl_peer),
       .rcv_ctl_sched(rcv_ctl_sched),
       .rcv_ctl_data(rcv_ctl_data),
+      .rcv_comm_rd_valid(rcv_comm_rd_valid),
+      .rcv_comm_rd_id(rcv_comm_rd_id),
+      .ldr_comm_rd_valid(ldr_comm_rd_valid),
+      .csr_comm_rd_size(csr_comm_rd_size),
+      .csr_comm_rd_base(csr_comm_rd_base),
+      .rcv_rankmap_rd_valid(rcv_rankmap_rd_valid),
+      .rcv_rankmap_rd_index(rcv_rankmap_rd_index),
+      .ldr_rankmap_rd_valid(ldr_rankmap_rd_valid),
+      .csr_rankmap_rd_peer(csr_rankmap_rd_peer),
       .rcv_rd_valid(rcv_rd_valid),
       .xp_rcv_rd_ready(xp_rcv_rd_ready),
       .rcv_rd_peer(rcv_rd_peer),

@@ -45,6 +45,15 @@ module mdo_recv (
     rcv_ctl_peer,
     rcv_ctl_sched,
     rcv_ctl_data,
+    rcv_comm_rd_valid,
+    rcv_comm_rd_id,
+    ldr_comm_rd_valid,
+    csr_comm_rd_size,
+    csr_comm_rd_base,
+    rcv_rankmap_rd_valid,
+    rcv_rankmap_rd_index,
+    ldr_rankmap_rd_valid,
+    csr_rankmap_rd_peer,
     rcv_rd_valid,
     xp_rcv_rd_ready,
     rcv_rd_peer,
@@ -136,6 +145,15 @@ module mdo_recv (
   output wire [MDO_PEER_W-1:0] rcv_ctl_peer;
   output wire [MDO_SCHED_W-1:0] rcv_ctl_sched;
   output wire [MDO_CTL_DATA_W-1:0] rcv_ctl_data;
+  output wire rcv_comm_rd_valid;
+  output wire [MDO_COMM_W-1:0] rcv_comm_rd_id;
+  input wire ldr_comm_rd_valid;
+  input wire [MDO_RANK_W-1:0] csr_comm_rd_size;
+  input wire [MDO_RANKMAP_W-1:0] csr_comm_rd_base;
+  output wire rcv_rankmap_rd_valid;
+  output wire [MDO_RANKMAP_W-1:0] rcv_rankmap_rd_index;
+  input wire ldr_rankmap_rd_valid;
+  input wire [MDO_PEER_W-1:0] csr_rankmap_rd_peer;
   output wire rcv_rd_valid;
   input wire xp_rcv_rd_ready;
   output wire [MDO_PEER_W-1:0] rcv_rd_peer;
@@ -205,17 +223,10 @@ module mdo_recv (
   localparam SW_SPEER = 54;
   localparam SW_SSLOT = 176;
   localparam SW_SGEN = 188;
-  localparam SLOT_WORD_W = 249;
-
-  // transfer words read by the piece sequencer
-  localparam DESC_WORD_W = MDO_SCHED_W + 1 + MDO_FMT_W + MDO_ROP_W + 1 + 2 * MDO_ADDR_W;
-  localparam XFER_WORD_W = MDO_ADDR_W + MDO_LEN_W + MDO_PEER_W;
+  localparam SLOT_WORD_W = 330;
 
   localparam KEY_W = MDO_PEER_W + MDO_SLOT_W + MDO_GEN_W;
   localparam INDEX_W = 2 + KEY_W + MDO_SLOT_W + MDO_GEN_W + 3;
-  localparam CTL_W = MDO_PEER_W + MDO_SCHED_W + 256;
-  localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
-  localparam UNPOST_W = MDO_SLOT_W + MDO_GEN_W;
   localparam FENCE_W = MDO_SLOT_W + MDO_GEN_W + 8;
   localparam DONE_W = MDO_SLOT_W + 1;
   localparam READ_W = MDO_SLOT_W + 2 + MDO_CHUNK_W;
@@ -252,8 +263,6 @@ module mdo_recv (
   wire [MDO_VERTEX_W-1:0] dsc_vertex = dsp_rcv_desc[MDO_DSC_VERTEX_LSB+:MDO_VERTEX_W];
   wire [MDO_OPC_W-1:0] dsc_opcode = dsp_rcv_desc[MDO_DSC_OPCODE_LSB+:MDO_OPC_W];
   wire [MDO_FMT_W-1:0] dsc_format = dsp_rcv_desc[MDO_DSC_FORMAT_LSB+:MDO_FMT_W];
-  wire [MDO_ROP_W-1:0] dsc_operator = dsp_rcv_desc[MDO_DSC_OPERATOR_LSB+:MDO_ROP_W];
-  wire dsc_saturate = dsp_rcv_desc[MDO_DSC_SATURATE_BIT];
   wire dsc_any_source = dsp_rcv_desc[MDO_DSC_ANY_SOURCE_BIT];
   wire dsc_any_tag = dsp_rcv_desc[MDO_DSC_ANY_TAG_BIT];
   wire [MDO_COMM_W-1:0] dsc_comm = dsp_rcv_desc[MDO_DSC_COMM_LSB+:MDO_COMM_W];
@@ -262,10 +271,7 @@ module mdo_recv (
   wire [MDO_PEER_W-1:0] dsc_peer = dsp_rcv_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W];
   wire [MDO_TAG_W-1:0] dsc_tag = dsp_rcv_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W];
   wire [MDO_LEN_W-1:0] dsc_length = dsp_rcv_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W];
-  wire [MDO_ADDR_W-1:0] dsc_addr_a = dsp_rcv_desc[MDO_DSC_ADDR_A_LSB+:MDO_ADDR_W];
-  wire [MDO_ADDR_W-1:0] dsc_addr_b = dsp_rcv_desc[MDO_DSC_ADDR_B_LSB+:MDO_ADDR_W];
   wire dsc_reduce = (dsc_opcode == MDO_OPC_RECV_REDUCE);
-  wire dsc_wild = dsc_any_source | dsc_any_tag;
 
   // Queues into the slot pipeline
 
@@ -276,6 +282,8 @@ module mdo_recv (
   wire [MDO_PEER_W-1:0] start_peer;
   wire [MDO_SLOT_W-1:0] start_send_slot;
   wire [MDO_GEN_W-1:0] start_send_gen;
+  wire [MDO_RANK_W-1:0] start_src_rank;
+  wire [MDO_TAG_W-1:0] start_tag;
   wire [MDO_RANK_W-1:0] start_dst_rank;
   wire [MDO_LEN_W-1:0] start_length;
   wire [MDO_ADDR_W-1:0] start_addr;
@@ -391,6 +399,8 @@ module mdo_recv (
       .start_peer(start_peer),
       .start_send_slot(start_send_slot),
       .start_send_gen(start_send_gen),
+      .start_src_rank(start_src_rank),
+      .start_tag(start_tag),
       .start_dst_rank(start_dst_rank),
       .start_length(start_length),
       .start_addr(start_addr),
@@ -489,19 +499,17 @@ module mdo_recv (
   wire index_room = (index_count <= 3'd2);
 
   // unpost fence
-  reg [7:0] match_count_q;
-  reg [7:0] decision_count_q;
-  wire fence_valid;
+  wire [7:0] match_count;
+  wire [7:0] decision_count;
   wire [FENCE_W-1:0] fence_word;
-  wire [7:0] fence_wait = fence_word[7:0] - decision_count_q;
-  wire fence_due = fence_valid & (fence_wait == 8'd0 | fence_wait[7]);
+  wire fence_due;
   wire fence_ready;
 
   // pacing of bitmap picks, which lag their updates by two cycles
   reg [1:0] post_hold_q;
   reg [1:0] drain_hold_q;
-  reg [MDO_SLOT_W-1:0] sweep_index_q;
-  wire sweeping = |abt_aborting;
+  wire walk_valid;
+  wire [MDO_SLOT_W-1:0] walk_slot;
 
   // post register toward the matcher
   reg post_valid_q;
@@ -513,8 +521,10 @@ module mdo_recv (
   wire [MDO_SLOT_W-1:0] end_slot;
   wire [MDO_SLOT_W-1:0] end_issued;
 
-  wire post_slot_ok = free_pick_valid & (post_hold_q == 2'd0) & ~post_valid_q;
-  wire wild_back = ready_all & dsp_rcv_valid & dsc_wild & ~back_from_s1;
+  // An ANY_SOURCE post reads its communicator's size and rank map base in
+  // the cycle of its grant, on the loader's port when the loader leaves it free.
+  wire post_slot_ok = free_pick_valid & (post_hold_q == 2'd0) & ~post_valid_q &
+      (~dsc_any_source | ~ldr_comm_rd_valid);
 
   // choose the operation of this cycle
   reg grant_post_done;
@@ -558,11 +568,11 @@ module mdo_recv (
       grant_end = 1'b1;
     end else if (fence_due) begin
       grant_unposted = 1'b1;
-    end else if (ready_all & dsp_rcv_valid & ~dsc_wild & post_slot_ok) begin
+    end else if (ready_all & dsp_rcv_valid & post_slot_ok) begin
       grant_post = 1'b1;
     end else if (owe_pick_valid & (drain_hold_q == 2'd0) & ctl_room & index_room) begin
       grant_drain = 1'b1;
-    end else if (sweeping) begin
+    end else if (walk_valid) begin
       grant_sweep = 1'b1;
     end
   end
@@ -575,12 +585,14 @@ module mdo_recv (
   assign end_ready = grant_end;
   assign fence_ready = grant_unposted;
   assign post_take = grant_post;
-  assign rcv_dsp_ready = grant_post | wild_back;
+  assign rcv_dsp_ready = grant_post;
+  assign rcv_comm_rd_valid = grant_post & dsc_any_source;
+  assign rcv_comm_rd_id = dsc_comm;
 
   always @(*) begin
     op_valid_s0 = 1'b1;
     op_s0 = OP_SWEEP;
-    slot_s0 = sweep_index_q;
+    slot_s0 = walk_slot;
     if (init_active_q) begin
       op_s0   = OP_INIT;
       slot_s0 = init_index_q;
@@ -639,6 +651,10 @@ module mdo_recv (
   reg [MDO_RANK_W-1:0] pay_dst_s1;
   reg [MDO_SLOT_W-1:0] pay_issued_s1;
   reg [MDO_ADDR_W-1:0] start_addr_s1;
+  reg pay_any_source_s1;
+  reg pay_any_tag_s1;
+  reg [MDO_RANK_W-1:0] pay_src_s1;
+  reg [MDO_TAG_W-1:0] pay_tag_start_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -679,6 +695,10 @@ module mdo_recv (
     pay_dst_s1 <= grant_start ? start_dst_rank : dsc_local_rank;
     pay_issued_s1 <= end_issued;
     start_addr_s1 <= start_addr;
+    pay_any_source_s1 <= dsc_any_source;
+    pay_any_tag_s1 <= dsc_any_tag;
+    pay_src_s1 <= start_src_rank;
+    pay_tag_start_s1 <= start_tag;
   end
 
   // Stage 1: update the slot word
@@ -709,12 +729,15 @@ module mdo_recv (
   wire do_retire;
   wire do_unpost;
   wire do_ctl;
+  wire do_withdraw;
   wire do_xfer_write;
   wire owe_set_s1;
   wire owe_clear_s1;
   wire issue_set_s1;
   wire [255:0] ctl_data_s1;
   wire [MDO_PEER_W-1:0] ctl_peer_s1;
+  wire ctl_lookup_s1;
+  wire [MDO_RANKMAP_W-1:0] ctl_index_s1;
 
   mdo_recv_update u_update (
       .op_s1(op_s1),
@@ -738,6 +761,12 @@ module mdo_recv (
       .pay_send_gen_s1(pay_send_gen_s1),
       .pay_dst_s1(pay_dst_s1),
       .pay_issued_s1(pay_issued_s1),
+      .pay_any_source_s1(pay_any_source_s1),
+      .pay_any_tag_s1(pay_any_tag_s1),
+      .pay_size_s1(csr_comm_rd_size),
+      .pay_base_s1(csr_comm_rd_base),
+      .pay_src_s1(pay_src_s1),
+      .pay_tag_start_s1(pay_tag_start_s1),
       .unpost_in_ready(unpost_in_ready),
       .index_count(index_count),
       .word_new_s1(word_new_s1),
@@ -753,12 +782,15 @@ module mdo_recv (
       .do_retire(do_retire),
       .do_unpost(do_unpost),
       .do_ctl(do_ctl),
+      .do_withdraw(do_withdraw),
       .do_xfer_write(do_xfer_write),
       .owe_set_s1(owe_set_s1),
       .owe_clear_s1(owe_clear_s1),
       .issue_set_s1(issue_set_s1),
       .ctl_data_s1(ctl_data_s1),
-      .ctl_peer_s1(ctl_peer_s1)
+      .ctl_peer_s1(ctl_peer_s1),
+      .ctl_lookup_s1(ctl_lookup_s1),
+      .ctl_index_s1(ctl_index_s1)
   );
 
   wire s1_live = op_valid_s1;
@@ -768,6 +800,25 @@ module mdo_recv (
     free_set_s1 = s1_live & do_free;
     free_set_slot_s1 = slot_s1;
   end
+
+  // Slot lists per schedule, which an abort walks in place of all slots
+
+  mdo_recv_list u_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .list_read_valid_s0(op_valid_s0),
+      .list_read_slot_s0(slot_s0),
+      .list_valid_s1(op_valid_s1),
+      .list_slot_s1(slot_s1),
+      .list_append_s1(op_s1 == OP_POST),
+      .list_append_sched_s1(pay_sched_s1),
+      .list_remove_s1(do_free),
+      .list_remove_sched_s1(old_sched),
+      .list_visit_s1(op_s1 == OP_SWEEP),
+      .abt_aborting(abt_aborting),
+      .walk_valid(walk_valid),
+      .walk_slot(walk_slot)
+  );
 
   mdo_recv_bitmap #(
       .RESET_ONES(0)
@@ -797,142 +848,75 @@ module mdo_recv (
       .map_any(issue_any)
   );
 
-  // Outgoing control messages
+  // Output queues
 
-  wire ctl_out_valid;
-  wire [CTL_W-1:0] ctl_out;
   wire ctl_in_ready;
   wire ctl_push = s1_live & do_ctl;
-
-  mdo_fifo #(
-      .WIDTH (CTL_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_ctl (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(ctl_push),
-      .fifo_in_ready(ctl_in_ready),
-      .fifo_in_data({ctl_peer_s1, old_sched, ctl_data_s1}),
-      .fifo_out_valid(ctl_out_valid),
-      .fifo_out_ready(xp_rcv_ctl_ready),
-      .fifo_out_data(ctl_out),
-      .fifo_count(ctl_count)
-  );
-
-  assign rcv_ctl_valid = ctl_out_valid;
-  assign rcv_ctl_peer  = ctl_out[CTL_W-1-:MDO_PEER_W];
-  assign rcv_ctl_sched = ctl_out[256+:MDO_SCHED_W];
-  assign rcv_ctl_data  = {{(MDO_CTL_DATA_W - 256) {1'b0}}, ctl_out[255:0]};
-
-  // Completions to the resolver
-
-  wire cpl_out_valid;
-  wire [CPL_W-1:0] cpl_out;
+  wire ctl_done;
   wire cpl_in_ready;
   wire cpl_push = s1_live & do_cpl;
-
-  mdo_fifo #(
-      .WIDTH (CPL_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_cpl (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(cpl_push),
-      .fifo_in_ready(cpl_in_ready),
-      .fifo_in_data({old_sched, word_s1[SW_VERTEX+:MDO_VERTEX_W]}),
-      .fifo_out_valid(cpl_out_valid),
-      .fifo_out_ready(rsv_rcv_cpl_ready),
-      .fifo_out_data(cpl_out),
-      .fifo_count(cpl_count)
-  );
-
-  assign rcv_cpl_valid  = cpl_out_valid;
-  assign rcv_cpl_sched  = cpl_out[CPL_W-1-:MDO_SCHED_W];
-  assign rcv_cpl_vertex = cpl_out[MDO_VERTEX_W-1:0];
-
-  // Started index updates
-
   wire index_in_ready;
   wire index_push = s1_live & (do_insert | do_delete | do_retire);
   wire [1:0] index_kind = do_insert ? IDX_INSERT : do_delete ? IDX_DELETE : IDX_RETIRE;
   wire [KEY_W-1:0] index_key_s1 = do_insert ? {pay_peer_s1, pay_send_slot_s1, pay_send_gen_s1} :
       {old_speer, old_send_slot, old_send_gen};
-
-  mdo_fifo #(
-      .WIDTH (INDEX_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_index (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(index_push),
-      .fifo_in_ready(index_in_ready),
-      .fifo_in_data({index_kind, index_key_s1, slot_s1, old_gen, pay_entry_s1}),
-      .fifo_out_valid(index_valid),
-      .fifo_out_ready(index_ready),
-      .fifo_out_data(index_word),
-      .fifo_count(index_count)
-  );
-
-  // Unposts and their fence behind earlier match requests
-
-  wire unpost_out_valid;
-  wire [UNPOST_W-1:0] unpost_out;
   wire unpost_push = s1_live & do_unpost;
-  wire fence_in_ready;
   wire [2:0] fence_count;
 
-  mdo_fifo #(
-      .WIDTH (UNPOST_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_unpost (
+  mdo_recv_out u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_in_valid(unpost_push),
-      .fifo_in_ready(unpost_in_ready),
-      .fifo_in_data({slot_s1, old_gen}),
-      .fifo_out_valid(unpost_out_valid),
-      .fifo_out_ready(rcv_unpost_valid & mat_unpost_ready),
-      .fifo_out_data(unpost_out),
-      .fifo_count(unpost_count)
+      .ctl_push(ctl_push),
+      .ctl_word({ctl_lookup_s1, ctl_index_s1, ctl_peer_s1, old_sched, ctl_data_s1}),
+      .ctl_in_ready(ctl_in_ready),
+      .ctl_count(ctl_count),
+      .rcv_ctl_valid(rcv_ctl_valid),
+      .xp_rcv_ctl_ready(xp_rcv_ctl_ready),
+      .rcv_ctl_peer(rcv_ctl_peer),
+      .rcv_ctl_sched(rcv_ctl_sched),
+      .rcv_ctl_data(rcv_ctl_data),
+      .ctl_done(ctl_done),
+      .withdraw_valid(s1_live & do_withdraw),
+      .withdraw_slot(slot_s1),
+      .withdraw_gen(old_gen),
+      .hold_valid(op_valid_s1 & (op_s1 == OP_START)),
+      .hold_slot(slot_s1),
+      .rcv_rankmap_rd_valid(rcv_rankmap_rd_valid),
+      .rcv_rankmap_rd_index(rcv_rankmap_rd_index),
+      .ldr_rankmap_rd_valid(ldr_rankmap_rd_valid),
+      .csr_rankmap_rd_peer(csr_rankmap_rd_peer),
+      .cpl_push(cpl_push),
+      .cpl_word({old_sched, word_s1[SW_VERTEX+:MDO_VERTEX_W]}),
+      .cpl_in_ready(cpl_in_ready),
+      .cpl_count(cpl_count),
+      .rcv_cpl_valid(rcv_cpl_valid),
+      .rsv_rcv_cpl_ready(rsv_rcv_cpl_ready),
+      .rcv_cpl_sched(rcv_cpl_sched),
+      .rcv_cpl_vertex(rcv_cpl_vertex),
+      .index_push(index_push),
+      .index_in_word({index_kind, index_key_s1, slot_s1, old_gen, pay_entry_s1}),
+      .index_in_ready(index_in_ready),
+      .index_count(index_count),
+      .index_valid(index_valid),
+      .index_ready(index_ready),
+      .index_word(index_word),
+      .unpost_push(unpost_push),
+      .unpost_word({slot_s1, old_gen}),
+      .unpost_in_ready(unpost_in_ready),
+      .unpost_count(unpost_count),
+      .rcv_unpost_valid(rcv_unpost_valid),
+      .mat_unpost_ready(mat_unpost_ready),
+      .rcv_unpost_slot(rcv_unpost_slot),
+      .rcv_match_valid(rcv_match_valid),
+      .mat_match_ready(mat_match_ready),
+      .mat_decision_valid(mat_decision_valid),
+      .fence_due(fence_due),
+      .fence_ready(fence_ready),
+      .fence_word(fence_word),
+      .fence_count(fence_count),
+      .match_count(match_count),
+      .decision_count(decision_count)
   );
-
-  assign rcv_unpost_valid = unpost_out_valid & fence_in_ready;
-  assign rcv_unpost_slot  = unpost_out[UNPOST_W-1-:MDO_SLOT_W];
-
-  // A decision for a match request taken before the unpost may still start
-  // the receive, so the slot is settled only after those decisions.
-  wire match_take = rcv_match_valid & mat_match_ready;
-  wire unpost_take = rcv_unpost_valid & mat_unpost_ready;
-
-  mdo_fifo #(
-      .WIDTH (FENCE_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_fence (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(unpost_take),
-      .fifo_in_ready(fence_in_ready),
-      .fifo_in_data({unpost_out, match_count_q + {7'd0, match_take}}),
-      .fifo_out_valid(fence_valid),
-      .fifo_out_ready(fence_ready),
-      .fifo_out_data(fence_word),
-      .fifo_count(fence_count)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      match_count_q <= 8'd0;
-      decision_count_q <= 8'd0;
-    end else begin
-      match_count_q <= match_count_q + {7'd0, match_take};
-      decision_count_q <= decision_count_q + {7'd0, mat_decision_valid};
-    end
-  end
 
   // Posts toward the matcher
 
@@ -941,13 +925,14 @@ module mdo_recv (
   reg [ MDO_COMM_W-1:0] post_comm_q;
   reg [ MDO_RANK_W-1:0] post_rank_q;
   reg [  MDO_TAG_W-1:0] post_tag_q;
+  reg                   post_any_source_q;
+  reg                   post_any_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       post_valid_q  <= 1'b0;
       post_hold_q   <= 2'd0;
       drain_hold_q  <= 2'd0;
-      sweep_index_q <= {MDO_SLOT_W{1'b0}};
     end else begin
       if (grant_post) begin
         post_valid_q <= 1'b1;
@@ -956,9 +941,6 @@ module mdo_recv (
       end
       post_hold_q  <= grant_post ? 2'd2 : (post_hold_q != 2'd0) ? post_hold_q - 2'd1 : 2'd0;
       drain_hold_q <= grant_drain ? 2'd3 : (drain_hold_q != 2'd0) ? drain_hold_q - 2'd1 : 2'd0;
-      if (grant_sweep) begin
-        sweep_index_q <= sweep_index_q + 1'b1;
-      end
     end
   end
 
@@ -969,6 +951,8 @@ module mdo_recv (
       post_comm_q  <= dsc_comm;
       post_rank_q  <= dsc_rank;
       post_tag_q   <= dsc_tag;
+      post_any_source_q <= dsc_any_source;
+      post_any_tag_q <= dsc_any_tag;
     end
   end
 
@@ -978,10 +962,8 @@ module mdo_recv (
   assign rcv_post_comm = post_comm_q;
   assign rcv_post_rank = post_rank_q;
   assign rcv_post_tag = post_tag_q;
-  // Wildcard receives are handed back before posting; only specific source
-  // and tag receives are taken.
-  assign rcv_post_any_source = 1'b0;
-  assign rcv_post_any_tag = 1'b0;
+  assign rcv_post_any_source = post_any_source_q;
+  assign rcv_post_any_tag = post_any_tag_q;
 
   // Hand-backs, aborts and counters
 
@@ -1005,13 +987,10 @@ module mdo_recv (
       abort_error_q <= MDO_ERR_NONE;
       stale_q <= 1'b0;
     end else begin
-      back_valid_q <= back_from_s1 | wild_back;
+      back_valid_q <= back_from_s1;
       if (back_from_s1) begin
         back_sched_q  <= old_sched;
         back_vertex_q <= word_s1[SW_VERTEX+:MDO_VERTEX_W];
-      end else begin
-        back_sched_q  <= dsc_sched;
-        back_vertex_q <= dsc_vertex;
       end
       abort_valid_q <= s1_live & do_abort;
       abort_sched_q <= old_sched;
@@ -1029,89 +1008,46 @@ module mdo_recv (
   assign rcv_cnt_stale = stale_q;
   assign rcv_cnt_unmatched = front_cnt_unmatched;
 
-  // Transfer words for the piece sequencer
-
-  wire issue_read;
-  wire [MDO_SLOT_W-1:0] issue_read_slot;
-  wire desc_write = grant_post;
-  wire xfer_write = s1_live & do_xfer_write;
-  wire issue_grant = issue_read & ~desc_write & ~xfer_write;
-  wire [DESC_WORD_W-1:0] desc_rdata;
-  wire [XFER_WORD_W-1:0] xfer_rdata;
-
-  mdo_ram_sp #(
-      .WIDTH (DESC_WORD_W),
-      .DEPTH (MDO_SLOT_COUNT),
-      .ADDR_W(MDO_SLOT_W)
-  ) u_desc (
-      .clk(clk),
-      .ram_en(desc_write | issue_grant),
-      .ram_we(desc_write),
-      .ram_addr(desc_write ? free_pick_slot : issue_read_slot),
-      .ram_wdata({
-        dsc_sched, dsc_reduce, dsc_format, dsc_operator, dsc_saturate, dsc_addr_a, dsc_addr_b
-      }),
-      .ram_rdata(desc_rdata)
-  );
-
-  mdo_ram_sp #(
-      .WIDTH (XFER_WORD_W),
-      .DEPTH (MDO_SLOT_COUNT),
-      .ADDR_W(MDO_SLOT_W)
-  ) u_xfer (
-      .clk(clk),
-      .ram_en(xfer_write | issue_grant),
-      .ram_we(xfer_write),
-      .ram_addr(xfer_write ? slot_s1 : issue_read_slot),
-      .ram_wdata({start_addr_s1, pay_length_s1, pay_peer_s1}),
-      .ram_rdata(xfer_rdata)
-  );
+  // Transfer words, piece sequencer and operand prefetch
 
   wire issue_active;
   wire [MDO_SCHED_W-1:0] issue_sched;
   wire issue_chunk_req;
-  wire issue_chunk_grant;
-  wire [MDO_SCHED_W-1:0] issue_chunk_sched;
-  wire [MDO_ADDR_W-1:0] issue_chunk_addr;
-  wire [MDO_PIECE_BYTES_W:0] issue_chunk_bytes;
   wire issue_free_valid;
-  wire [MDO_CHUNK_W-1:0] issue_free_id;
-  wire issue_free_next;
-  wire pf_lookup_wait;
-  wire pf_lookup_have;
-  wire [MDO_CHUNK_W-1:0] pf_lookup_id;
-  wire pf_consume;
-  wire pf_release;
-  wire pf_req_room;
-  wire pf_chunk_req;
-  wire pf_chunk_grant;
-  wire [MDO_SCHED_W-1:0] pf_chunk_sched;
-  wire [MDO_ADDR_W-1:0] pf_chunk_addr;
-  wire [MDO_PIECE_BYTES_W:0] pf_chunk_bytes;
   wire pf_free_valid;
-  wire [MDO_CHUNK_W-1:0] pf_free_id;
+  wire pf_req_room;
   wire [MDO_SCHED_COUNT-1:0] pf_busy;
 
-  mdo_recv_issue u_issue_seq (
+  mdo_recv_xfer u_xfer (
       .clk(clk),
       .rst_n(rst_n),
       .abt_aborting(abt_aborting),
-      .pick_valid(issue_pick_valid),
-      .pick_slot(issue_pick_slot),
-      .pick_take(issue_pick_take),
-      .sw_read(issue_read),
-      .sw_read_slot(issue_read_slot),
-      .sw_grant(issue_grant),
-      .sw_sched(desc_rdata[DESC_WORD_W-1-:MDO_SCHED_W]),
-      .sw_peer(xfer_rdata[MDO_PEER_W-1:0]),
-      .sw_reduce(desc_rdata[DESC_WORD_W-MDO_SCHED_W-1]),
-      .sw_format(desc_rdata[DESC_WORD_W-MDO_SCHED_W-2-:MDO_FMT_W]),
-      .sw_operator(desc_rdata[2*MDO_ADDR_W+1+:MDO_ROP_W]),
-      .sw_saturate(desc_rdata[2*MDO_ADDR_W]),
-      .sw_operand_addr(desc_rdata[MDO_ADDR_W+:MDO_ADDR_W]),
-      .sw_local_addr(desc_rdata[MDO_ADDR_W-1:0]),
-      .sw_remote_addr(xfer_rdata[XFER_WORD_W-1-:MDO_ADDR_W]),
-      .sw_length(xfer_rdata[MDO_PEER_W+:MDO_LEN_W]),
+      .xfer_post_valid(grant_post),
+      .xfer_post_slot(free_pick_slot),
+      .dsp_rcv_desc(dsp_rcv_desc),
+      .xfer_write(s1_live & do_xfer_write),
+      .xfer_slot(slot_s1),
+      .xfer_addr(start_addr_s1),
+      .xfer_length(pay_length_s1),
+      .xfer_peer(pay_peer_s1),
+      .issue_pick_valid(issue_pick_valid),
+      .issue_pick_slot(issue_pick_slot),
+      .issue_pick_take(issue_pick_take),
+      .drop_valid(read_drop_s1),
+      .drop_chunk(pay_chunk_s1),
+      .release_valid(free_set_s1),
+      .release_slot(free_set_slot_s1),
+      .end_valid(end_valid),
+      .end_ready(end_ready),
+      .end_slot(end_slot),
+      .end_issued(end_issued),
+      .issue_active(issue_active),
+      .issue_sched(issue_sched),
+      .issue_chunk_req(issue_chunk_req),
+      .issue_free_valid(issue_free_valid),
+      .pf_free_valid(pf_free_valid),
+      .pf_req_room(pf_req_room),
+      .pf_busy(pf_busy),
       .rcv_rd_valid(rcv_rd_valid),
       .xp_rcv_rd_ready(xp_rcv_rd_ready),
       .rcv_rd_peer(rcv_rd_peer),
@@ -1125,92 +1061,21 @@ module mdo_recv (
       .rcv_rd_format(rcv_rd_format),
       .rcv_rd_operator(rcv_rd_operator),
       .rcv_rd_saturate(rcv_rd_saturate),
-      .rcv_chunk_valid(issue_chunk_req),
-      .mov_chunk_ready(issue_chunk_grant),
+      .rcv_chunk_valid(rcv_chunk_valid),
+      .mov_chunk_ready(mov_chunk_ready),
       .mov_chunk_id(mov_chunk_id),
-      .rcv_chunk_sched(issue_chunk_sched),
-      .rcv_chunk_addr(issue_chunk_addr),
-      .rcv_chunk_bytes(issue_chunk_bytes),
-      .rcv_chunk_free_valid(issue_free_valid),
-      .rcv_chunk_free_id(issue_free_id),
-      .chunk_free_next(issue_free_next),
-      .drop_valid(read_drop_s1),
-      .drop_chunk(pay_chunk_s1),
-      .pf_lookup_wait(pf_lookup_wait),
-      .pf_lookup_have(pf_lookup_have),
-      .pf_lookup_id(pf_lookup_id),
-      .pf_consume(pf_consume),
-      .pf_release(pf_release),
-      .end_valid(end_valid),
-      .end_ready(end_ready),
-      .end_slot(end_slot),
-      .end_issued(end_issued),
-      .issue_active(issue_active),
-      .issue_sched(issue_sched)
+      .rcv_chunk_sched(rcv_chunk_sched),
+      .rcv_chunk_addr(rcv_chunk_addr),
+      .rcv_chunk_bytes(rcv_chunk_bytes),
+      .rcv_chunk_free_valid(rcv_chunk_free_valid),
+      .rcv_chunk_free_id(rcv_chunk_free_id)
   );
-
-  // Operand prefetch of reduce receives at post
-
-  mdo_recv_prefetch u_prefetch (
-      .clk(clk),
-      .rst_n(rst_n),
-      .abt_aborting(abt_aborting),
-      .pf_req_valid(grant_post & dsc_reduce),
-      .pf_req_room(pf_req_room),
-      .pf_req_slot(free_pick_slot),
-      .pf_req_sched(dsc_sched),
-      .pf_req_operand_addr(dsc_addr_a),
-      .pf_req_local_addr(dsc_addr_b),
-      .pf_req_length(dsc_length),
-      .pf_chunk_req(pf_chunk_req),
-      .pf_chunk_grant(pf_chunk_grant),
-      .pf_chunk_sched(pf_chunk_sched),
-      .pf_chunk_addr(pf_chunk_addr),
-      .pf_chunk_bytes(pf_chunk_bytes),
-      .mov_chunk_id(mov_chunk_id),
-      .pf_lookup_slot(issue_read_slot),
-      .pf_lookup_wait(pf_lookup_wait),
-      .pf_lookup_have(pf_lookup_have),
-      .pf_lookup_id(pf_lookup_id),
-      .pf_consume(pf_consume),
-      .pf_release_a_valid(pf_release),
-      .pf_release_a_slot(issue_read_slot),
-      .pf_release_b_valid(free_set_s1),
-      .pf_release_b_slot(free_set_slot_s1),
-      .pf_free_hold(issue_free_next),
-      .pf_free_valid(pf_free_valid),
-      .pf_free_id(pf_free_id),
-      .pf_busy(pf_busy)
-  );
-
-  // Share the chunk port: a request keeps the port until it is taken.
-  reg  chunk_owner_q;
-  reg  chunk_locked_q;
-  wire chunk_owner = chunk_locked_q ? chunk_owner_q : ~issue_chunk_req & pf_chunk_req;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chunk_locked_q <= 1'b0;
-      chunk_owner_q  <= 1'b0;
-    end else begin
-      chunk_locked_q <= rcv_chunk_valid & ~mov_chunk_ready;
-      chunk_owner_q  <= chunk_owner;
-    end
-  end
-
-  assign rcv_chunk_valid = chunk_owner ? pf_chunk_req : issue_chunk_req;
-  assign rcv_chunk_sched = chunk_owner ? pf_chunk_sched : issue_chunk_sched;
-  assign rcv_chunk_addr = chunk_owner ? pf_chunk_addr : issue_chunk_addr;
-  assign rcv_chunk_bytes = chunk_owner ? pf_chunk_bytes : issue_chunk_bytes;
-  assign issue_chunk_grant = ~chunk_owner & mov_chunk_ready;
-  assign pf_chunk_grant = chunk_owner & mov_chunk_ready;
-  assign rcv_chunk_free_valid = issue_free_valid | pf_free_valid;
-  assign rcv_chunk_free_id = issue_free_valid ? issue_free_id : pf_free_id;
 
   // Per-schedule holdings: slots, queued messages and completions
 
   reg [MDO_SLOT_W:0] held_q[0:MDO_SCHED_COUNT-1];
-  wire ctl_pop = rcv_ctl_valid & xp_rcv_ctl_ready;
+  // a withdrawn message leaves the count as if it had been sent
+  wire ctl_pop = ctl_done;
   wire cpl_pop = rcv_cpl_valid & rsv_rcv_cpl_ready;
   reg [MDO_SCHED_COUNT-1:0] busy;
   integer s;
@@ -1245,6 +1110,7 @@ module mdo_recv (
   wire unused_recv = (|read_count) | (|write_count) | (|fullq_count) | read_in_ready |
       write_in_ready | fullq_in_ready | ctl_in_ready | cpl_in_ready | index_in_ready |
       (|unpost_count) | (|fence_count) | free_any | owe_any | issue_any | front_busy |
-      (|dsc_opcode[0]) | pf_req_room | (|old_st);
+      (|dsc_opcode[0]) | pf_req_room | (|old_st) | issue_chunk_req | issue_free_valid | pf_free_valid |
+      (|match_count) | (|decision_count) | (|fence_word[7:0]);
 
 endmodule

@@ -26,6 +26,8 @@ module mdo_recv_front (
     start_peer,
     start_send_slot,
     start_send_gen,
+    start_src_rank,
+    start_tag,
     start_dst_rank,
     start_length,
     start_addr,
@@ -105,6 +107,8 @@ module mdo_recv_front (
   output wire [MDO_PEER_W-1:0] start_peer;
   output wire [MDO_SLOT_W-1:0] start_send_slot;
   output wire [MDO_GEN_W-1:0] start_send_gen;
+  output wire [MDO_RANK_W-1:0] start_src_rank;
+  output wire [MDO_TAG_W-1:0] start_tag;
   output wire [MDO_RANK_W-1:0] start_dst_rank;
   output wire [MDO_LEN_W-1:0] start_length;
   output wire [MDO_ADDR_W-1:0] start_addr;
@@ -146,6 +150,8 @@ module mdo_recv_front (
   reg [1:0] entry_state_q[0:ENTRY_COUNT-1];
   reg [2:0] entry_timer_q[0:ENTRY_COUNT-1];
   reg [KEY_W-1:0] entry_key_q[0:ENTRY_COUNT-1];
+  reg [MDO_RANK_W-1:0] entry_src_q[0:ENTRY_COUNT-1];
+  reg [MDO_TAG_W-1:0] entry_tag_q[0:ENTRY_COUNT-1];
   reg [MDO_RANK_W-1:0] entry_dst_q[0:ENTRY_COUNT-1];
   reg [MDO_LEN_W-1:0] entry_length_q[0:ENTRY_COUNT-1];
   reg [MDO_ADDR_W-1:0] entry_addr_q[0:ENTRY_COUNT-1];
@@ -331,6 +337,8 @@ module mdo_recv_front (
   assign start_slot = start_out[START_W-1-:MDO_SLOT_W];
   assign start_entry = start_out[ENTRY_W-1:0];
   assign {start_peer, start_send_slot, start_send_gen} = entry_key_q[start_entry];
+  assign start_src_rank = entry_src_q[start_entry];
+  assign start_tag = entry_tag_q[start_entry];
   assign start_dst_rank = entry_dst_q[start_entry];
   assign start_length = entry_length_q[start_entry];
   assign start_addr = entry_addr_q[start_entry];
@@ -395,6 +403,8 @@ module mdo_recv_front (
   always @(posedge clk) begin
     if (look_pass) begin
       entry_key_q[free_entry] <= look_key;
+      entry_src_q[free_entry] <= look_src;
+      entry_tag_q[free_entry] <= look_tag;
       entry_dst_q[free_entry] <= look_dst;
       entry_length_q[free_entry] <= look_length;
       entry_addr_q[free_entry] <= look_addr;

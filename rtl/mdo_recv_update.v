@@ -22,6 +22,12 @@ module mdo_recv_update (
     pay_send_gen_s1,
     pay_dst_s1,
     pay_issued_s1,
+    pay_any_source_s1,
+    pay_any_tag_s1,
+    pay_size_s1,
+    pay_base_s1,
+    pay_src_s1,
+    pay_tag_start_s1,
     unpost_in_ready,
     index_count,
     word_new_s1,
@@ -37,12 +43,15 @@ module mdo_recv_update (
     do_retire,
     do_unpost,
     do_ctl,
+    do_withdraw,
     do_xfer_write,
     owe_set_s1,
     owe_clear_s1,
     issue_set_s1,
     ctl_data_s1,
-    ctl_peer_s1
+    ctl_peer_s1,
+    ctl_lookup_s1,
+    ctl_index_s1
 );
 
   `include "mdo_limits.vh"
@@ -56,6 +65,7 @@ module mdo_recv_update (
   localparam ST_UNPOSTING = 3'd3;
   localparam ST_STARTED = 3'd4;
   localparam ST_FINWAIT = 3'd5;
+  localparam ST_CLOSING = 3'd6;
 
   // pending message of a slot
   localparam OWE_NONE = 2'd0;
@@ -99,7 +109,15 @@ module mdo_recv_update (
   localparam SW_RDONE = 213;
   localparam SW_WDONE = 225;
   localparam SW_FWD = 237;
-  localparam SLOT_WORD_W = 249;
+  localparam SW_ANY_SOURCE = 249;
+  localparam SW_ANY_TAG = 250;
+  localparam SW_WALK = 251;
+  localparam SW_SIZE = 252;
+  localparam SW_BASE = 268;
+  localparam SW_COPY = 282;
+  localparam SW_CANCEL = 298;
+  localparam SW_LOCAL = 314;
+  localparam SLOT_WORD_W = 330;
 
   input wire [3:0] op_s1;
   input wire [MDO_SLOT_W-1:0] slot_s1;
@@ -122,6 +140,12 @@ module mdo_recv_update (
   input wire [MDO_GEN_W-1:0] pay_send_gen_s1;
   input wire [MDO_RANK_W-1:0] pay_dst_s1;
   input wire [MDO_SLOT_W-1:0] pay_issued_s1;
+  input wire pay_any_source_s1;
+  input wire pay_any_tag_s1;
+  input wire [MDO_RANK_W-1:0] pay_size_s1;
+  input wire [MDO_RANKMAP_W-1:0] pay_base_s1;
+  input wire [MDO_RANK_W-1:0] pay_src_s1;
+  input wire [MDO_TAG_W-1:0] pay_tag_start_s1;
   input wire unpost_in_ready;
   input wire [2:0] index_count;
   output reg [SLOT_WORD_W-1:0] word_new_s1;
@@ -137,12 +161,33 @@ module mdo_recv_update (
   output reg do_retire;
   output reg do_unpost;
   output reg do_ctl;
+  output reg do_withdraw;
   output reg do_xfer_write;
   output reg owe_set_s1;
   output reg owe_clear_s1;
   output reg issue_set_s1;
   output reg [255:0] ctl_data_s1;
   output reg [MDO_PEER_W-1:0] ctl_peer_s1;
+  output reg ctl_lookup_s1;
+  output reg [MDO_RANKMAP_W-1:0] ctl_index_s1;
+
+  // first rank at or above a rank that is neither of two skipped ranks
+  function [MDO_RANK_W-1:0] rank_past;
+    input [MDO_RANK_W-1:0] rank;
+    input [MDO_RANK_W-1:0] skip_a;
+    input [MDO_RANK_W-1:0] skip_b;
+    reg [MDO_RANK_W-1:0] next;
+    begin
+      next = rank;
+      if ((next == skip_a) || (next == skip_b)) begin
+        next = next + 1'b1;
+      end
+      if ((next == skip_a) || (next == skip_b)) begin
+        next = next + 1'b1;
+      end
+      rank_past = next;
+    end
+  endfunction
 
   wire [2:0] old_st = word_s1[SW_ST+:3];
   wire [1:0] old_owe = word_s1[SW_OWE+:2];
@@ -155,6 +200,25 @@ module mdo_recv_update (
   wire [MDO_GEN_W-1:0] old_send_gen = word_s1[SW_SGEN+:MDO_GEN_W];
   wire [MDO_PEER_W-1:0] old_speer = word_s1[SW_SPEER+:MDO_PEER_W];
   wire old_aborting = abt_aborting[old_sched];
+  wire old_any_source = word_s1[SW_ANY_SOURCE];
+  wire old_any_tag = word_s1[SW_ANY_TAG];
+  wire old_walk = word_s1[SW_WALK];
+  wire [MDO_RANK_W-1:0] old_size = word_s1[SW_SIZE+:MDO_RANK_W];
+  wire [MDO_RANKMAP_W-1:0] old_base = word_s1[SW_BASE+:MDO_RANKMAP_W];
+  wire [MDO_RANK_W-1:0] old_copy = word_s1[SW_COPY+:MDO_RANK_W];
+  wire [MDO_RANK_W-1:0] old_cancel = word_s1[SW_CANCEL+:MDO_RANK_W];
+  wire [MDO_RANK_W-1:0] old_local = word_s1[SW_LOCAL+:MDO_RANK_W];
+  wire [MDO_RANK_W-1:0] old_rank = word_s1[SW_RANK+:MDO_RANK_W];
+
+  // ANY_SOURCE copies go to every rank but the local one in ascending order,
+  // and the cancel walk covers the copies that left, [0, copy), less the
+  // rank in SW_RANK (the starting sender, or the local rank after an abort).
+  wire [MDO_RANK_W-1:0] first_copy = rank_past({MDO_RANK_W{1'b0}}, old_local, old_local);
+  wire [MDO_RANK_W-1:0] next_copy = rank_past(old_copy + 1'b1, old_local, old_local);
+  wire copies_left = (old_copy != first_copy);
+  wire [MDO_RANK_W-1:0] start_cancel = rank_past({MDO_RANK_W{1'b0}}, old_local, pay_src_s1);
+  wire [MDO_RANK_W-1:0] abort_cancel = first_copy;
+  wire [MDO_RANK_W-1:0] next_cancel = rank_past(old_cancel + 1'b1, old_local, old_rank);
 
   // A sender length above the receive length, or not a whole number of
   // elements of a reduce, moves no data and aborts the receiving schedule.
@@ -179,7 +243,11 @@ module mdo_recv_update (
   reg [MDO_SLOT_W-1:0] new_wdone;
   reg [MDO_SLOT_W-1:0] new_fwd;
   reg [1:0] ctl_kind;
+  reg ctl_walk;
   reg live_slot;
+  reg new_walk;
+  reg [MDO_RANK_W-1:0] new_copy;
+  reg [MDO_RANK_W-1:0] new_cancel;
 
   always @(*) begin
     word_new_s1 = word_s1;
@@ -191,6 +259,9 @@ module mdo_recv_update (
     new_rdone = word_s1[SW_RDONE+:MDO_SLOT_W];
     new_wdone = word_s1[SW_WDONE+:MDO_SLOT_W];
     new_fwd = word_s1[SW_FWD+:MDO_SLOT_W];
+    new_walk = old_walk;
+    new_copy = old_copy;
+    new_cancel = old_cancel;
     do_free = 1'b0;
     do_chunk_free = 1'b0;
     do_delete = 1'b0;
@@ -203,7 +274,9 @@ module mdo_recv_update (
     do_retire = 1'b0;
     do_unpost = 1'b0;
     do_ctl = 1'b0;
+    do_withdraw = 1'b0;
     ctl_kind = OWE_NONE;
+    ctl_walk = 1'b0;
     do_xfer_write = 1'b0;
     owe_set_s1 = 1'b0;
     owe_clear_s1 = 1'b0;
@@ -221,6 +294,9 @@ module mdo_recv_update (
         new_rdone = {MDO_SLOT_W{1'b0}};
         new_wdone = {MDO_SLOT_W{1'b0}};
         new_fwd = {MDO_SLOT_W{1'b0}};
+        new_walk = 1'b0;
+        new_copy = {MDO_RANK_W{1'b0}};
+        new_cancel = {MDO_RANK_W{1'b0}};
         live_slot = 1'b0;
       end
 
@@ -238,6 +314,14 @@ module mdo_recv_update (
         word_new_s1[SW_LENGTH+:MDO_LEN_W] = pay_length_s1;
         word_new_s1[SW_REDUCE] = pay_reduce_s1;
         word_new_s1[SW_FORMAT+:MDO_FMT_W] = pay_format_s1;
+        word_new_s1[SW_ANY_SOURCE] = pay_any_source_s1;
+        word_new_s1[SW_ANY_TAG] = pay_any_tag_s1;
+        word_new_s1[SW_SIZE+:MDO_RANK_W] = pay_size_s1;
+        word_new_s1[SW_BASE+:MDO_RANKMAP_W] = pay_base_s1;
+        word_new_s1[SW_LOCAL+:MDO_RANK_W] = pay_dst_s1;
+        new_walk = 1'b0;
+        new_copy = rank_past({MDO_RANK_W{1'b0}}, pay_dst_s1, pay_dst_s1);
+        new_cancel = {MDO_RANK_W{1'b0}};
         new_end = 1'b0;
         new_issued = {MDO_SLOT_W{1'b0}};
         new_rdone = {MDO_SLOT_W{1'b0}};
@@ -250,8 +334,9 @@ module mdo_recv_update (
         if (old_st == ST_POSTING) begin
           if (pay_ok_s1) begin
             new_st = ST_POSTED;
-            new_owe = OWE_RCV_RDY;
-            owe_set_s1 = 1'b1;
+            if (!old_any_source || (old_copy < old_size)) begin
+              new_owe = OWE_RCV_RDY;
+            end
           end else begin
             do_free = 1'b1;
             do_back = 1'b1;
@@ -262,10 +347,18 @@ module mdo_recv_update (
       OP_START: begin
         if ((old_st == ST_POSTED) || (old_st == ST_UNPOSTING)) begin
           new_st = ST_STARTED;
+          do_withdraw = 1'b1;
           if (old_owe == OWE_RCV_RDY) begin
             new_owe = OWE_NONE;
-            owe_clear_s1 = 1'b1;
           end
+
+          // cancel the copies that other ranks may have answered
+          if (old_any_source) begin
+            new_cancel = start_cancel;
+            new_walk   = (start_cancel < old_copy);
+          end
+          word_new_s1[SW_RANK+:MDO_RANK_W] = pay_src_s1;
+          word_new_s1[SW_TAG+:MDO_TAG_W] = pay_tag_start_s1;
           word_new_s1[SW_SPEER+:MDO_PEER_W] = pay_peer_s1;
           word_new_s1[SW_SSLOT+:MDO_SLOT_W] = pay_send_slot_s1;
           word_new_s1[SW_SGEN+:MDO_GEN_W] = pay_send_gen_s1;
@@ -290,9 +383,13 @@ module mdo_recv_update (
       OP_FIN_ACK: begin
         if ((old_st == ST_FINWAIT) && (old_owe == OWE_NONE) && (old_gen == pay_gen_s1) &&
             (old_send_slot == pay_send_slot_s1) && (old_send_gen == pay_send_gen_s1)) begin
-          do_free = 1'b1;
           do_delete = 1'b1;
           do_cpl = ~old_aborting;
+          if (old_walk) begin
+            new_st = ST_CLOSING;
+          end else begin
+            do_free = 1'b1;
+          end
         end else begin
           do_stale = 1'b1;
         end
@@ -331,12 +428,20 @@ module mdo_recv_update (
 
       OP_UNPOSTED: begin
         if ((old_st == ST_UNPOSTING) && (old_gen == pay_gen_s1)) begin
-          if (old_owe == OWE_RCV_RDY) begin
-            owe_clear_s1 = 1'b1;
+          if (old_any_source) begin
+            if (copies_left) begin
+              new_owe = OWE_NONE;
+              new_st = ST_CLOSING;
+              new_walk = 1'b1;
+              new_cancel = abort_cancel;
+              word_new_s1[SW_RANK+:MDO_RANK_W] = old_local;
+            end else begin
+              do_free = 1'b1;
+            end
+          end else if (old_owe == OWE_RCV_RDY) begin
             do_free = 1'b1;
           end else begin
             new_owe = OWE_CANCEL;
-            owe_set_s1 = 1'b1;
           end
         end
       end
@@ -346,13 +451,31 @@ module mdo_recv_update (
           do_ctl = 1'b1;
           ctl_kind = old_owe;
           new_owe = OWE_NONE;
-          owe_clear_s1 = 1'b1;
+          if ((old_owe == OWE_RCV_RDY) && old_any_source) begin
+            new_copy = next_copy;
+            if (next_copy < old_size) begin
+              new_owe = OWE_RCV_RDY;
+            end
+          end
           if (old_owe == OWE_CANCEL) begin
             do_free = 1'b1;
           end
           if ((old_owe == OWE_FIN) && old_aborting) begin
-            do_free   = 1'b1;
             do_delete = 1'b1;
+            if (old_walk) begin
+              new_st = ST_CLOSING;
+            end else begin
+              do_free = 1'b1;
+            end
+          end
+        end else if (old_walk) begin
+          do_ctl = 1'b1;
+          ctl_kind = OWE_CANCEL;
+          ctl_walk = 1'b1;
+          new_cancel = next_cancel;
+          if (next_cancel >= old_copy) begin
+            new_walk = 1'b0;
+            do_free = (old_st == ST_CLOSING);
           end
         end
       end
@@ -380,16 +503,27 @@ module mdo_recv_update (
         do_unpost = 1'b1;
       end
       if ((new_st == ST_FINWAIT) && (new_owe == OWE_NONE) && (index_count <= 3'd2)) begin
-        do_free   = 1'b1;
         do_delete = 1'b1;
+        if (new_walk) begin
+          new_st = ST_CLOSING;
+        end else begin
+          do_free = 1'b1;
+        end
       end
     end
 
     // free the slot and advance its reuse count
     if (do_free) begin
-      new_st  = ST_FREE;
-      new_owe = OWE_NONE;
-      new_gen = {old_gen[MDO_GEN_W-1:MDO_GEN_COUNT_W], old_gen[MDO_GEN_COUNT_W-1:0] + 1'b1};
+      new_st   = ST_FREE;
+      new_owe  = OWE_NONE;
+      new_walk = 1'b0;
+      new_gen  = {old_gen[MDO_GEN_W-1:MDO_GEN_COUNT_W], old_gen[MDO_GEN_COUNT_W-1:0] + 1'b1};
+    end
+
+    // the slot stays in the pending-work map while it owes any message
+    if (live_slot) begin
+      owe_set_s1   = (new_owe != OWE_NONE) | new_walk;
+      owe_clear_s1 = ~owe_set_s1;
     end
 
     word_new_s1[SW_ST+:3] = new_st;
@@ -400,21 +534,31 @@ module mdo_recv_update (
     word_new_s1[SW_RDONE+:MDO_SLOT_W] = new_rdone;
     word_new_s1[SW_WDONE+:MDO_SLOT_W] = new_wdone;
     word_new_s1[SW_FWD+:MDO_SLOT_W] = new_fwd;
+    word_new_s1[SW_WALK] = new_walk;
+    word_new_s1[SW_COPY+:MDO_RANK_W] = new_copy;
+    word_new_s1[SW_CANCEL+:MDO_RANK_W] = new_cancel;
   end
 
 
   always @(*) begin
     ctl_data_s1 = 256'd0;
     ctl_peer_s1 = word_s1[SW_PEER+:MDO_PEER_W];
+    ctl_lookup_s1 = 1'b0;
+    ctl_index_s1 = old_base + old_copy[MDO_RANKMAP_W-1:0];
     ctl_data_s1[MDO_MSG_RCV_SLOT_LSB+:MDO_SLOT_W] = slot_s1;
     ctl_data_s1[MDO_MSG_RCV_GEN_LSB+:MDO_GEN_W] = old_gen;
     case (ctl_kind)
       OWE_RCV_RDY: begin
         ctl_data_s1[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W] = MDO_MSG_RCV_RDY;
+        ctl_data_s1[MDO_MSG_WILDCARD_BIT] = old_any_source | old_any_tag;
+        ctl_data_s1[MDO_MSG_ANY_SOURCE_BIT] = old_any_source;
+        ctl_data_s1[MDO_MSG_ANY_TAG_BIT] = old_any_tag;
         ctl_data_s1[MDO_MSG_COMM_LSB+:MDO_COMM_W] = word_s1[SW_COMM+:MDO_COMM_W];
-        ctl_data_s1[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W] = word_s1[SW_RANK+:MDO_RANK_W];
+        ctl_data_s1[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W] = old_any_source ? old_copy : old_rank;
         ctl_data_s1[MDO_MSG_DST_RANK_LSB+:MDO_RANK_W] = word_s1[SW_DST+:MDO_RANK_W];
-        ctl_data_s1[MDO_MSG_TAG_LSB+:MDO_TAG_W] = word_s1[SW_TAG+:MDO_TAG_W];
+        ctl_data_s1[MDO_MSG_TAG_LSB+:MDO_TAG_W] = old_any_tag ? {MDO_TAG_W{1'b0}} :
+            word_s1[SW_TAG+:MDO_TAG_W];
+        ctl_lookup_s1 = old_any_source;
       end
       OWE_FIN: begin
         ctl_peer_s1 = old_speer;
@@ -428,6 +572,8 @@ module mdo_recv_update (
       end
       default: begin
         ctl_data_s1[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W] = MDO_MSG_RCV_CANCEL;
+        ctl_lookup_s1 = ctl_walk;
+        ctl_index_s1  = old_base + old_cancel[MDO_RANKMAP_W-1:0];
       end
     endcase
   end

@@ -312,9 +312,9 @@ class Rules:
     # "after": the decision removes a receive before the check; "none": no check
     duplicate_check: str = "before"
     ack_is_hint: bool = True
-    # Not a rule of the specification: a started ANY_SOURCE receive sends
-    # RCV_CANCEL to the other ranks that got a copy of its RCV_RDY
-    cancel_copies_on_start: bool = False
+    # A started ANY_SOURCE receive sends RCV_CANCEL to the other ranks that got
+    # a copy of its RCV_RDY
+    cancel_copies_on_start: bool = True
     # Slots and generations: an ACK naming a free or reused receive slot is dropped
     ack_generation_check: bool = False
 
@@ -518,7 +518,7 @@ class ProtocolEngine:
             entry.rdy_sent.add(peer)
         elif kind == FIN:
             if entry.aborting and self.rules.free_without_fin_ack:
-                self._free_recv(entry)
+                self._close_recv(entry)
         elif kind == RCV_CANCEL:
             if entry.state in ("cancelling", "closing") and not self.owes("r", slot, RCV_CANCEL):
                 self._free_recv(entry)
@@ -770,7 +770,8 @@ class ProtocolEngine:
             else:
                 self.events.append(("recv_complete", None, message.rcv_slot, message.rcv_gen, None))
             return
-        if entry.gen != message.rcv_gen:
+        if entry.gen != message.rcv_gen or (entry.aborting and entry.state == "closing"):
+            # An aborted receive held only for its RCV_CANCELs counts as freed
             self.counters[STALE] += 1
             self.events.append(("drop_stale", peer, message))
             return
@@ -780,6 +781,10 @@ class ProtocolEngine:
         if entry.source.key != (peer, message.snd_slot, message.snd_gen):
             self.errors.append(f"FIN_ACK {message} from a send other than {entry.source.key}")
         self.events.append(("recv_complete", entry.op.name, entry.slot, entry.gen, entry.source.key))
+        self._close_recv(entry)
+
+    def _close_recv(self, entry):
+        """Free a receive, or hold it until its owed RCV_CANCELs have left."""
         if self.owes("r", entry.slot, RCV_CANCEL):
             entry.state = "closing"
             return
@@ -833,7 +838,7 @@ class ProtocolEngine:
             else:
                 self._free_recv(entry)
         elif entry.state == "finwait" and not self.owes("r", slot, FIN) and self.rules.free_without_fin_ack:
-            self._free_recv(entry)
+            self._close_recv(entry)
 
     # Checks
 
@@ -1073,6 +1078,7 @@ class RecvUse:
         self.targets = set()
         self.fin = None
         self.cancelled = set()
+        self.fin_acked = False
         self.closed = False
 
 
@@ -1237,6 +1243,8 @@ class EngineScoreboard:
         use = self._recv_use(message)
         if use.fin is not None:
             self.error(f"{message} after the FIN of its receive")
+        if use.cancelled:
+            self.error(f"{message} after a RCV_CANCEL of its receive")
         if peer in use.targets:
             self.error(f"second {message} to peer {peer}")
         use.targets.add(peer)
@@ -1253,6 +1261,8 @@ class EngineScoreboard:
         use = self._recv_use(message)
         if use.fin is not None:
             self.error(f"second FIN {message}")
+        if peer in use.cancelled:
+            self.error(f"{message} to peer {peer}, which already got RCV_CANCEL")
         use.fin = (peer, message.snd_slot, message.snd_gen)
         announcement = self.announcements.get(use.fin)
         if announcement is None:
@@ -1291,16 +1301,30 @@ class EngineScoreboard:
 
     def _out_rcv_cancel(self, peer, message):
         use = self.recv_uses.get(message.recv_key)
-        if not self.aborts:
-            self.error(f"{message} without an abort")
         if use is None or peer not in use.targets:
             self.error(f"{message} to peer {peer}, which got no RCV_RDY of it")
             return
-        if use.fin is not None:
-            self.error(f"{message} after the FIN of its receive")
+        any_source = use.pattern is not None and use.pattern[1]
+        if not self.aborts and not any_source:
+            self.error(f"{message} of a receive without ANY_SOURCE and without an abort")
+        if peer in use.cancelled:
+            self.error(f"second {message} to peer {peer}")
+        if use.fin is not None and use.fin[0] == peer:
+            self.error(f"{message} to peer {peer}, whose send the receive started")
         use.cancelled.add(peer)
-        if use.cancelled >= use.targets:
-            use.closed = True
+        self._settle_recv(use)
+
+    def _settle_recv(self, use):
+        """A receive is closed by its FIN_ACK and a RCV_CANCEL to every other copy.
+
+        Without its FIN a receive is never closed here, because a RCV_CANCEL
+        of a start and one of an abort look alike until the FIN leaves.
+        """
+        if use.fin is None:
+            return
+        any_source = use.pattern is not None and use.pattern[1]
+        owed = use.targets - {use.fin[0]} - use.cancelled if any_source and self.rules.cancel_copies_on_start else set()
+        use.closed = use.fin_acked and not owed
 
     def read_request(self, wr):
         """An RDMA_READ work request."""
@@ -1343,10 +1367,11 @@ class EngineScoreboard:
                 use.fins.append(held)
         elif kind == FIN_ACK:
             use = self.recv_uses.get(message.recv_key)
-            if use is None or use.closed or use.fin is None:
+            if use is None or use.closed or use.fin_acked or use.fin is None:
                 self.stale += 1
             else:
-                use.closed = True
+                use.fin_acked = True
+                self._settle_recv(use)
         elif kind == RCV_CANCEL:
             self.holders.pop((peer, message.rcv_slot, message.rcv_gen), None)
 

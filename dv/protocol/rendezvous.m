@@ -1,13 +1,13 @@
 -- Rendezvous protocol, message level
 
 const
+  -- Set by run.sh for each configuration
+  SENDERS: 1;
   SEND_SLOTS: 2;
   RECV_SLOTS: 2;
   GENS: 4;
   TAGS: 2;
   CREDITS: 1;
-
-  -- Set by run.sh: 0 no abort, 1 slot abort and timeout
   ABORTS: 0;
 
   -- Protocol rules, each switchable to replay its counterexample
@@ -17,8 +17,11 @@ const
   RESTART_ON_FIN: true;
   CANCEL_POSTED_ON_ABORT: true;
   FREE_WITHOUT_FIN_ACK: true;
+  CANCEL_COPIES_ON_START: true;
 
 type
+  -- sending ranks; every receive belongs to the one receiving rank
+  Rank: scalarset(SENDERS);
   SSlot: scalarset(SEND_SLOTS);
   RSlot: scalarset(RECV_SLOTS);
   Gen: 0..GENS-1;
@@ -27,7 +30,7 @@ type
   Position: 0..RECV_SLOTS;
 
   SState: enum { S_FREE, S_UNMATCHED, S_MATCHED, S_DONE };
-  RState: enum { R_FREE, R_POSTED, R_STARTED, R_FINWAIT };
+  RState: enum { R_FREE, R_POSTED, R_STARTED, R_FINWAIT, R_CLOSING };
   Kind: enum { SND_RDY, ACK, FIN_ACK, RCV_RDY, FIN, RCV_CANCEL };
 
   Msg: record
@@ -62,28 +65,31 @@ type
     taken: boolean;
   end;
 
+  -- R_CLOSING: the receive has ended and waits only for its RCV_CANCELs to leave
   Recv: record
     state: RState;
     gen: Gen;
     tag: Tag;
+    src: Rank;
     any_tag: boolean;
     any_source: boolean;
+    speer: Rank;
     sslot: SSlot;
     sgen: Gen;
-    owe_rcv_rdy: boolean;
+    owe_rcv_rdy: array [Rank] of boolean;
+    owe_cancel: array [Rank] of boolean;
     owe_fin: boolean;
-    owe_cancel: boolean;
     aborting: boolean;
     orphan: boolean;
   end;
 
 var
-  snd: array [SSlot] of Send;
+  snd: array [Rank] of array [SSlot] of Send;
   rcv: array [RSlot] of Recv;
   order: array [0..RECV_SLOTS-1] of RSlot;
   posted: Position;
-  to_rcv: Channel;
-  to_snd: Channel;
+  to_rcv: array [Rank] of Channel;
+  to_snd: array [Rank] of Channel;
   closed: boolean;
 
 -- Channels
@@ -125,52 +131,69 @@ begin
   return pt = t;
 end;
 
-function recv_accepts(r: RSlot; t: Tag): boolean;
+function recv_accepts(r: RSlot; p: Rank; t: Tag): boolean;
 begin
+  if !rcv[r].any_source then
+    if rcv[r].src != p then return false; endif;
+  endif;
   if rcv[r].any_tag then return true; endif;
   return rcv[r].tag = t;
 end;
 
-function holds(r: RSlot; s: SSlot; g: Gen): boolean;
+function holds(r: RSlot; p: Rank; s: SSlot; g: Gen): boolean;
 begin
   if rcv[r].state = R_STARTED | rcv[r].state = R_FINWAIT then
-    return rcv[r].sslot = s & rcv[r].sgen = g;
+    return rcv[r].speer = p & rcv[r].sslot = s & rcv[r].sgen = g;
   endif;
   return false;
 end;
 
-function believes(s: SSlot; r: RSlot; g: Gen): boolean;
+function believes(p: Rank; s: SSlot; r: RSlot; g: Gen): boolean;
 begin
-  if snd[s].state = S_MATCHED then
-    return snd[s].rslot = r & snd[s].rgen = g;
+  if snd[p][s].state = S_MATCHED then
+    return snd[p][s].rslot = r & snd[p][s].rgen = g;
   endif;
   return false;
+end;
+
+-- A posted receive's RCV_RDY to rank p has left
+function rdy_sent(r: RSlot; p: Rank): boolean;
+begin
+  if rcv[r].owe_rcv_rdy[p] then return false; endif;
+  if rcv[r].any_source then return true; endif;
+  return rcv[r].src = p;
+end;
+
+function owes_any(r: RSlot): boolean;
+begin
+  if rcv[r].owe_fin then return true; endif;
+  return exists p: Rank do rcv[r].owe_rcv_rdy[p] | rcv[r].owe_cancel[p] endexists;
 end;
 
 -- Receiver started index
 
-function started(s: SSlot; g: Gen): boolean;
+function started(p: Rank; s: SSlot; g: Gen): boolean;
 begin
-  return exists r: RSlot do holds(r, s, g) endexists;
+  return exists r: RSlot do holds(r, p, s, g) endexists;
 end;
 
 -- Matcher
 
-function earliest(t: Tag): Position;
+function earliest(p: Rank; t: Tag): Position;
 begin
-  for p := 0 to RECV_SLOTS - 1 do
-    if p < posted then
-      if recv_accepts(order[p], t) then return p; endif;
+  for i := 0 to RECV_SLOTS - 1 do
+    if i < posted then
+      if recv_accepts(order[i], p, t) then return i; endif;
     endif;
   endfor;
   return RECV_SLOTS;
 end;
 
-procedure unpost_at(p: Position);
+procedure unpost_at(i: Position);
 begin
-  for i := 0 to RECV_SLOTS - 2 do
-    if i >= p & i + 1 < posted then
-      order[i] := order[i + 1];
+  for j := 0 to RECV_SLOTS - 2 do
+    if j >= i & j + 1 < posted then
+      order[j] := order[j + 1];
     endif;
   endfor;
   posted := posted - 1;
@@ -178,16 +201,16 @@ begin
 end;
 
 procedure unpost(r: RSlot);
-var p: Position;
+var i: Position;
 begin
-  p := RECV_SLOTS;
-  for i := 0 to RECV_SLOTS - 1 do
-    if i < posted then
-      if order[i] = r then p := i; endif;
+  i := RECV_SLOTS;
+  for j := 0 to RECV_SLOTS - 1 do
+    if j < posted then
+      if order[j] = r then i := j; endif;
     endif;
   endfor;
-  assert p < RECV_SLOTS "posted receive missing from the matcher";
-  unpost_at(p);
+  assert i < RECV_SLOTS "posted receive missing from the matcher";
+  unpost_at(i);
 end;
 
 -- Generation references, for the no-alias check at reuse
@@ -202,72 +225,96 @@ begin
   endswitch;
 end;
 
+-- A RCV_CANCEL in flight does not hold its generation, and neither does a
+-- send matched to the receive that it cancels. The RCV_CANCEL travels ahead of
+-- every message of a later use of the slot on its channel, so it can only
+-- restart sends that answered an earlier use.
+function cancel_in_flight(p: Rank; r: RSlot; g: Gen): boolean;
+begin
+  for i := 0 to CREDITS - 1 do
+    if i < to_snd[p].count then
+      if to_snd[p].entry[i].kind = RCV_CANCEL & to_snd[p].entry[i].rslot = r
+         & to_snd[p].entry[i].rgen = g then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
 function msg_names_recv(m: Msg; r: RSlot; g: Gen): boolean;
 begin
   switch m.kind
-  case ACK, FIN_ACK, RCV_RDY, FIN, RCV_CANCEL:
+  case ACK, FIN_ACK, RCV_RDY, FIN:
     return m.rslot = r & m.rgen = g;
   else
     return false;
   endswitch;
 end;
 
-function send_referenced(s: SSlot; g: Gen): boolean;
+function send_referenced(p: Rank; s: SSlot; g: Gen): boolean;
 begin
   for i := 0 to CREDITS - 1 do
-    if i < to_rcv.count then
-      if msg_names_send(to_rcv.entry[i], s, g) then return true; endif;
+    if i < to_rcv[p].count then
+      if msg_names_send(to_rcv[p].entry[i], s, g) then return true; endif;
     endif;
-    if i < to_snd.count then
-      if msg_names_send(to_snd.entry[i], s, g) then return true; endif;
+    if i < to_snd[p].count then
+      if msg_names_send(to_snd[p].entry[i], s, g) then return true; endif;
     endif;
   endfor;
-  return started(s, g);
+  return started(p, s, g);
 end;
 
 function recv_referenced(r: RSlot; g: Gen): boolean;
 begin
-  for i := 0 to CREDITS - 1 do
-    if i < to_rcv.count then
-      if msg_names_recv(to_rcv.entry[i], r, g) then return true; endif;
-    endif;
-    if i < to_snd.count then
-      if msg_names_recv(to_snd.entry[i], r, g) then return true; endif;
-    endif;
+  for p: Rank do
+    for i := 0 to CREDITS - 1 do
+      if i < to_rcv[p].count then
+        if msg_names_recv(to_rcv[p].entry[i], r, g) then return true; endif;
+      endif;
+      if i < to_snd[p].count then
+        if msg_names_recv(to_snd[p].entry[i], r, g) then return true; endif;
+      endif;
+    endfor;
   endfor;
-  return exists s: SSlot do
-    believes(s, r, g) | (snd[s].state = S_DONE & snd[s].rslot = r & snd[s].rgen = g)
-  endexists;
+  return exists p: Rank do exists s: SSlot do
+    (believes(p, s, r, g) & !cancel_in_flight(p, r, g))
+    | (snd[p][s].state = S_DONE & snd[p][s].rslot = r & snd[p][s].rgen = g)
+  endexists endexists;
 end;
 
 -- Slot reset
 
-procedure clear_send(s: SSlot);
+procedure clear_send(p: Rank; s: SSlot);
 begin
-  snd[s].state := S_FREE;
-  undefine snd[s].tag;
-  undefine snd[s].rslot;
-  undefine snd[s].rgen;
-  undefine snd[s].any_tag;
-  undefine snd[s].any_source;
-  snd[s].owe_snd_rdy := false;
-  snd[s].owe_ack := false;
-  snd[s].owe_fin_ack := false;
-  snd[s].aborting := false;
-  snd[s].taken := false;
+  snd[p][s].state := S_FREE;
+  undefine snd[p][s].tag;
+  undefine snd[p][s].rslot;
+  undefine snd[p][s].rgen;
+  undefine snd[p][s].any_tag;
+  undefine snd[p][s].any_source;
+  snd[p][s].owe_snd_rdy := false;
+  snd[p][s].owe_ack := false;
+  snd[p][s].owe_fin_ack := false;
+  snd[p][s].aborting := false;
+  snd[p][s].taken := false;
 end;
 
 procedure clear_recv(r: RSlot);
 begin
   rcv[r].state := R_FREE;
   undefine rcv[r].tag;
+  undefine rcv[r].src;
   undefine rcv[r].any_tag;
   undefine rcv[r].any_source;
+  undefine rcv[r].speer;
   undefine rcv[r].sslot;
   undefine rcv[r].sgen;
-  rcv[r].owe_rcv_rdy := false;
+  for p: Rank do
+    rcv[r].owe_rcv_rdy[p] := false;
+    rcv[r].owe_cancel[p] := false;
+  endfor;
   rcv[r].owe_fin := false;
-  rcv[r].owe_cancel := false;
   rcv[r].aborting := false;
   rcv[r].orphan := false;
 end;
@@ -279,90 +326,108 @@ begin
   clear_recv(r);
 end;
 
--- Sender actions
-
-procedure forget_match(s: SSlot);
+-- Free an ended receive, or hold it until its RCV_CANCELs have left
+procedure close_recv(r: RSlot);
 begin
-  undefine snd[s].rslot;
-  undefine snd[s].rgen;
-  undefine snd[s].any_tag;
-  undefine snd[s].any_source;
-end;
-
--- Put a send back in the unmatched index and announce it again
-procedure restart(s: SSlot);
-begin
-  snd[s].state := S_UNMATCHED;
-  forget_match(s);
-  snd[s].owe_ack := false;
-  snd[s].owe_snd_rdy := !snd[s].aborting;
-end;
-
--- A wildcard RCV_RDY is answered by SND_RDY so the receiver's matcher chooses
-procedure answer(s: SSlot; r: RSlot; g: Gen; at: boolean; asrc: boolean);
-begin
-  snd[s].state := S_MATCHED;
-  snd[s].rslot := r;
-  snd[s].rgen := g;
-  snd[s].any_tag := at;
-  snd[s].any_source := asrc;
-  if at | asrc then
-    snd[s].owe_snd_rdy := true;
+  if owes_any(r) then
+    rcv[r].state := R_CLOSING;
   else
-    snd[s].owe_ack := true;
+    free_recv(r);
   endif;
 end;
 
-function can_answer(s: SSlot; at: boolean; t: Tag): boolean;
+-- Sender actions
+
+procedure forget_match(p: Rank; s: SSlot);
 begin
-  return snd[s].state = S_UNMATCHED & !snd[s].aborting & pattern_match(at, t, snd[s].tag);
+  undefine snd[p][s].rslot;
+  undefine snd[p][s].rgen;
+  undefine snd[p][s].any_tag;
+  undefine snd[p][s].any_source;
 end;
 
-function can_answer_msg(s: SSlot; m: Msg): boolean;
+-- Put a send back in the unmatched index and announce it again
+procedure restart(p: Rank; s: SSlot);
 begin
-  if snd[s].state != S_UNMATCHED | snd[s].aborting then return false; endif;
+  snd[p][s].state := S_UNMATCHED;
+  forget_match(p, s);
+  snd[p][s].owe_ack := false;
+  snd[p][s].owe_snd_rdy := !snd[p][s].aborting;
+end;
+
+-- A wildcard RCV_RDY is answered by SND_RDY so the receiver's matcher chooses
+procedure answer(p: Rank; s: SSlot; r: RSlot; g: Gen; at: boolean; asrc: boolean);
+begin
+  snd[p][s].state := S_MATCHED;
+  snd[p][s].rslot := r;
+  snd[p][s].rgen := g;
+  snd[p][s].any_tag := at;
+  snd[p][s].any_source := asrc;
+  if at | asrc then
+    snd[p][s].owe_snd_rdy := true;
+  else
+    snd[p][s].owe_ack := true;
+  endif;
+end;
+
+function can_answer(p: Rank; s: SSlot; at: boolean; t: Tag): boolean;
+begin
+  return snd[p][s].state = S_UNMATCHED & !snd[p][s].aborting & pattern_match(at, t, snd[p][s].tag);
+end;
+
+function can_answer_msg(p: Rank; s: SSlot; m: Msg): boolean;
+begin
+  if snd[p][s].state != S_UNMATCHED | snd[p][s].aborting then return false; endif;
   if m.any_tag then return true; endif;
-  return m.tag = snd[s].tag;
+  return m.tag = snd[p][s].tag;
 end;
-
 
 -- Free a send slot and advance its generation; receives reading it lose their peer
-procedure free_send(s: SSlot);
+procedure free_send(p: Rank; s: SSlot);
 var g: Gen;
 begin
-  g := snd[s].gen;
+  g := snd[p][s].gen;
   for r: RSlot do
-    if holds(r, s, g) & snd[s].state != S_DONE then
+    if holds(r, p, s, g) & snd[p][s].state != S_DONE then
       assert ABORTS = 1 "send freed while a receive still reads it";
       rcv[r].orphan := true;
     endif;
   endfor;
-  snd[s].gen := next_gen(g);
-  clear_send(s);
+  snd[p][s].gen := next_gen(g);
+  clear_send(p, s);
 end;
 
 -- Free a finished send once nothing is owed
-procedure free_if_done(s: SSlot);
+procedure free_if_done(p: Rank; s: SSlot);
 begin
-  if snd[s].state = S_DONE & !snd[s].owe_snd_rdy & !snd[s].owe_ack & !snd[s].owe_fin_ack then
-    free_send(s);
+  if snd[p][s].state = S_DONE & !snd[p][s].owe_snd_rdy & !snd[p][s].owe_ack
+     & !snd[p][s].owe_fin_ack then
+    free_send(p, s);
   endif;
 end;
 
 -- Receiver actions
 
-procedure start(r: RSlot; s: SSlot; g: Gen);
+procedure start(r: RSlot; p: Rank; s: SSlot; g: Gen);
 begin
   rcv[r].state := R_STARTED;
+  rcv[r].speer := p;
   rcv[r].sslot := s;
   rcv[r].sgen := g;
-  if CANCEL_RCV_RDY_ON_START then
-    rcv[r].owe_rcv_rdy := false;
-  endif;
+  for q: Rank do
+    -- ranks whose copy left may hold a send matched to this receive
+    if CANCEL_COPIES_ON_START & rcv[r].any_source & q != p & rdy_sent(r, q) then
+      rcv[r].owe_cancel[q] := true;
+    endif;
+    if CANCEL_RCV_RDY_ON_START then
+      rcv[r].owe_rcv_rdy[q] := false;
+    endif;
+  endfor;
 
   -- check the send still exists and was read by no other receive
-  if snd[s].gen = g & (snd[s].state = S_UNMATCHED | snd[s].state = S_MATCHED) & !snd[s].taken then
-    snd[s].taken := true;
+  if snd[p][s].gen = g & (snd[p][s].state = S_UNMATCHED | snd[p][s].state = S_MATCHED)
+     & !snd[p][s].taken then
+    snd[p][s].taken := true;
   else
     assert ABORTS = 1 "double match: send started by a second receive or after it finished";
     rcv[r].orphan := true;
@@ -370,21 +435,29 @@ begin
 end;
 
 -- SND_RDY and ACK take the same path; the ACK's receive slot is only a hint
-procedure announce(m: Msg);
-var p: Position;
+procedure announce(p: Rank; m: Msg);
+var i: Position;
 begin
-  if started(m.sslot, m.sgen) then return; endif;
-  p := earliest(m.tag);
-  if p = RECV_SLOTS then return; endif;
-  start(order[p], m.sslot, m.sgen);
-  unpost_at(p);
+  if started(p, m.sslot, m.sgen) then return; endif;
+  i := earliest(p, m.tag);
+  if i = RECV_SLOTS then return; endif;
+  start(order[i], p, m.sslot, m.sgen);
+  unpost_at(i);
 end;
 
 startstate "idle"
 begin
-  for s: SSlot do
-    snd[s].gen := 0;
-    clear_send(s);
+  for p: Rank do
+    for s: SSlot do
+      snd[p][s].gen := 0;
+      clear_send(p, s);
+    endfor;
+    to_rcv[p].count := 0;
+    to_snd[p].count := 0;
+    for i := 0 to CREDITS - 1 do
+      undefine to_rcv[p].entry[i];
+      undefine to_snd[p].entry[i];
+    endfor;
   endfor;
   for r: RSlot do
     rcv[r].gen := 0;
@@ -394,12 +467,6 @@ begin
     undefine order[i];
   endfor;
   posted := 0;
-  to_rcv.count := 0;
-  to_snd.count := 0;
-  for i := 0 to CREDITS - 1 do
-    undefine to_rcv.entry[i];
-    undefine to_snd.entry[i];
-  endfor;
   closed := false;
 end;
 
@@ -412,36 +479,61 @@ begin
   closed := true;
 end;
 
-ruleset s: SSlot; t: Tag do
+ruleset p: Rank; s: SSlot; t: Tag do
   rule "post send"
-    !closed & snd[s].state = S_FREE
+    !closed & snd[p][s].state = S_FREE
   ==>
   begin
-    if send_referenced(s, snd[s].gen) then
+    if send_referenced(p, s, snd[p][s].gen) then
       assert ABORTS = 1 "send generation reused while still named";
     else
-      snd[s].state := S_UNMATCHED;
-      snd[s].tag := t;
-      snd[s].owe_snd_rdy := true;
+      snd[p][s].state := S_UNMATCHED;
+      snd[p][s].tag := t;
+      snd[p][s].owe_snd_rdy := true;
     endif;
   end;
 endruleset;
 
-ruleset r: RSlot; t: Tag; at: boolean; asrc: boolean do
+procedure post_recv(r: RSlot; t: Tag; at: boolean);
+begin
+  rcv[r].state := R_POSTED;
+  rcv[r].any_tag := at;
+  if !at then rcv[r].tag := t; endif;
+  order[posted] := r;
+  posted := posted + 1;
+end;
+
+-- A receive from one rank, with a specific tag or ANY_TAG
+ruleset r: RSlot; t: Tag; at: boolean; p: Rank do
   rule "post receive"
-    !closed & rcv[r].state = R_FREE & (!at | (t = 0 & !asrc))
+    !closed & rcv[r].state = R_FREE & (!at | t = 0)
   ==>
   begin
     if recv_referenced(r, rcv[r].gen) then
       assert ABORTS = 1 "receive generation reused while still named";
     else
-      rcv[r].state := R_POSTED;
-      rcv[r].any_tag := at;
-      if !at then rcv[r].tag := t; endif;
-      rcv[r].any_source := asrc;
-      rcv[r].owe_rcv_rdy := true;
-      order[posted] := r;
-      posted := posted + 1;
+      post_recv(r, t, at);
+      rcv[r].src := p;
+      rcv[r].any_source := false;
+      rcv[r].owe_rcv_rdy[p] := true;
+    endif;
+  end;
+endruleset;
+
+-- An ANY_SOURCE receive sends a copy of its RCV_RDY to every rank
+ruleset r: RSlot; t: Tag do
+  rule "post ANY_SOURCE receive"
+    !closed & rcv[r].state = R_FREE
+  ==>
+  begin
+    if recv_referenced(r, rcv[r].gen) then
+      assert ABORTS = 1 "receive generation reused while still named";
+    else
+      post_recv(r, t, false);
+      rcv[r].any_source := true;
+      for p: Rank do
+        rcv[r].owe_rcv_rdy[p] := true;
+      endfor;
     endif;
   end;
 endruleset;
@@ -453,8 +545,9 @@ ruleset r: RSlot do
   ==>
   begin
     if !rcv[r].orphan then
-      assert snd[rcv[r].sslot].gen = rcv[r].sgen & snd[rcv[r].sslot].state != S_FREE
-             & snd[rcv[r].sslot].state != S_DONE "data read from a finished send";
+      assert snd[rcv[r].speer][rcv[r].sslot].gen = rcv[r].sgen
+             & snd[rcv[r].speer][rcv[r].sslot].state != S_FREE
+             & snd[rcv[r].speer][rcv[r].sslot].state != S_DONE "data read from a finished send";
     endif;
     rcv[r].state := R_FINWAIT;
     rcv[r].owe_fin := true;
@@ -463,61 +556,61 @@ endruleset;
 
 -- Sender pending work, drained in any order under control credit
 
-ruleset s: SSlot do
+ruleset p: Rank; s: SSlot do
   rule "send SND_RDY"
-    snd[s].owe_snd_rdy & to_rcv.count < CREDITS
+    snd[p][s].owe_snd_rdy & to_rcv[p].count < CREDITS
   ==>
   var m: Msg;
   begin
     undefine m;
     m.kind := SND_RDY;
     m.sslot := s;
-    m.sgen := snd[s].gen;
-    m.tag := snd[s].tag;
-    push(to_rcv, m);
-    snd[s].owe_snd_rdy := false;
-    free_if_done(s);
+    m.sgen := snd[p][s].gen;
+    m.tag := snd[p][s].tag;
+    push(to_rcv[p], m);
+    snd[p][s].owe_snd_rdy := false;
+    free_if_done(p, s);
   end;
 
   rule "send ACK"
-    snd[s].owe_ack & to_rcv.count < CREDITS
+    snd[p][s].owe_ack & to_rcv[p].count < CREDITS
   ==>
   var m: Msg;
   begin
     undefine m;
     m.kind := ACK;
     m.sslot := s;
-    m.sgen := snd[s].gen;
-    m.rslot := snd[s].rslot;
-    m.rgen := snd[s].rgen;
-    m.tag := snd[s].tag;
-    push(to_rcv, m);
-    snd[s].owe_ack := false;
-    free_if_done(s);
+    m.sgen := snd[p][s].gen;
+    m.rslot := snd[p][s].rslot;
+    m.rgen := snd[p][s].rgen;
+    m.tag := snd[p][s].tag;
+    push(to_rcv[p], m);
+    snd[p][s].owe_ack := false;
+    free_if_done(p, s);
   end;
 
   rule "send FIN_ACK"
-    snd[s].owe_fin_ack & to_rcv.count < CREDITS
+    snd[p][s].owe_fin_ack & to_rcv[p].count < CREDITS
   ==>
   var m: Msg;
   begin
     undefine m;
     m.kind := FIN_ACK;
     m.sslot := s;
-    m.sgen := snd[s].gen;
-    m.rslot := snd[s].rslot;
-    m.rgen := snd[s].rgen;
-    push(to_rcv, m);
-    snd[s].owe_fin_ack := false;
-    free_if_done(s);
+    m.sgen := snd[p][s].gen;
+    m.rslot := snd[p][s].rslot;
+    m.rgen := snd[p][s].rgen;
+    push(to_rcv[p], m);
+    snd[p][s].owe_fin_ack := false;
+    free_if_done(p, s);
   end;
 endruleset;
 
 -- Receiver pending work
 
-ruleset r: RSlot do
+ruleset r: RSlot; p: Rank do
   rule "send RCV_RDY"
-    rcv[r].owe_rcv_rdy & to_snd.count < CREDITS
+    rcv[r].owe_rcv_rdy[p] & to_snd[p].count < CREDITS
   ==>
   var m: Msg;
   begin
@@ -528,12 +621,30 @@ ruleset r: RSlot do
     m.any_tag := rcv[r].any_tag;
     m.any_source := rcv[r].any_source;
     if !rcv[r].any_tag then m.tag := rcv[r].tag; endif;
-    push(to_snd, m);
-    rcv[r].owe_rcv_rdy := false;
+    push(to_snd[p], m);
+    rcv[r].owe_rcv_rdy[p] := false;
   end;
 
+  rule "send RCV_CANCEL"
+    rcv[r].owe_cancel[p] & to_snd[p].count < CREDITS
+  ==>
+  var m: Msg;
+  begin
+    undefine m;
+    m.kind := RCV_CANCEL;
+    m.rslot := r;
+    m.rgen := rcv[r].gen;
+    push(to_snd[p], m);
+    rcv[r].owe_cancel[p] := false;
+    if rcv[r].state = R_CLOSING then
+      close_recv(r);
+    endif;
+  end;
+endruleset;
+
+ruleset r: RSlot do
   rule "send FIN"
-    rcv[r].owe_fin & to_snd.count < CREDITS
+    rcv[r].owe_fin & to_snd[rcv[r].speer].count < CREDITS
   ==>
   var m: Msg;
   begin
@@ -543,224 +654,219 @@ ruleset r: RSlot do
     m.sgen := rcv[r].sgen;
     m.rslot := r;
     m.rgen := rcv[r].gen;
-    push(to_snd, m);
+    push(to_snd[rcv[r].speer], m);
     rcv[r].owe_fin := false;
     if rcv[r].aborting & FREE_WITHOUT_FIN_ACK then
-      free_recv(r);
+      close_recv(r);
     endif;
-  end;
-
-  rule "send RCV_CANCEL"
-    rcv[r].owe_cancel & to_snd.count < CREDITS
-  ==>
-  var m: Msg;
-  begin
-    undefine m;
-    m.kind := RCV_CANCEL;
-    m.rslot := r;
-    m.rgen := rcv[r].gen;
-    push(to_snd, m);
-    rcv[r].owe_cancel := false;
-    free_recv(r);
   end;
 endruleset;
 
 -- Sender inbox
 
-ruleset c: SSlot do
+ruleset p: Rank; c: SSlot do
   rule "RCV_RDY answered"
-    head(to_snd, RCV_RDY)
-    & can_answer_msg(c, to_snd.entry[0])
+    head(to_snd[p], RCV_RDY)
+    & can_answer_msg(p, c, to_snd[p].entry[0])
   ==>
   var m: Msg;
   begin
-    m := to_snd.entry[0];
-    pop(to_snd);
-    assert ABORTS = 1 | !exists s: SSlot do believes(s, m.rslot, m.rgen) endexists
+    m := to_snd[p].entry[0];
+    pop(to_snd[p]);
+    assert ABORTS = 1 | !exists s: SSlot do believes(p, s, m.rslot, m.rgen) endexists
       "second RCV_RDY from one receive";
-    answer(c, m.rslot, m.rgen, m.any_tag, m.any_source);
+    answer(p, c, m.rslot, m.rgen, m.any_tag, m.any_source);
   end;
 endruleset;
 
-rule "RCV_RDY dropped"
-  head(to_snd, RCV_RDY)
-  & !exists c: SSlot do can_answer_msg(c, to_snd.entry[0]) endexists
-==>
-begin
-  pop(to_snd);
-end;
+ruleset p: Rank do
+  rule "RCV_RDY dropped"
+    head(to_snd[p], RCV_RDY)
+    & !exists c: SSlot do can_answer_msg(p, c, to_snd[p].entry[0]) endexists
+  ==>
+  begin
+    pop(to_snd[p]);
+  end;
+endruleset;
 
 -- FIN from receive R for send S. Sends that took R's request wrongly are
 -- restarted, and a request that S took but did not serve is answered again.
 
-function fin_live(m: Msg): boolean;
+function fin_live(p: Rank; m: Msg): boolean;
 begin
-  return snd[m.sslot].gen = m.sgen
-         & (snd[m.sslot].state = S_UNMATCHED | snd[m.sslot].state = S_MATCHED);
+  return snd[p][m.sslot].gen = m.sgen
+         & (snd[p][m.sslot].state = S_UNMATCHED | snd[p][m.sslot].state = S_MATCHED);
 end;
 
-function fin_reanswer(m: Msg): boolean;
+function fin_reanswer(p: Rank; m: Msg): boolean;
 begin
-  if !REANSWER_ON_FIN | !fin_live(m) then return false; endif;
-  if snd[m.sslot].state != S_MATCHED then return false; endif;
-  return !(snd[m.sslot].rslot = m.rslot & snd[m.sslot].rgen = m.rgen);
+  if !REANSWER_ON_FIN | !fin_live(p, m) then return false; endif;
+  if snd[p][m.sslot].state != S_MATCHED then return false; endif;
+  return !(snd[p][m.sslot].rslot = m.rslot & snd[p][m.sslot].rgen = m.rgen);
 end;
 
 -- Candidates for the re-answer, after the restarts of this FIN
-function fin_candidate(m: Msg; c: SSlot): boolean;
+function fin_candidate(p: Rank; m: Msg; c: SSlot): boolean;
 var s: SSlot;
 begin
   s := m.sslot;
-  if c = s | snd[c].aborting then return false; endif;
-  if !(snd[c].state = S_UNMATCHED | (RESTART_ON_FIN & believes(c, m.rslot, m.rgen))) then
+  if c = s | snd[p][c].aborting then return false; endif;
+  if !(snd[p][c].state = S_UNMATCHED | (RESTART_ON_FIN & believes(p, c, m.rslot, m.rgen))) then
     return false;
   endif;
-  return pattern_match(snd[s].any_tag, snd[s].tag, snd[c].tag);
+  return pattern_match(snd[p][s].any_tag, snd[p][s].tag, snd[p][c].tag);
 end;
 
-procedure take_fin(m: Msg);
+procedure take_fin(p: Rank; m: Msg);
 var s: SSlot;
 begin
   s := m.sslot;
 
   -- check the FIN is expected
-  if snd[s].gen = m.sgen then
-    assert snd[s].state != S_FREE | ABORTS = 1 "FIN for a free send slot at its own generation";
-    assert snd[s].state != S_DONE | ABORTS = 1 "second FIN for one send";
+  if snd[p][s].gen = m.sgen then
+    assert snd[p][s].state != S_FREE | ABORTS = 1 "FIN for a free send slot at its own generation";
+    assert snd[p][s].state != S_DONE | ABORTS = 1 "second FIN for one send";
   endif;
 
   -- restart sends matched to this receive
   if RESTART_ON_FIN then
     for c: SSlot do
-      if believes(c, m.rslot, m.rgen) & !(c = s & fin_live(m)) then
-        restart(c);
+      if believes(p, c, m.rslot, m.rgen) & !(c = s & fin_live(p, m)) then
+        restart(p, c);
       endif;
     endfor;
   endif;
 
   -- complete the send
-  if fin_live(m) then
-    assert snd[s].taken "FIN for a send that no receive started";
-    snd[s].state := S_DONE;
-    snd[s].rslot := m.rslot;
-    snd[s].rgen := m.rgen;
-    undefine snd[s].any_tag;
-    undefine snd[s].any_source;
+  if fin_live(p, m) then
+    assert snd[p][s].taken "FIN for a send that no receive started";
+    snd[p][s].state := S_DONE;
+    snd[p][s].rslot := m.rslot;
+    snd[p][s].rgen := m.rgen;
+    undefine snd[p][s].any_tag;
+    undefine snd[p][s].any_source;
     if CANCEL_ON_FIN then
-      snd[s].owe_snd_rdy := false;
-      snd[s].owe_ack := false;
+      snd[p][s].owe_snd_rdy := false;
+      snd[p][s].owe_ack := false;
     endif;
-    snd[s].owe_fin_ack := true;
+    snd[p][s].owe_fin_ack := true;
   endif;
 end;
 
-ruleset c: SSlot do
+ruleset p: Rank; c: SSlot do
   rule "FIN, request answered again"
-    head(to_snd, FIN) & fin_reanswer(to_snd.entry[0]) & fin_candidate(to_snd.entry[0], c)
+    head(to_snd[p], FIN) & fin_reanswer(p, to_snd[p].entry[0])
+    & fin_candidate(p, to_snd[p].entry[0], c)
   ==>
   var m: Msg;
       s: SSlot;
   begin
-    m := to_snd.entry[0];
-    pop(to_snd);
+    m := to_snd[p].entry[0];
+    pop(to_snd[p]);
     s := m.sslot;
-    answer(c, snd[s].rslot, snd[s].rgen, snd[s].any_tag, snd[s].any_source);
-    take_fin(m);
+    answer(p, c, snd[p][s].rslot, snd[p][s].rgen, snd[p][s].any_tag, snd[p][s].any_source);
+    take_fin(p, m);
   end;
 endruleset;
 
-rule "FIN"
-  head(to_snd, FIN)
-  & !(fin_reanswer(to_snd.entry[0])
-      & exists c: SSlot do fin_candidate(to_snd.entry[0], c) endexists)
-==>
-var m: Msg;
-begin
-  m := to_snd.entry[0];
-  pop(to_snd);
-  take_fin(m);
-end;
+ruleset p: Rank do
+  rule "FIN"
+    head(to_snd[p], FIN)
+    & !(fin_reanswer(p, to_snd[p].entry[0])
+        & exists c: SSlot do fin_candidate(p, to_snd[p].entry[0], c) endexists)
+  ==>
+  var m: Msg;
+  begin
+    m := to_snd[p].entry[0];
+    pop(to_snd[p]);
+    take_fin(p, m);
+  end;
 
-rule "RCV_CANCEL"
-  head(to_snd, RCV_CANCEL)
-==>
-var m: Msg;
-begin
-  m := to_snd.entry[0];
-  pop(to_snd);
-  for c: SSlot do
-    if believes(c, m.rslot, m.rgen) then
-      restart(c);
+  rule "RCV_CANCEL"
+    head(to_snd[p], RCV_CANCEL)
+  ==>
+  var m: Msg;
+  begin
+    m := to_snd[p].entry[0];
+    pop(to_snd[p]);
+    for c: SSlot do
+      if believes(p, c, m.rslot, m.rgen) then
+        restart(p, c);
+      endif;
+    endfor;
+  end;
+
+  -- Receiver inbox
+
+  rule "SND_RDY or ACK"
+    head(to_rcv[p], SND_RDY) | head(to_rcv[p], ACK)
+  ==>
+  var m: Msg;
+  begin
+    m := to_rcv[p].entry[0];
+    pop(to_rcv[p]);
+    announce(p, m);
+  end;
+
+  rule "FIN_ACK"
+    head(to_rcv[p], FIN_ACK)
+  ==>
+  var m: Msg;
+      r: RSlot;
+  begin
+    m := to_rcv[p].entry[0];
+    pop(to_rcv[p]);
+    r := m.rslot;
+
+    -- drop it at a free slot; with abort the next generation can equal the old one
+    if rcv[r].state = R_FREE then
+      assert ABORTS = 1 | rcv[r].gen != m.rgen "FIN_ACK for a free receive slot at its own generation";
+    elsif rcv[r].gen = m.rgen then
+      -- an aborted receive held for its RCV_CANCELs counts as free
+      if !(rcv[r].state = R_CLOSING & rcv[r].aborting) then
+        assert rcv[r].state = R_FINWAIT & !rcv[r].owe_fin "FIN_ACK before FIN";
+        assert rcv[r].speer = p & rcv[r].sslot = m.sslot & rcv[r].sgen = m.sgen
+          "FIN_ACK from another send";
+        assert !rcv[r].orphan "receive completed with data of a send that was not its own";
+        close_recv(r);
+      endif;
     endif;
-  endfor;
-end;
-
--- Receiver inbox
-
-rule "SND_RDY or ACK"
-  head(to_rcv, SND_RDY) | head(to_rcv, ACK)
-==>
-var m: Msg;
-begin
-  m := to_rcv.entry[0];
-  pop(to_rcv);
-  announce(m);
-end;
-
-rule "FIN_ACK"
-  head(to_rcv, FIN_ACK)
-==>
-var m: Msg;
-    r: RSlot;
-begin
-  m := to_rcv.entry[0];
-  pop(to_rcv);
-  r := m.rslot;
-
-  -- drop it at a free slot; with abort the next generation can equal the old one
-  if rcv[r].state = R_FREE then
-    assert ABORTS = 1 | rcv[r].gen != m.rgen "FIN_ACK for a free receive slot at its own generation";
-  elsif rcv[r].gen = m.rgen then
-    assert rcv[r].state = R_FINWAIT & !rcv[r].owe_fin "FIN_ACK before FIN";
-    assert rcv[r].sslot = m.sslot & rcv[r].sgen = m.sgen "FIN_ACK from another send";
-    assert !rcv[r].orphan "receive completed with data of a send that was not its own";
-    free_recv(r);
-  endif;
-end;
+  end;
+endruleset;
 
 -- Abort and timeout
 
-ruleset s: SSlot do
+ruleset p: Rank; s: SSlot do
   rule "abort send"
-    !closed & ABORTS = 1 & snd[s].state != S_FREE & !snd[s].aborting
+    !closed & ABORTS = 1 & snd[p][s].state != S_FREE & !snd[p][s].aborting
   ==>
   begin
-    snd[s].aborting := true;
-    snd[s].owe_snd_rdy := false;
-    snd[s].owe_ack := false;
+    snd[p][s].aborting := true;
+    snd[p][s].owe_snd_rdy := false;
+    snd[p][s].owe_ack := false;
   end;
 endruleset;
 
 -- A matched send that goes away hands the request it took to another send
-ruleset s: SSlot; c: SSlot do
+ruleset p: Rank; s: SSlot; c: SSlot do
   rule "free aborted send, request answered again"
-    snd[s].aborting & !snd[s].owe_fin_ack & snd[s].state = S_MATCHED
-    & c != s & can_answer(c, snd[s].any_tag, snd[s].tag)
+    snd[p][s].aborting & !snd[p][s].owe_fin_ack & snd[p][s].state = S_MATCHED
+    & c != s & can_answer(p, c, snd[p][s].any_tag, snd[p][s].tag)
   ==>
   begin
-    answer(c, snd[s].rslot, snd[s].rgen, snd[s].any_tag, snd[s].any_source);
-    free_send(s);
+    answer(p, c, snd[p][s].rslot, snd[p][s].rgen, snd[p][s].any_tag, snd[p][s].any_source);
+    free_send(p, s);
   end;
 endruleset;
 
-ruleset s: SSlot do
+ruleset p: Rank; s: SSlot do
   rule "free aborted send"
-    snd[s].aborting & !snd[s].owe_fin_ack
-    & !(snd[s].state = S_MATCHED
-        & exists c: SSlot do c != s & can_answer(c, snd[s].any_tag, snd[s].tag) endexists)
+    snd[p][s].aborting & !snd[p][s].owe_fin_ack
+    & !(snd[p][s].state = S_MATCHED
+        & exists c: SSlot do c != s & can_answer(p, c, snd[p][s].any_tag, snd[p][s].tag) endexists)
   ==>
   begin
-    free_send(s);
+    free_send(p, s);
   end;
 endruleset;
 
@@ -774,16 +880,15 @@ ruleset r: RSlot do
     rcv[r].aborting := true;
     if rcv[r].state = R_POSTED then
       unpost(r);
-      if rcv[r].owe_rcv_rdy then
-        rcv[r].owe_rcv_rdy := false;
-        free_recv(r);
-      elsif CANCEL_POSTED_ON_ABORT then
-        rcv[r].owe_cancel := true;
-      else
-        free_recv(r);
-      endif;
+      for p: Rank do
+        if CANCEL_POSTED_ON_ABORT & rdy_sent(r, p) then
+          rcv[r].owe_cancel[p] := true;
+        endif;
+        rcv[r].owe_rcv_rdy[p] := false;
+      endfor;
+      close_recv(r);
     elsif rcv[r].state = R_FINWAIT & !rcv[r].owe_fin & FREE_WITHOUT_FIN_ACK then
-      free_recv(r);
+      close_recv(r);
     endif;
   end;
 endruleset;
@@ -794,37 +899,46 @@ invariant "one receive per send"
   forall a: RSlot do forall b: RSlot do
     (a != b & (rcv[a].state = R_STARTED | rcv[a].state = R_FINWAIT) & !rcv[a].orphan
             & (rcv[b].state = R_STARTED | rcv[b].state = R_FINWAIT) & !rcv[b].orphan)
-    -> !(rcv[a].sslot = rcv[b].sslot & rcv[a].sgen = rcv[b].sgen)
+    -> !(rcv[a].speer = rcv[b].speer & rcv[a].sslot = rcv[b].sslot & rcv[a].sgen = rcv[b].sgen)
   endforall endforall;
 
-invariant "one send per receive request"
+invariant "one send of a rank per receive request"
   ABORTS = 1 |
-  forall a: SSlot do forall b: SSlot do
-    (a != b & snd[a].state = S_MATCHED & snd[b].state = S_MATCHED)
-    -> !(snd[a].rslot = snd[b].rslot & snd[a].rgen = snd[b].rgen)
-  endforall endforall;
+  forall p: Rank do forall a: SSlot do forall b: SSlot do
+    (a != b & snd[p][a].state = S_MATCHED & snd[p][b].state = S_MATCHED)
+    -> !(snd[p][a].rslot = snd[p][b].rslot & snd[p][a].rgen = snd[p][b].rgen)
+  endforall endforall endforall;
 
 invariant "matcher holds the posted receives"
   forall r: RSlot do
-    (rcv[r].state = R_POSTED & !rcv[r].aborting) = (exists p: 0..RECV_SLOTS-1 do p < posted & order[p] = r endexists)
+    (rcv[r].state = R_POSTED & !rcv[r].aborting)
+    = (exists i: 0..RECV_SLOTS-1 do i < posted & order[i] = r endexists)
   endforall;
 
 function settled(): boolean;
 begin
-  if to_rcv.count != 0 | to_snd.count != 0 then return false; endif;
-  for s: SSlot do
-    if snd[s].aborting | snd[s].owe_snd_rdy | snd[s].owe_ack | snd[s].owe_fin_ack then return false; endif;
-    if snd[s].state = S_MATCHED | snd[s].state = S_DONE then return false; endif;
-    if snd[s].state = S_UNMATCHED & snd[s].taken then return false; endif;
+  for p: Rank do
+    if to_rcv[p].count != 0 | to_snd[p].count != 0 then return false; endif;
+    for s: SSlot do
+      if snd[p][s].aborting | snd[p][s].owe_snd_rdy | snd[p][s].owe_ack | snd[p][s].owe_fin_ack then
+        return false;
+      endif;
+      if snd[p][s].state = S_MATCHED | snd[p][s].state = S_DONE then return false; endif;
+      if snd[p][s].state = S_UNMATCHED & snd[p][s].taken then return false; endif;
+    endfor;
   endfor;
   for r: RSlot do
-    if rcv[r].aborting | rcv[r].owe_rcv_rdy | rcv[r].owe_fin | rcv[r].owe_cancel then return false; endif;
-    if rcv[r].state = R_STARTED | rcv[r].state = R_FINWAIT then return false; endif;
+    if rcv[r].aborting | owes_any(r) then return false; endif;
+    if rcv[r].state = R_STARTED | rcv[r].state = R_FINWAIT | rcv[r].state = R_CLOSING then
+      return false;
+    endif;
     if rcv[r].state = R_POSTED then
-      for s: SSlot do
-        if snd[s].state = S_UNMATCHED then
-          if recv_accepts(r, snd[s].tag) then return false; endif;
-        endif;
+      for p: Rank do
+        for s: SSlot do
+          if snd[p][s].state = S_UNMATCHED then
+            if recv_accepts(r, p, snd[p][s].tag) then return false; endif;
+          endif;
+        endfor;
       endfor;
     endif;
   endfor;

@@ -29,6 +29,10 @@ module recv_checker (
     input logic [15:0] rcv_ctl_peer,
     input logic [5:0] rcv_ctl_sched,
     input logic [511:0] rcv_ctl_data,
+    input logic rcv_comm_rd_valid,
+    input logic ldr_comm_rd_valid,
+    input logic rcv_rankmap_rd_valid,
+    input logic ldr_rankmap_rd_valid,
     input logic rcv_rd_valid,
     input logic xp_rcv_rd_ready,
     input logic [15:0] rcv_rd_peer,
@@ -67,14 +71,16 @@ module recv_checker (
     input logic unpost_in_ready,
     input logic op_valid_s1,
     input logic [3:0] op_s1,
+    input logic [11:0] slot_s1,
+    input logic do_withdraw,
     input logic [2:0] old_st,
     input logic do_retire,
     input logic do_free,
     input logic issue_free_valid,
     input logic pf_free_valid,
     input logic issue_chunk_req,
-    input logic [7:0] match_count_q,
-    input logic [7:0] decision_count_q
+    input logic [7:0] match_count,
+    input logic [7:0] decision_count
 );
 
   localparam int INIT_BOUND = 4096;
@@ -109,10 +115,29 @@ module recv_checker (
   a_unpost_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_unpost_valid && !mat_unpost_ready |=> rcv_unpost_valid && $stable(rcv_unpost_slot));
+  // A RCV_RDY of a specific source may fall when its receive starts
+  logic ctl_specific_ready;
+  assign ctl_specific_ready = rcv_ctl_data[3:0] == 4'd2 && !rcv_ctl_data[5];
   a_ctl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcv_ctl_valid && !xp_rcv_ctl_ready |=> rcv_ctl_valid && $stable(rcv_ctl_peer) && $stable(rcv_ctl_sched)
-      && $stable(rcv_ctl_data));
+      rcv_ctl_valid && !xp_rcv_ctl_ready && !ctl_specific_ready |=> rcv_ctl_valid && $stable(rcv_ctl_peer)
+      && $stable(rcv_ctl_sched) && $stable(rcv_ctl_data));
+  a_ctl_ready_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_ctl_valid && !xp_rcv_ctl_ready && ctl_specific_ready |=> !rcv_ctl_valid || ($stable(rcv_ctl_peer)
+      && $stable(rcv_ctl_sched) && $stable(rcv_ctl_data)));
+
+  // no RCV_RDY of a specific source is offered once its receive has started
+  logic [4095:0] started_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started_q <= '0;
+    else if (op_valid_s1 && op_s1 == OP_POST) started_q[slot_s1] <= 1'b0;
+    else if (op_valid_s1 && do_withdraw) started_q[slot_s1] <= 1'b1;
+  end
+
+  a_no_ready_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_ctl_valid && ctl_specific_ready |-> !started_q[rcv_ctl_data[139:128]]);
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_rd_valid && !xp_rcv_rd_ready |=> rcv_rd_valid && $stable(rcv_rd_peer) && $stable(rcv_rd_sched)
@@ -125,6 +150,12 @@ module recv_checker (
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_cpl_valid && !rsv_rcv_cpl_ready |=> rcv_cpl_valid && $stable(rcv_cpl_sched) && $stable(rcv_cpl_vertex));
+
+  // lookups use the loader's ports only in cycles that the loader leaves free
+  a_comm_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_comm_rd_valid |-> !ldr_comm_rd_valid);
+  a_rankmap_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_rankmap_rd_valid |-> !ldr_rankmap_rd_valid);
 
   // queues never overflow
   a_read_done_room : assert property (@(posedge clk) disable iff (!rst_n) xp_rcv_rd_done_valid |-> read_in_ready);
@@ -180,7 +211,7 @@ module recv_checker (
       op_valid_s1 && op_s1 == OP_START |-> !do_retire);
   a_decisions_follow_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (match_count_q - decision_count_q) <= 8'd8);
+      (match_count - decision_count) <= 8'd8);
 
   wire unused_checker = dsp_rcv_valid | xp_rcv_msg_valid | do_free;
 

@@ -601,21 +601,85 @@ def any_source_copy_answered_twice(rules):
     return ranks
 
 
-@pytest.mark.xfail(
-    strict=True,
-    reason="known issue: an ANY_SOURCE receive with three or more ranks can leave a losing copy's send matched forever",
-)
 def test_any_source_copy_answered_by_a_second_rank():
     """An ANY_SOURCE RCV_RDY copy answered by a rank whose send loses the race.
 
     Rank 1 answers its copy of W with SND_RDY(S1), which arrives after S0 has
-    started W and is dropped. No FIN or RCV_CANCEL ever names W at rank 1, so
-    S1 stays matched to W and the later receive R from rank 1 is never served.
+    started W and is dropped. The RCV_CANCEL that W records on its start
+    restarts S1, which the later receive R from rank 1 then takes.
     """
-    good = any_source_copy_answered_twice(Rules(cancel_copies_on_start=True))
-    assert report(good) == [] and good.source(2, "R") == (1, "S1")
     ranks = any_source_copy_answered_twice(Rules())
-    assert report(ranks) == [], "S1 stays matched to W and R never completes"
+    assert report(ranks) == []
+    assert ranks.source(2, "W") == (0, "S0") and ranks.source(2, "R") == (1, "S1")
+    ranks.check_data()
+    bad = any_source_copy_answered_twice(Rules(cancel_copies_on_start=False))
+    assert any("S1 matched" in line for line in bad.oracle.stuck())
+    print("RCV_CANCEL on start restarts S1; without it S1 stays matched to W and R never completes")
+
+
+def any_source_started_then_aborted():
+    ranks = Ranks(count=3)
+    ranks.receive(2, "W", any_source=True, schedule=1)
+    ranks.emit(2, RCV_RDY, "W", ranks.peer(0))
+    ranks.emit(2, RCV_RDY, "W", ranks.peer(1))
+    ranks.send(0, "S0", to=2)
+    ranks.send(1, "S1", to=2)
+    ranks.deliver(2, 0)
+    ranks.deliver(2, 1)
+    ranks.emit(0, SND_RDY, "S0")
+    ranks.deliver(0, 2)
+    ranks.emit(1, SND_RDY, "S1")
+    ranks.deliver(1, 2)
+    ranks.finish(2, "W")
+    ranks.emit(2, FIN, "W")
+    ranks.engines[2].abort_schedule(1)
+    assert ranks.engines[2].recvs[ranks.slot(2, "W")].state == "closing"
+    ranks.settle()
+    ranks.receive(2, "R", source=1)
+    ranks.settle()
+    return ranks
+
+
+def test_any_source_started_receive_aborted_after_fin():
+    """An aborted ANY_SOURCE receive keeps its slot until its RCV_CANCEL has left."""
+    ranks = any_source_started_then_aborted()
+    assert report(ranks) == []
+    assert ranks.source(2, "R") == (1, "S1") and "W" not in ranks.completed(2)
+    print("aborted W frees its slot after the RCV_CANCEL to rank 1; S1 then serves R")
+
+
+def test_scoreboard_three_ranks_any_source():
+    failures = []
+    for seed in range(100):
+        rng = random.Random(seed)
+        ranks = Ranks(count=3)
+        feeds = [Feed(ranks, rank) for rank in range(3)]
+        ranks.net.data_hook = lambda engine, entry: [feed.data(engine, entry) for feed in feeds]
+        ranks.net.rng = rng
+        plan = []
+        for index in range(6):
+            src = rng.randrange(3)
+            dst = rng.choice([rank for rank in range(3) if rank != src])
+            tag = rng.randrange(2)
+            plan.append((ranks.send, src, f"S{index}", dict(to=dst, tag=tag, length=256)))
+            plan.append((ranks.receive, dst, f"R{index}", dict(source=src, tag=tag, length=8192, any_source=rng.random() < 0.4)))
+        rng.shuffle(plan)
+        for action, rank, name, args in plan:
+            for _ in range(rng.randrange(6)):
+                ranks.net.step("random")
+            action(rank, name, **args)
+        ranks.net.settle("random")
+        if ranks.oracle.problems():
+            failures.append((seed, "oracle", ranks.oracle.problems()[:2]))
+            continue
+        for rank, feed in enumerate(feeds):
+            board = feed.pump()
+            engine = ranks.engines[rank]
+            problems = board.errors if engine.recvs or engine.sends else board.finish()
+            if problems:
+                failures.append((seed, rank, problems[:3]))
+    assert not failures, failures[:3]
+    print("scoreboards find nothing wrong in 100 three-rank ANY_SOURCE runs")
 
 
 # Scoreboard of an engine under test, fed from a network trace
@@ -901,7 +965,7 @@ def test_any_source_random_with_copy_cancel():
     failures = []
     for seed in range(150):
         rng = random.Random(seed)
-        ranks = Ranks(count=3, rules=Rules(cancel_copies_on_start=True))
+        ranks = Ranks(count=3)
         ranks.net.rng = rng
         plan = []
         for index in range(6):

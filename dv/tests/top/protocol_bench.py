@@ -7,13 +7,14 @@ from cocotb.triggers import ClockCycles
 from mdo_defs import D, error_name, status_name
 from mdo_env import DATA_BASE, SQ_BASE, TopEnv, top_test
 from mdo_image import Buffer, ScheduleImage, Vertex
-from mdo_ring import SQE_BYTES, run
+from mdo_ring import SQE_BYTES, abort, run
 from mdo_transport import EngineTransport, Fabric, PeerEndpoint
 from model.memory import SparseBytes
 from model.protocol import (
     ACK,
     FIN,
     FIN_ACK,
+    RCV_CANCEL,
     RCV_RDY,
     SND_RDY,
     STALE,
@@ -28,7 +29,6 @@ from model.protocol import (
 )
 
 ENGINE = 10
-PEER = 11
 INCARNATION = 5
 PEER_INCARNATION = 9
 
@@ -47,9 +47,9 @@ def pattern(seed, length):
 
 
 class ProtocolBench:
-    """One engine (peer 10, rank 0) and one emulated peer (peer 11, rank 1) on communicator 0."""
+    """The engine (peer 10, rank 0) and emulated peers (peer 10 + r, rank r) on communicator 0."""
 
-    def __init__(self, dut, name, busy=0.2, peer_busy=0.3, ctl_credits=64, bulk_credits=192, faults=None, aborts=False):
+    def __init__(self, dut, name, busy=0.2, peer_busy=0.3, ctl_credits=64, bulk_credits=192, faults=None, aborts=False, peers=1):
         self.dut = dut
         self.name = name
         self.rng = random.Random(name)
@@ -60,8 +60,8 @@ class ProtocolBench:
         self.ctl_credits = ctl_credits
         self.bulk_credits = bulk_credits
         self.faults = faults or FaultPlan()
-        self.engine_comms = {0: Communicator(0, [ENGINE, PEER])}
-        self.peer_comms = {0: Communicator(1, [ENGINE, PEER])}
+        self.members = [ENGINE + rank for rank in range(peers + 1)]
+        self.engine_comms = {0: Communicator(0, self.members)}
         self.board = EngineScoreboard(ENGINE, self.engine_comms, incarnation=INCARNATION, aborts=aborts, sends=[])
         self.images = {}
         self.peer_names = []
@@ -77,9 +77,9 @@ class ProtocolBench:
         await env.reset()
         await env.write_reg(D.REG_INCARNATION, INCARNATION)
         await env.setup_rings()
-        await env.set_comm(0, 2, 0, 0)
-        await env.set_peer(0, ENGINE)
-        await env.set_peer(1, PEER)
+        await env.set_comm(0, len(self.members), 0, 0)
+        for rank, peer in enumerate(self.members):
+            await env.set_peer(rank, peer)
         await env.write_reg(D.REG_CTL_CREDITS, self.ctl_credits)
         await env.write_reg(D.REG_BULK_CREDITS, self.bulk_credits)
 
@@ -91,8 +91,13 @@ class ProtocolBench:
         await env.write_reg(D.REG_CONTROL, 1 << D.CONTROL_ENABLE_BIT | 1 << D.CONTROL_CREDIT_LOAD_BIT)
         assert self.transport.load_credits(self.ctl_credits, self.bulk_credits), "credit load refused by the transport model"
 
-        self.rank = PeerRank(PEER, self.peer_comms, SparseBytes(), incarnation=PEER_INCARNATION)
-        self.peer = PeerEndpoint(self.rank, self.fabric, seed=self.rng.random(), busy=self.peer_busy)
+        self.ranks = {}
+        self.endpoints = {}
+        for rank, peer in enumerate(self.members[1:], start=1):
+            self.ranks[rank] = PeerRank(peer, {0: Communicator(rank, self.members)}, SparseBytes(), incarnation=PEER_INCARNATION)
+            self.endpoints[rank] = PeerEndpoint(self.ranks[rank], self.fabric, seed=self.rng.random(), busy=self.peer_busy)
+        self.rank = self.ranks[1]
+        self.peer = self.endpoints[1]
         self.log.info("%s: engine ready, credits %d control %d bulk", self.name, self.ctl_credits, self.bulk_credits)
 
     # Engine schedules
@@ -104,10 +109,10 @@ class ProtocolBench:
         vertex = Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=offset, length=length, comm=0, rank=1, tag=tag)
         return vertex, SendOp(0, 1, tag, length, SEND_BASE + offset), data
 
-    def engine_recv(self, tag, length, offset):
+    def engine_recv(self, tag, length, offset, rank=1, any_source=False, any_tag=False):
         """RECV vertex into the engine's receive area, which is filled with the background first."""
         self.env.write_host(RECV_BASE + offset, bytes([BACKGROUND]) * (length + 256))
-        return Vertex(opcode=D.OPC_RECV, buf_b=1, off_b=offset, length=length, comm=0, rank=1, tag=tag)
+        return Vertex(opcode=D.OPC_RECV, buf_b=1, off_b=offset, length=length, comm=0, rank=rank, tag=0 if any_tag else tag, any_source=any_source, any_tag=any_tag)
 
     async def load(self, vertices, sends, chain=False):
         image = ScheduleImage(buffers=[Buffer(SEND_BASE, AREA_BYTES), Buffer(RECV_BASE, AREA_BYTES)])
@@ -137,8 +142,23 @@ class ProtocolBench:
         self.log.info("%s: RUN of handle %d posted (cookie %#x)", self.name, handle, cookie)
         return cookie
 
-    async def wait_runs(self, expected, limit=100_000):
-        """Take one completion per cookie in `expected` (cookie: (status, error)), in any order."""
+    async def start_abort(self, handle):
+        """Post ABORT of a handle; its own completion is OK."""
+        env = self.env
+        cookie = env.next_cookie()
+        await env._sq_space()
+        slot = env.sq_tail % (1 << env.sq_log2)
+        env.mem.write(SQ_BASE + slot * SQE_BYTES, abort(handle, cookie).encode())
+        env.sq_tail = (env.sq_tail + 1) % (1 << env.sq_log2)
+        await env.doorbell()
+        self.log.info("%s: ABORT of handle %d posted (cookie %#x)", self.name, handle, cookie)
+        return cookie
+
+    async def wait_runs(self, expected, limit=100_000, aborts=()):
+        """Take one completion per cookie in `expected` (cookie: (status, error)), in any order.
+
+        Cookies in `aborts` belong to ABORT commands, all others to RUNs.
+        """
         env = self.env
         seen = {}
         while len(seen) < len(expected):
@@ -147,7 +167,8 @@ class ProtocolBench:
             if cqe.cookie not in expected or cqe.cookie in seen:
                 raise AssertionError(f"unexpected completion {cqe}")
             status, error = expected[cqe.cookie]
-            env.soft(cqe.opcode == D.CMD_RUN, f"completion {cqe} is not of a RUN")
+            want = D.CMD_ABORT if cqe.cookie in aborts else D.CMD_RUN
+            env.soft(cqe.opcode == want, f"completion {cqe} is not of the command posted")
             env.soft(
                 (cqe.status, cqe.error) == (status, error),
                 f"RUN cookie {cqe.cookie:#x} completed {status_name(cqe.status)} {error_name(cqe.error)}, expected {status_name(status)} {error_name(error)}",
@@ -162,42 +183,44 @@ class ProtocolBench:
 
     # Peer operations
 
-    def peer_send(self, name, tag, length, data_seed, offset=0, post=True):
+    def peer_send(self, name, tag, length, data_seed, offset=0, post=True, rank=1):
         data = pattern(data_seed, length)
-        self.rank.memory.write(PEER_SEND_BASE + offset, data)
+        self.ranks[rank].memory.write(PEER_SEND_BASE + offset, data)
         op = SendOp(0, 0, tag, length, PEER_SEND_BASE + offset, name=name)
         if post:
-            self.rank.post_send(op)
-            self.peer_names.append(name)
+            self.post(op, rank)
         return op, data
 
-    def peer_recv(self, name, tag, length, offset=0, post=True):
-        self.rank.memory.write(PEER_RECV_BASE + offset, bytes([BACKGROUND]) * (length + 256))
+    def peer_recv(self, name, tag, length, offset=0, post=True, rank=1):
+        self.ranks[rank].memory.write(PEER_RECV_BASE + offset, bytes([BACKGROUND]) * (length + 256))
         op = RecvOp(0, 0, tag, length, PEER_RECV_BASE + offset, name=name)
         if post:
-            self.rank.post_receive(op)
-            self.peer_names.append(name)
+            self.post(op, rank)
         return op
 
-    def post(self, op):
+    def post(self, op, rank=1):
         if isinstance(op, SendOp):
-            self.rank.post_send(op)
+            self.ranks[rank].post_send(op)
         else:
-            self.rank.post_receive(op)
-        self.peer_names.append(op.name)
+            self.ranks[rank].post_receive(op)
+        self.peer_names.append((rank, op.name))
 
-    def emit(self, kind, name):
+    def emit(self, kind, name, rank=1):
         """Send one pending message of a named peer operation now, ahead of the rest."""
-        engine = self.rank.engine
+        engine = self.ranks[rank].engine
         dst, message = engine.emit(engine.find(kind, name))
-        self.fabric.send(PEER, dst, message)
-        self.log.info("%s: peer sends %s", self.name, message)
+        self.fabric.send(self.members[rank], dst, message)
+        self.log.info("%s: rank %d sends %s", self.name, rank, message)
         return message
 
-    def inject(self, message):
-        """Deliver a copy of a message from the peer to the engine."""
-        self.fabric.send(PEER, ENGINE, message)
+    def inject(self, message, rank=1):
+        """Deliver a copy of a message from a peer to the engine."""
+        self.fabric.send(self.members[rank], ENGINE, message)
         self.log.info("%s: injected %s", self.name, message)
+
+    def hold(self, value):
+        for endpoint in self.endpoints.values():
+            endpoint.hold = value
 
     # Expected data
 
@@ -205,12 +228,20 @@ class ProtocolBench:
         """The engine's receive at offset got `data`; the rest up to `length` keeps the background."""
         self.pairs.append(("host", RECV_BASE + offset, data, length))
 
-    def expect_peer_recv(self, offset, length, data):
-        self.pairs.append(("peer", PEER_RECV_BASE + offset, data, length))
+    def expect_peer_recv(self, offset, length, data, rank=1):
+        self.pairs.append((rank, PEER_RECV_BASE + offset, data, length))
+
+    def received(self, offset, length, candidates):
+        """Which of `candidates` (name: data) the engine's receive at offset holds, or None."""
+        seen = self.env.mem.read(RECV_BASE + offset, length)
+        for name, data in candidates.items():
+            if seen == data + bytes([BACKGROUND]) * (length - len(data)):
+                return name
+        return None
 
     def check_data(self):
         for where, addr, data, length in self.pairs:
-            memory = self.env.mem if where == "host" else self.rank.memory
+            memory = self.env.mem if where == "host" else self.ranks[where].memory
             seen = memory.read(addr, length)
             want = data + bytes([BACKGROUND]) * (length - len(data))
             if seen != want:
@@ -235,23 +266,29 @@ class ProtocolBench:
     def inbound(self, kind):
         return [entry[2] for entry in self.board.log if entry[0] == "in" and entry[2].kind == kind]
 
-    def peer_events(self, kind):
-        return [event for event in self.rank.engine.events if event[0] == kind]
+    def peer_events(self, kind, rank=1):
+        return [event for event in self.ranks[rank].engine.events if event[0] == kind]
+
+    def peer_completed(self, rank=1):
+        return {event[1] for event in self.ranks[rank].completed()}
 
     def peer_done(self):
-        done = {event[1] for event in self.rank.completed()}
-        return all(name in done for name in self.peer_names)
+        return all(name in self.peer_completed(rank) for rank, name in self.peer_names)
 
     def state(self):
+        owed = {rank: peer.engine.owed_summary() for rank, peer in self.ranks.items()}
+        done = {rank: sorted(self.peer_completed(rank)) for rank in self.ranks}
         return (
-            f"peer owes {self.rank.engine.owed_summary()}, peer done {[e[1] for e in self.rank.completed()]} of {self.peer_names}, "
+            f"peers owe {owed}, peers done {done} of {self.peer_names}, "
             f"transport outstanding {sorted(self.transport.ledger.outstanding)}, fabric quiet {self.fabric.quiet()}, "
             f"{self.transport.sent_messages} messages out, {self.transport.received_messages} in"
         )
 
     async def settle(self, limit=40_000):
         """Wait until every peer operation completed and nothing is in flight."""
-        await self.wait_for(lambda: self.peer_done() and self.fabric.quiet() and self.peer.settled() and self.transport.idle(), "settled", limit)
+        await self.wait_for(
+            lambda: self.peer_done() and self.fabric.quiet() and all(e.settled() for e in self.endpoints.values()) and self.transport.idle(), "settled", limit
+        )
         await ClockCycles(self.clock, 200)
         self.env.soft(self.fabric.quiet() and self.transport.idle(), f"traffic after settling: {self.state()}")
 
@@ -266,8 +303,9 @@ class ProtocolBench:
             env.soft(False, f"scoreboard: {problem}")
         for problem in self.transport.problems():
             env.soft(False, f"transport: {problem}")
-        for problem in self.rank.engine.errors:
-            env.soft(False, f"peer: {problem}")
+        for rank, peer in self.ranks.items():
+            for problem in peer.engine.errors:
+                env.soft(False, f"rank {rank}: {problem}")
         want = self.board.expected_counters()[STALE] if stale is None else stale
         if want is not None:
             seen = await self.counter(D.CNT_STALE_DROPS)
@@ -679,3 +717,393 @@ async def truncated_receive(dut):
     await bench.settle()
     bench.expect_engine_recv(0, 1024, data)
     await bench.finish(stale=1)
+
+
+# Wildcard receives and several peers
+
+
+async def _posted(bench, handle, copies, settle=0):
+    """Run a handle and wait until its receive's RCV_RDY copies have left."""
+    sent = len(bench.outbound(RCV_RDY))
+    cookie = await bench.start_run(handle)
+    await bench.wait_for(lambda: len(bench.outbound(RCV_RDY)) >= sent + copies, f"{copies} RCV_RDY of handle {handle}")
+    await ClockCycles(bench.clock, settle)
+    return cookie
+
+
+def _one_each(bench, offsets, length, candidates):
+    """Every receive holds the data of exactly one candidate send, and no send went to two receives."""
+    got = [bench.received(offset, length, candidates) for offset in offsets]
+    bench.env.soft(None not in got, f"receives at {[hex(o) for o in offsets]} hold {got}, not one candidate each")
+    taken = [name for name in got if name is not None]
+    bench.env.soft(len(set(taken)) == len(taken), f"one send landed in two receives: {got}")
+    return got
+
+
+async def _wildcard_order(dut, name, wildcard_first, sends_first):
+    """An ANY_TAG receive and a specific receive with the same tag, posted in either order."""
+    bench = ProtocolBench(dut, name)
+    await bench.start()
+    wild = await bench.load([bench.engine_recv(tag=5, length=2048, offset=0, any_tag=True)], [])
+    specific = await bench.load([bench.engine_recv(tag=5, length=2048, offset=0x4000)], [])
+    first, second = (wild, specific) if wildcard_first else (specific, wild)
+    first_offset, second_offset = (0, 0x4000) if wildcard_first else (0x4000, 0)
+    one = two = None
+    if sends_first:
+        # Both sends announced and dropped before any receive exists
+        one = bench.peer_send("S1", tag=5, length=1500, data_seed=f"{name}-one")[1]
+        two = bench.peer_send("S2", tag=5, length=1700, data_seed=f"{name}-two", offset=0x1000)[1]
+        await bench.wait_for(lambda: len(bench.inbound(SND_RDY)) == 2, "both SND_RDY at the engine")
+        await ClockCycles(bench.clock, 300)
+    cookies = {await _posted(bench, first, 1, settle=200): (D.ST_OK, 0)}
+    cookies[await _posted(bench, second, 1)] = (D.ST_OK, 0)
+    if not sends_first:
+        await bench.wait_for(lambda: bench.rank.engine.counters[UNMATCHED] == 2, "both RCV_RDY dropped at the peer")
+        one = bench.peer_send("S1", tag=5, length=1500, data_seed=f"{name}-one")[1]
+        two = bench.peer_send("S2", tag=5, length=1700, data_seed=f"{name}-two", offset=0x1000)[1]
+    await bench.wait_runs(cookies)
+    await bench.settle()
+
+    # The receive posted first takes the send announced first
+    bench.expect_engine_recv(first_offset, 2048, one)
+    bench.expect_engine_recv(second_offset, 2048, two)
+    bench.env.soft(not bench.outbound(ACK), "the engine sent an ACK without a send")
+    await bench.finish()
+
+
+@top_test(cycles=300_000)
+async def wildcard_first_sends_later(dut):
+    await _wildcard_order(dut, "wildcard_first_sends_later", True, False)
+
+
+@top_test(cycles=300_000)
+async def specific_first_sends_later(dut):
+    await _wildcard_order(dut, "specific_first_sends_later", False, False)
+
+
+@top_test(cycles=300_000)
+async def wildcard_first_sends_earlier(dut):
+    await _wildcard_order(dut, "wildcard_first_sends_earlier", True, True)
+
+
+@top_test(cycles=300_000)
+async def specific_first_sends_earlier(dut):
+    await _wildcard_order(dut, "specific_first_sends_earlier", False, True)
+
+
+@top_test(cycles=300_000)
+async def wildcard_crossing_send(dut):
+    """An ANY_SOURCE RCV_RDY and the peer's SND_RDY cross in flight; one transfer, both sides complete."""
+    bench = ProtocolBench(dut, "wildcard_crossing_send", peers=2)
+    await bench.start()
+    handle = await bench.load([bench.engine_recv(tag=6, length=4096, offset=0, any_source=True)], [])
+    cookie = await bench.start_run(handle)
+    _, data = bench.peer_send("S", tag=6, length=3000, data_seed="crossing", rank=2)
+    await bench.wait_runs({cookie: (D.ST_OK, 0)})
+    await bench.settle()
+    bench.expect_engine_recv(0, 4096, data)
+    reads = sum(length for _, length in ((r["remote"], r["length"]) for r in bench.board.reads.values()))
+    bench.env.soft(reads == 3000, f"{reads} bytes read for one 3,000-byte send")
+    await bench.finish()
+
+
+@top_test(cycles=400_000)
+async def any_source_three_peers_at_once(dut):
+    """Three peers answer the copies of one ANY_SOURCE receive together; the losers' sends stay free for later receives."""
+    bench = ProtocolBench(dut, "any_source_three_peers_at_once", peers=3)
+    await bench.start()
+    handles = [await bench.load([bench.engine_recv(tag=7, length=2048, offset=index * 0x4000, any_source=True)], []) for index in range(3)]
+
+    # Every peer's send is announced and dropped first
+    sends = {}
+    for rank in (1, 2, 3):
+        sends[f"S{rank}"] = bench.peer_send(f"S{rank}", tag=7, length=1000 + 200 * rank, data_seed=f"three-{rank}", rank=rank)[1]
+    await bench.wait_for(lambda: len(bench.inbound(SND_RDY)) == 3, "three SND_RDY at the engine")
+    await ClockCycles(bench.clock, 300)
+
+    # The copies reach all three peers, which re-announce at once
+    bench.hold(True)
+    first = await _posted(bench, handles[0], 3)
+    await bench.wait_for(lambda: all(bench.peer_events("answer", rank) for rank in (1, 2, 3)), "three answers")
+    bench.hold(False)
+    await bench.wait_runs({first: (D.ST_OK, 0)})
+    winner = bench.received(0, 2048, sends)
+    bench.log.info("any_source_three_peers_at_once: %s won the first receive", winner)
+
+    # Two later ANY_SOURCE receives take the two other sends
+    cookies = {await bench.start_run(handle): (D.ST_OK, 0) for handle in handles[1:]}
+    await bench.wait_runs(cookies)
+    await bench.settle()
+    _one_each(bench, [0, 0x4000, 0x8000], 2048, sends)
+    cancels = len(bench.outbound(RCV_CANCEL))
+    bench.log.info("any_source_three_peers_at_once: %d RCV_CANCEL sent", cancels)
+    await bench.finish()
+
+
+@top_test(cycles=300_000)
+async def any_tag_one_peer(dut):
+    """ANY_TAG receives from one peer and a specific receive between them take the sends in arrival order."""
+    bench = ProtocolBench(dut, "any_tag_one_peer", peers=2)
+    await bench.start()
+    specs = [(0, dict(any_tag=True)), (0x4000, dict(tag=9)), (0x8000, dict(any_tag=True)), (0xC000, dict(any_tag=True, rank=2))]
+    handles = []
+    for offset, spec in specs:
+        tag = spec.pop("tag", 0)
+        handles.append(await bench.load([bench.engine_recv(tag=tag, length=2048, offset=offset, **spec)], []))
+    cookies = {}
+    for handle in handles:
+        cookies[await _posted(bench, handle, 1, settle=100)] = (D.ST_OK, 0)
+    await bench.wait_for(lambda: bench.rank.engine.counters[UNMATCHED] == 3, "three RCV_RDY dropped at rank 1")
+
+    # Rank 1 sends tags 4, 9 and 5; rank 2 sends tag 4 to its own ANY_TAG receive
+    data = {}
+    for index, tag in enumerate((4, 9, 5)):
+        data[tag] = bench.peer_send(f"T{tag}", tag=tag, length=600 + 100 * index, data_seed=f"anytag-{tag}", offset=index * 0x1000)[1]
+    other = bench.peer_send("U4", tag=4, length=900, data_seed="anytag-rank2", rank=2)[1]
+    await bench.wait_runs(cookies)
+    await bench.settle()
+    bench.expect_engine_recv(0, 2048, data[4])
+    bench.expect_engine_recv(0x4000, 2048, data[9])
+    bench.expect_engine_recv(0x8000, 2048, data[5])
+    bench.expect_engine_recv(0xC000, 2048, other)
+    await bench.finish()
+
+
+@top_test(cycles=400_000)
+async def wildcard_abort_after_copies_left(dut):
+    """A posted ANY_SOURCE receive aborted after its copies left owes RCV_CANCEL to every copy's peer."""
+    bench = ProtocolBench(dut, "wildcard_abort_after_copies_left", peers=3, aborts=True)
+    await bench.start()
+    handle = await bench.load([bench.engine_recv(tag=8, length=2048, offset=0, any_source=True)], [])
+
+    # Rank 1's send is announced and dropped, then answers the copy it gets
+    _, data = bench.peer_send("S0", tag=8, length=1200, data_seed="abort-copies")
+    await bench.wait_for(lambda: len(bench.inbound(SND_RDY)) == 1, "SND_RDY(S0) at the engine")
+    await ClockCycles(bench.clock, 300)
+    bench.hold(True)
+    cookie = await _posted(bench, handle, 3)
+    await bench.wait_for(lambda: bench.peer_events("answer"), "S0 answers the copy")
+    await bench.wait_for(lambda: bench.ranks[3].engine.counters[UNMATCHED] and bench.ranks[2].engine.counters[UNMATCHED], "copies at ranks 2 and 3")
+
+    # Abort while the answer is held, then let it go
+    stop = await bench.start_abort(handle)
+    await bench.wait_runs({cookie: (D.ST_ABORTED, D.ERR_HOST_ABORT), stop: (D.ST_OK, 0)}, aborts=(stop,))
+    cancels = sorted(peer for peer, message in ((e[1], e[2]) for e in bench.board.log if e[0] == "out") if message.kind == RCV_CANCEL)
+    bench.env.soft(cancels == bench.members[1:], f"RCV_CANCEL sent to peers {cancels}, expected one to each of {bench.members[1:]}")
+    bench.hold(False)
+    await ClockCycles(bench.clock, 1000)
+    bench.env.soft(not bench.board.reads, "the aborted receive started a transfer")
+
+    # A rerun posts the receive again and takes S0
+    await bench.run_ok(handle)
+    await bench.settle()
+    bench.expect_engine_recv(0, 2048, data)
+    await bench.finish(stale=None)
+
+
+def _wildcard_mix(bench, count):
+    """Receives of four kinds whose sends cannot be taken by a receive of another kind.
+
+    Specific receives come from ranks 2 and 3 on tags 100 and up, ANY_TAG
+    receives from rank 1, ANY_SOURCE receives on tag 50 from ranks 2 and 3,
+    so the transfers complete whatever the arrival order.
+    """
+    rand = bench.rng
+    vertices = []
+    sends = []
+    for index in range(count):
+        offset = index * 0x2000
+        length = rand.randint(1, 6000)
+        kind = index % 3
+        if kind == 0:
+            rank = rand.choice((2, 3))
+            tag = 100 + index
+            vertices.append(bench.engine_recv(tag, 6144, offset, rank=rank))
+        elif kind == 1:
+            rank = 1
+            tag = 200 + index
+            vertices.append(bench.engine_recv(0, 6144, offset, rank=1, any_tag=True))
+        else:
+            rank = rand.choice((2, 3))
+            tag = 50
+            vertices.append(bench.engine_recv(tag, 6144, offset, any_source=True))
+        op, data = bench.peer_send(f"M{index}", tag, length, f"{bench.name}-{index}", offset=index * 0x2000, post=False, rank=rank)
+        sends.append((rank, op, data, kind))
+    return vertices, sends
+
+
+async def _wildcard_random(dut, name, busy, ctl_credits=64, faults=None):
+    bench = ProtocolBench(dut, name, busy=busy, peer_busy=busy, ctl_credits=ctl_credits, faults=faults, peers=3)
+    await bench.start()
+    vertices, sends = _wildcard_mix(bench, 12)
+    handle = await bench.load(vertices, [])
+    cookie = await bench.start_run(handle)
+    for rank, op, _, _ in sends:
+        await ClockCycles(bench.clock, bench.rng.randint(0, 80))
+        bench.post(op, rank)
+    await bench.wait_runs({cookie: (D.ST_OK, 0)}, limit=300_000)
+    await bench.settle(limit=100_000)
+
+    # Each receive holds one send of its own kind, and every send landed once
+    for kind in range(3):
+        offsets = [index * 0x2000 for index, (_, _, _, k) in enumerate(sends) if k == kind]
+        candidates = {op.name: data for _, op, data, k in sends if k == kind}
+        got = _one_each(bench, offsets, 6144, candidates)
+        if kind == 0:
+            bench.env.soft(got == [op.name for _, op, _, k in sends if k == 0], f"specific receives hold {got}")
+    await bench.finish()
+
+
+@top_test(cycles=800_000)
+async def wildcard_random_backpressure(dut):
+    await _wildcard_random(dut, "wildcard_random_backpressure", 0.6)
+
+
+@top_test(cycles=800_000)
+async def wildcard_single_control_credit(dut):
+    faults = FaultPlan().add_completion("delay", lambda wr: wr.opcode == D.WR_SEND_INLINE, count=10_000, cycles=150)
+    await _wildcard_random(dut, "wildcard_single_control_credit", 0.3, ctl_credits=1, faults=faults)
+
+
+# Counterexamples of the protocol model
+
+
+@top_test(cycles=300_000)
+async def ack_after_fin_ack_cancelled(dut):
+    """The engine's owed ACK is cancelled by the FIN of its send, so it never starts a later receive."""
+    faults = FaultPlan()
+    faults.add_completion("delay", lambda wr: wr.opcode == D.WR_SEND_INLINE, count=1, cycles=3000)
+    faults.add("delay", lambda src, dst, m: src == ENGINE and m.kind == SND_RDY, count=1, cycles=600)
+    bench = ProtocolBench(dut, "ack_after_fin_ack_cancelled", ctl_credits=1, faults=faults)
+    await bench.start()
+    vertex, send, data = bench.engine_send(tag=20, length=1024, offset=0, data_seed="cancel-one")
+    first = await bench.load([vertex], [send])
+    vertex, send_two, data_two = bench.engine_send(tag=20, length=800, offset=0x1000, data_seed="cancel-two")
+    second = await bench.load([vertex], [send_two])
+
+    # R1 at the peer; its RCV_RDY reaches the engine while SND_RDY(S1) is delayed
+    bench.hold(True)
+    bench.peer_recv("R1", tag=20, length=1024)
+    cookie = await bench.start_run(first)
+    await bench.wait_for(lambda: bench.outbound(SND_RDY), "SND_RDY(S1) sent")
+    bench.emit(RCV_RDY, "R1")
+    bench.hold(False)
+
+    # S1 finishes through R1 while the ACK still waits for the only control credit
+    await bench.wait_runs({cookie: (D.ST_OK, 0)})
+    await bench.wait_for(lambda: "R1" in bench.peer_completed(), "R1 completion")
+    bench.peer_recv("R0", tag=20, length=1024, offset=0x4000)
+    await ClockCycles(bench.clock, 2000)
+    bench.env.soft(not bench.outbound(ACK), f"the engine sent {[str(m) for m in bench.outbound(ACK)]} after FIN")
+    bench.env.soft(len(bench.peer_events("start")) == 1, f"peer starts {bench.peer_events('start')}, expected R1 only")
+
+    # S2 then serves R0
+    await bench.run_ok(second)
+    await bench.settle()
+    bench.expect_peer_recv(0, 1024, data)
+    bench.expect_peer_recv(0x4000, 1024, data_two)
+    await bench.finish()
+
+
+@top_test(cycles=300_000)
+async def rcv_rdy_held_at_start(dut):
+    """A RCV_RDY that waits for control credit is cancelled when a SND_RDY starts its receive."""
+    faults = FaultPlan().add_completion("delay", lambda wr: wr.opcode == D.WR_SEND_INLINE, count=1, cycles=6000)
+    bench = ProtocolBench(dut, "rcv_rdy_held_at_start", ctl_credits=1, faults=faults)
+    await bench.start()
+    vertex, send, data = bench.engine_send(tag=90, length=1024, offset=0, data_seed="held-send")
+    first = await bench.load([vertex], [send])
+    second = await bench.load([bench.engine_recv(tag=91, length=2048, offset=0)], [])
+
+    # Take the only control credit with SND_RDY(S1), whose completion is held
+    send_cookie = await bench.start_run(first)
+    await bench.wait_for(lambda: bench.outbound(SND_RDY), "SND_RDY(S1) sent")
+
+    # Post R1, whose RCV_RDY now waits for the credit
+    recv_cookie = await bench.start_run(second)
+    await ClockCycles(bench.clock, 1500)
+    sent = [str(entry[2]) for entry in bench.board.log if entry[0] == "out"]
+    bench.env.soft(len(sent) == 1, f"engine sent {sent} before the credit came back, expected SND_RDY(S1) only")
+
+    # Start R1 from the peer's SND_RDY while the credit is still held
+    _, peer_data = bench.peer_send("S0", tag=91, length=1800, data_seed="held-peer")
+    await bench.wait_for(lambda: bench.board.reads, "RDMA read of R1")
+    sent = [str(entry[2]) for entry in bench.board.log if entry[0] == "out"]
+    bench.env.soft(len(sent) == 1, f"R1 started after the credit came back (engine sent {sent}), so the case does not hold")
+    dropped = await bench.counter(D.CNT_UNMATCHED_DROPS)
+    bench.env.soft(dropped == 0, f"counter 5 is {dropped}, so SND_RDY(S0) did not start the posted R1")
+
+    # R1 ends, and no RCV_RDY follows its start
+    await bench.wait_runs({recv_cookie: (D.ST_OK, 0)}, limit=100_000)
+    late = [str(message) for message in bench.outbound(RCV_RDY)]
+    bench.env.soft(not late, f"the engine sent {late} after R1 started")
+
+    # S1 then finishes through a receive at the peer
+    bench.peer_recv("R0", tag=90, length=1024)
+    await bench.wait_runs({send_cookie: (D.ST_OK, 0)}, limit=100_000)
+    await bench.settle()
+    bench.expect_engine_recv(0, 2048, peer_data)
+    bench.expect_peer_recv(0, 1024, data)
+    await bench.finish()
+
+
+@top_test(cycles=300_000)
+async def late_ack_after_receive_slot_reused(dut):
+    """An ACK naming a receive that was aborted and whose slot was reused starts the earliest eligible receive."""
+    faults = FaultPlan().add("delay", lambda src, dst, m: src == ENGINE + 1 and m.kind == ACK, count=1, cycles=4000)
+    bench = ProtocolBench(dut, "late_ack_after_receive_slot_reused", faults=faults, aborts=True)
+    await bench.start()
+    handle = await bench.load([bench.engine_recv(tag=30, length=2048, offset=0)], [])
+    _, data = bench.peer_send("S", tag=30, length=1500, data_seed="late-ack")
+    await bench.wait_for(lambda: len(bench.inbound(SND_RDY)) == 1, "SND_RDY(S) dropped at the engine")
+    await ClockCycles(bench.clock, 200)
+
+    # R1 is answered by ACK(S), which the fabric holds back; R1 is aborted
+    cookie = await bench.start_run(handle)
+    await bench.wait_for(lambda: bench.peer_events("answer"), "RCV_RDY(R1) answered with ACK")
+    stop = await bench.start_abort(handle)
+    await bench.wait_runs({cookie: (D.ST_ABORTED, D.ERR_HOST_ABORT), stop: (D.ST_OK, 0)}, aborts=(stop,))
+
+    # The rerun reuses a receive slot; the late ACK and the restarted S meet it
+    cookie = await bench.start_run(handle)
+    await bench.wait_runs({cookie: (D.ST_OK, 0)}, limit=200_000)
+    await bench.settle()
+    reads = len({(r["remote"], r["length"]) for r in bench.board.reads.values()})
+    bench.env.soft(reads == 1, f"{reads} distinct RDMA reads for one send")
+    bench.expect_engine_recv(0, 2048, data)
+    await bench.finish(stale=None)
+
+
+# Timeouts
+
+
+@top_test(cycles=400_000)
+async def read_timeout_late_completion(dut):
+    """An RDMA read answered after WR_TIMEOUT aborts its schedule; its late data and completion free the tag."""
+    wait = 2000
+    faults = FaultPlan().add_completion("timeout", lambda wr: wr.opcode == D.WR_RDMA_READ, count=1, cycles=wait + 1500)
+    bench = ProtocolBench(dut, "read_timeout_late_completion", bulk_credits=1, faults=faults, aborts=True)
+    await bench.start()
+    await bench.env.write_reg(D.REG_WR_TIMEOUT, wait)
+    handle = await bench.load([bench.engine_recv(tag=40, length=4096, offset=0)], [])
+    bench.peer_send("S0", tag=40, length=3000, data_seed="timeout-first")
+    cookie = await bench.start_run(handle)
+
+    # The RUN ends ABORTED only after the late completion has been taken
+    await bench.wait_for(lambda: bench.board.reads, "RDMA read issued")
+    (tag,) = bench.board.reads
+    await bench.wait_runs({cookie: (D.ST_ABORTED, D.ERR_WR_TIMEOUT)}, limit=50_000)
+    bench.env.soft(bench.board.reads[tag]["done"], "the RUN completed before the late read completion was accepted")
+    timeouts = await bench.counter(D.CNT_WR_TIMEOUTS)
+    bench.env.soft(timeouts == 1, f"counter 6 is {timeouts}, expected 1")
+
+    # The peer's send still completes through the FIN of the aborted receive
+    await bench.wait_for(lambda: "S0" in bench.peer_completed(), "S0 completion")
+
+    # With the one bulk credit back, a rerun moves new data
+    await bench.env.write_reg(D.REG_WR_TIMEOUT, 0)
+    _, data = bench.peer_send("S1", tag=40, length=2500, data_seed="timeout-second", offset=0x2000)
+    await bench.run_ok(handle, limit=200_000)
+    await bench.settle()
+    bench.expect_engine_recv(0, 4096, data)
+    await bench.finish(stale=None)

@@ -74,14 +74,18 @@ class Recv:
     """One receive operation as the dispatcher hands it out."""
 
     def __init__(self, sched, vertex, comm, rank, peer, tag, length, addr_b, addr_a=0, reduce=False,
-                 fmt=0, op=0, sat=0, any_source=0, any_tag=0):
+                 fmt=0, op=0, sat=0, any_source=0, any_tag=0, local_rank=0):
         self.sched, self.vertex, self.comm, self.rank, self.peer, self.tag = sched, vertex, comm, rank, peer, tag
         self.length, self.addr_a, self.addr_b = length, addr_a, addr_b
         self.reduce, self.fmt, self.op, self.sat = reduce, fmt, op, sat
         self.any_source, self.any_tag = any_source, any_tag
+        self.local_rank = local_rank
         self.slot = None
         self.post_cycle = 0
         self.send = None
+
+    def accepts(self, comm, src, tag):
+        return comm == self.comm and (self.any_source or src == self.rank) and (self.any_tag or tag == self.tag)
 
     def desc(self):
         v = self.sched << D.DSC_SCHED_LSB
@@ -99,6 +103,7 @@ class Recv:
         v |= self.length << D.DSC_LENGTH_LSB
         v |= self.addr_a << D.DSC_ADDR_A_LSB
         v |= self.addr_b << D.DSC_ADDR_B_LSB
+        v |= self.local_rank << D.DSC_LOCAL_RANK_LSB
         return v
 
 
@@ -117,7 +122,7 @@ class ReceiverRules:
         if key in self.started:
             return "duplicate"
         for recv in self.posted:
-            if recv.comm == m["comm"] and recv.rank == m["src"] and recv.tag == m["tag"]:
+            if recv.accepts(m["comm"], m["src"], m["tag"]):
                 self.posted.remove(recv)
                 self.started[key] = recv
                 recv.send = dict(m, peer=peer)
@@ -189,6 +194,16 @@ class Env:
         # resolver
         self.cpl_ready_p = 0.7
         self.cpls = []
+        # communicator table and rank map behind the loader's lookup ports
+        self.comm_table = {}
+        self.rankmap = {}
+        self.loader_busy_p = 0.2
+        self.comm_reads = []
+        self.rankmap_reads = []
+        self.comm_due = None
+        self.rankmap_due = None
+        self.loader_comm = False
+        self.loader_rankmap = False
         # unit reports
         self.aborts = []
         self.stale = 0
@@ -209,6 +224,9 @@ class Env:
             dut.xp_rcv_rd_done_forwarded.value = 0
         if self.has_done_chunk:
             dut.xp_rcv_rd_done_chunk.value = 0
+        for name in ("ldr_comm_rd_valid", "csr_comm_rd_size", "csr_comm_rd_base", "ldr_rankmap_rd_valid",
+                     "csr_rankmap_rd_peer"):
+            getattr(dut, name).value = 0
         dut.csr_incarnation.value = self.incarnation
         dut.rst_n.value = 0
         Clock(dut.clk, 10, unit="ns").start()
@@ -351,6 +369,25 @@ class Env:
             dut.mov_chunk_id.value = self.chunk_free_ids[0]
         # resolver
         dut.rsv_rcv_cpl_ready.value = int(rng.random() < self.cpl_ready_p)
+        # Lookup data follows its read by one cycle and holds until the next
+        # read. A loader read in the cycle before leaves its own data there.
+        if self.comm_due is not None:
+            size, base = self.comm_table.get(self.comm_due, (0, 0))
+            dut.csr_comm_rd_size.value = size
+            dut.csr_comm_rd_base.value = base
+            self.comm_due = None
+        elif self.loader_comm:
+            dut.csr_comm_rd_size.value = rng.randrange(1 << 16)
+            dut.csr_comm_rd_base.value = rng.randrange(1 << 14)
+        if self.rankmap_due is not None:
+            dut.csr_rankmap_rd_peer.value = self.rankmap.get(self.rankmap_due, 0xDEAD)
+            self.rankmap_due = None
+        elif self.loader_rankmap:
+            dut.csr_rankmap_rd_peer.value = rng.randrange(1 << 16)
+        self.loader_comm = rng.random() < self.loader_busy_p
+        self.loader_rankmap = rng.random() < self.loader_busy_p
+        dut.ldr_comm_rd_valid.value = int(self.loader_comm)
+        dut.ldr_rankmap_rd_valid.value = int(self.loader_rankmap)
 
     # ---------------------------------------------------------------- sample
     def _sample(self):
@@ -360,6 +397,14 @@ class Env:
             self.reset_cycle = cyc
         if self.init_cycle is None and int(dut.rst_n.value) and int(dut.rcv_init_done.value):
             self.init_cycle = cyc
+        if int(dut.rcv_comm_rd_valid.value):
+            assert not self.loader_comm, "communicator read while the loader holds the port"
+            self.comm_due = int(dut.rcv_comm_rd_id.value)
+            self.comm_reads.append((cyc, self.comm_due))
+        if int(dut.rcv_rankmap_rd_valid.value):
+            assert not self.loader_rankmap, "rank map read while the loader holds the port"
+            self.rankmap_due = int(dut.rcv_rankmap_rd_index.value)
+            self.rankmap_reads.append((cyc, self.rankmap_due))
         if self.dsp_current is not None and int(dut.rcv_dsp_ready.value):
             self.dsp_taken.append((cyc, self.dsp_current))
             self.dsp_current = None
@@ -385,7 +430,8 @@ class Env:
             self.matches.append(req)
             found = None
             for post in self.mat_posted:
-                if (post["comm"], post["rank"], post["tag"]) == (req["comm"], req["rank"], req["tag"]):
+                if post["comm"] == req["comm"] and (post["any_source"] or post["rank"] == req["rank"]) and \
+                        (post["any_tag"] or post["tag"] == req["tag"]):
                     found = post
                     break
             if found is not None:
@@ -512,8 +558,8 @@ class Env:
                 assert chunk["sched"] == recv.sched
         assert fin["peer"] == send["peer"] and fin["sched"] == recv.sched
         assert (fin["sslot"], fin["sgen"], fin["comm"], fin["tag"]) == (send["sslot"], send["sgen"], recv.comm,
-                                                                        recv.tag)
-        assert fin["src"] == recv.rank and fin["dst"] == send["dst"]
+                                                                        send["tag"])
+        assert fin["src"] == send["src"] and fin["dst"] == send["dst"]
         last_rd = max([p["rd_cycle"] for p in got], default=0)
         last_wr = max([p.get("wr_cycle", 0) for p in got], default=0)
         assert fin["cycle"] > last_rd and fin["cycle"] > last_wr, \
@@ -523,9 +569,11 @@ class Env:
         rdys = [m for m in self.ctl_of(D.MSG_RCV_RDY, recv.slot) if m["rgen"] == gen]
         assert len(rdys) <= 1, f"slot {recv.slot} sent RCV_RDY {len(rdys)} times"
         fins = [m for m in self.ctl_of(D.MSG_FIN, recv.slot) if m["rgen"] == gen]
+        flags = (1 if recv.any_tag else 0) | (4 if recv.any_tag else 0)
         for rdy in rdys:
             assert rdy["peer"] == recv.peer and rdy["sched"] == recv.sched
-            assert (rdy["comm"], rdy["src"], rdy["tag"], rdy["flags"]) == (recv.comm, recv.rank, recv.tag, 0)
+            assert (rdy["comm"], rdy["src"], rdy["tag"], rdy["flags"]) == \
+                (recv.comm, recv.rank, 0 if recv.any_tag else recv.tag, flags)
             assert rdy["upper"] == 0
             for fin in fins:
                 assert rdy["cycle"] < fin["cycle"], "RCV_RDY left after FIN"

@@ -58,12 +58,15 @@ async def test_post_and_rcv_rdy(dut):
         env.check_rcv_rdy(r, rdy["rgen"])
     dut._log.info("six posts with RCV_RDY checked")
 
-    # wildcard receives are handed back unposted
-    wild = recv(40, 0x200, 64, 0x40000, sched=4, any_source=1)
-    env.dsp_queue.append(wild)
-    await env.wait_for(lambda: any(b[2] == 40 for b in env.backs), what="wildcard hand-back")
-    assert [b[1] for b in env.backs if b[2] == 40] == [4]
-    assert len(env.posts) == 6
+    # wildcard receives reach the matcher with their flags
+    env.comm_table[COMM] = (2, 40)
+    wild_tag = recv(39, 0x200, 64, 0x30000, sched=4, any_tag=1)
+    wild_source = recv(40, 0x201, 64, 0x40000, sched=4, any_source=1, local_rank=1)
+    await env.post(wild_tag)
+    await env.post(wild_source)
+    assert (env.posts[6]["any_source"], env.posts[6]["any_tag"]) == (0, 1)
+    assert (env.posts[7]["any_source"], env.posts[7]["any_tag"]) == (1, 0)
+    assert not env.backs
 
     # a post refused by the matcher frees its slot and goes back; the slot's next use advances the count
     env.mat_refuse_tags.add(0xBAD)
@@ -115,6 +118,48 @@ async def test_ack_takes_earliest(dut):
     outcome = await env.announce(PEER, kind=D.MSG_ACK, rslot=r2.slot, rgen=0, **snd(4, 0x11, 0x55, 100, 0x8000))
     assert outcome is r2
     await finish(env, r2)
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_rcv_rdy_withdrawn_at_start(dut):
+    """A RCV_RDY queued for control credit never leaves once a SND_RDY has started its receive."""
+    env = await bench(dut, 4)
+    env.ctl_ready_p = 0.0
+
+    # Fill the output register and queue with RCV_RDYs, with one more still owed
+    recvs = [recv(60 + i, 0x600 + i, 2048, 0x60000 + 0x1000 * i, sched=3) for i in range(5)]
+    for r in recvs:
+        await env.post(r)
+    await env.cycles(100)
+    assert not env.ctl, "a control message left without ready"
+
+    # Start every other receive while its RCV_RDY waits
+    started = recvs[0::2]
+    waiting = recvs[1::2]
+    for index, r in enumerate(started):
+        outcome = await env.announce(PEER, **snd(20 + index, 0x30 + index, r.tag, 1500, 0xA000 + 0x1000 * index))
+        assert outcome is r
+        await env.wait_for(lambda r=r: env.reads_of(r.slot), what=f"start of slot {r.slot}")
+    dut._log.info("started slots %s, RCV_RDY held for all", [r.slot for r in started])
+
+    # Let the messages out: only the receives that did not start announce themselves
+    env.ctl_ready_p = 0.8
+    for r in started:
+        await finish(env, r)
+        late = env.ctl_of(D.MSG_RCV_RDY, r.slot, since=r.post_cycle)
+        assert not late, f"slot {r.slot} sent RCV_RDY after its start: {late}"
+    for r in waiting:
+        await env.wait_for(lambda r=r: env.ctl_of(D.MSG_RCV_RDY, r.slot, since=r.post_cycle), what=f"RCV_RDY of {r.slot}")
+    for index, r in enumerate(waiting):
+        outcome = await env.announce(PEER, **snd(30 + index, 0x40 + index, r.tag, 700, 0xB000 + 0x1000 * index))
+        assert outcome is r
+        await finish(env, r)
+        assert len(env.ctl_of(D.MSG_RCV_RDY, r.slot, since=r.post_cycle)) == 1
+
+    # The withdrawn messages leave nothing held by the schedule
+    await env.wait_for(lambda: env.busy == 0, what="busy low", limit=ABORT_BOUND)
+    dut._log.info("%d RCV_RDY sent for %d receives", len(env.ctl_of(D.MSG_RCV_RDY)), len(recvs))
     no_aborts(env)
 
 
@@ -546,4 +591,177 @@ async def test_mixed_abort_returns_chunks(dut):
     await finish(env, q)
     await env.cycles(40)
     assert len(env.chunk_frees) == len(dropped), "a completed receive must leave its chunks to the mover"
+    no_aborts(env)
+
+
+def copies_of(env, r):
+    return env.ctl_of(D.MSG_RCV_RDY, r.slot, since=r.post_cycle)
+
+
+def cancels_of(env, r):
+    return env.ctl_of(D.MSG_RCV_CANCEL, r.slot, since=r.post_cycle)
+
+
+async def finish_wild(env, r):
+    """finish() for a receive whose RCV_RDY went to more than one rank."""
+    fin = await env.wait_fin(r)
+    env.check_transfer(r, fin, since=r.post_cycle)
+    count = len(env.cpls)
+    await env.fin_ack(r, fin)
+    await env.wait_for(lambda: len(env.cpls) > count, what="completion")
+    assert env.cpls[-1][1:] == (r.sched, r.vertex)
+    env.rules.finish(r)
+    return fin
+
+
+@cocotb.test()
+async def test_any_tag_from_one_source(dut):
+    """ANY_TAG with a specific source sends one wildcard RCV_RDY, and the FIN names the send's tag."""
+    env = await bench(dut, 20)
+    r = recv(200, 0x10, 4096, 0x700000, any_tag=1, rank=3)
+    await env.post(r)
+    await env.wait_for(lambda: env.ctl_of(D.MSG_RCV_RDY, r.slot), what="RCV_RDY")
+    (rdy,) = env.ctl_of(D.MSG_RCV_RDY, r.slot)
+    env.check_rcv_rdy(r, rdy["rgen"])
+    outcome = await env.announce(PEER, **snd(40, 0x90, 0x4242, 3000, 0x8800, rank=4))
+    assert outcome == "unmatched"
+    await env.wait_for(lambda: env.unmatched == 1, what="other source dropped")
+    outcome = await env.announce(PEER, **snd(41, 0x91, 0x4242, 3000, 0x9900))
+    assert outcome is r
+    fin = await finish_wild(env, r)
+    assert fin["tag"] == 0x4242 and not env.ctl_of(D.MSG_RCV_CANCEL)
+    dut._log.info("ANY_TAG receive took tag 0x4242 from rank 3 only")
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_any_source_copies_and_cancel(dut):
+    """ANY_SOURCE copies go to every other member through the rank map; a start cancels the rest."""
+    env = await bench(dut, 21)
+    size, local, base = 12, 5, 1000
+    env.comm_table[COMM] = (size, base)
+    env.rankmap = {base + rank: 0x200 + 3 * rank for rank in range(size)}
+
+    # copies held back by the transport, so some are still owed at the start
+    env.ctl_ready_p = 0.0
+    w = recv(210, 0x31, 8192, 0x800000, sched=2, any_source=1, local_rank=local)
+    await env.post(w)
+    await env.cycles(80)
+    start_rank = 2
+    outcome = await env.announce(0x200 + 3 * start_rank, **snd(50, 0xA0, 0x31, 5000, 0xA000, rank=start_rank,
+                                                                dst=local))
+    assert outcome is w
+    env.ctl_ready_p = 0.8
+    await finish_wild(env, w)
+    await env.wait_for(lambda: not (env.busy >> 2) & 1, what="slot freed", limit=ABORT_BOUND)
+    copies = copies_of(env, w)
+    ranks = [m["src"] for m in copies]
+    assert ranks == [rank for rank in range(len(ranks) + 1) if rank != local][:len(ranks)], ranks
+    assert 0 < len(ranks) < size - 1, f"{len(ranks)} copies left before the start"
+    for m in copies:
+        assert m["peer"] == env.rankmap[base + m["src"]] and m["flags"] == 3 and m["dst"] == local
+        assert (m["comm"], m["tag"], m["sched"]) == (COMM, 0x31, 2)
+    cancels = cancels_of(env, w)
+    assert sorted(m["peer"] for m in cancels) == sorted(env.rankmap[base + r] for r in ranks if r != start_rank)
+    assert max(m["cycle"] for m in copies) < min(m["cycle"] for m in cancels)
+    assert all(m["rgen"] == copies[0]["rgen"] for m in copies + cancels)
+    dut._log.info("%d copies before the start, %d cancels", len(copies), len(cancels))
+
+    # every copy leaves before an ACK from the last rank starts the receive
+    w2 = recv(211, 0x32, 8192, 0x900000, sched=2, any_source=1, local_rank=local)
+    await env.post(w2)
+    await env.wait_for(lambda: len(copies_of(env, w2)) == size - 1, what="all copies")
+    last = size - 1
+    outcome = await env.announce(0x200 + 3 * last, kind=D.MSG_ACK, rslot=w2.slot, rgen=copies_of(env, w2)[0]["rgen"],
+                                 **snd(51, 0xA1, 0x32, 100, 0xB000, rank=last, dst=local))
+    assert outcome is w2
+    await finish_wild(env, w2)
+    await env.wait_for(lambda: not (env.busy >> 2) & 1, what="slot freed", limit=ABORT_BOUND)
+    cancelled = sorted(m["peer"] for m in cancels_of(env, w2))
+    assert cancelled == sorted(env.rankmap[base + r] for r in range(size) if r not in (local, last))
+    assert len(env.comm_reads) == 2 and len(env.rankmap_reads) == len(copies) + len(cancels) + size - 1 + size - 2
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_any_source_abort(dut):
+    """An aborted ANY_SOURCE receive stops its copies and cancels exactly those that left."""
+    env = await bench(dut, 22)
+    size, local, base = 9, 0, 64
+    env.comm_table[COMM] = (size, base)
+    env.rankmap = {base + rank: 0x300 + rank for rank in range(size)}
+    env.ctl_ready_p = 0.0
+    w = recv(220, 0x41, 64, 0xA00000, sched=3, any_source=1, local_rank=local)
+    await env.post(w)
+    await env.cycles(80)
+    env.aborting = 1 << 3
+    await env.cycles(40)
+    env.ctl_ready_p = 0.8
+    await env.wait_for(lambda: not (env.busy >> 3) & 1, what="busy low", limit=ABORT_BOUND)
+    env.aborting = 0
+    copies = copies_of(env, w)
+    cancels = cancels_of(env, w)
+    assert 0 < len(copies) < size - 1
+    assert sorted(m["peer"] for m in cancels) == sorted(m["peer"] for m in copies)
+    assert max(m["cycle"] for m in copies) < min(m["cycle"] for m in cancels)
+    assert any(u[1] == w.slot for u in env.unposts) and not env.cpls
+    dut._log.info("aborted after %d of %d copies", len(copies), size - 1)
+
+    # a communicator of one member owes no copy, and its abort frees the slot at once
+    env.comm_table[COMM] = (1, base)
+    alone = recv(221, 0x42, 64, 0xA10000, sched=4, any_source=1, local_rank=0)
+    await env.post(alone)
+    await env.cycles(40)
+    assert not copies_of(env, alone)
+    env.aborting = 1 << 4
+    await env.wait_for(lambda: not (env.busy >> 4) & 1, what="busy low", limit=ABORT_BOUND)
+    env.aborting = 0
+    assert not cancels_of(env, alone)
+    no_aborts(env)
+
+
+async def post_many(env, count, sched, vertex, tag):
+    """Queue `count` receives of one schedule and wait until the matcher holds them all."""
+    start = len(env.posts)
+    batch = [recv(vertex + i, tag, 64, 0x1000_0000 + 0x100 * i, sched=sched) for i in range(count)]
+    for r in batch:
+        env.dsp_queue.append(r)
+    await env.wait_for(lambda: len(env.post_dones) >= start + count, limit=8 * count + 2000,
+                       what=f"{count} posts of schedule {sched}")
+    return batch
+
+
+async def abort_cycles(env, sched, limit):
+    env.aborting = 1 << sched
+    begin = env.cycle
+    await env.wait_for(lambda: not (env.busy >> sched) & 1, limit=limit, what=f"abort of schedule {sched}")
+    env.aborting = 0
+    return env.cycle - begin
+
+
+@cocotb.test()
+async def test_abort_walks_own_slots(dut):
+    """An abort visits only its own schedule's slots: 4,096 posted receives, then 8 beside 4,088."""
+    env = await bench(dut, 23)
+    env.ctl_ready_p = 1.0
+    await post_many(env, 4096, 5, 0, 0x51)
+    await env.wait_for(lambda: len(env.ctl_of(D.MSG_RCV_RDY)) == 4096, limit=20000, what="4,096 RCV_RDY")
+    cycles = await abort_cycles(env, 5, 8 * 4096)
+    cancels = env.ctl_of(D.MSG_RCV_CANCEL)
+    assert len(env.unposts) == 4096 and len(cancels) == 4096 and not env.mat_posted
+    dut._log.info("abort of 4,096 posted receives: %d cycles, %.2f per receive", cycles, cycles / 4096)
+    # the matcher takes one unpost every 4 cycles, which bounds this abort
+    assert cycles <= 4 * 4096 + 1024, f"abort of 4,096 posted receives took {cycles} cycles"
+
+    # a small schedule beside a full one is walked alone
+    await post_many(env, 4088, 6, 0, 0x52)
+    small = await post_many(env, 8, 7, 5000, 0x53)
+    await env.wait_for(lambda: len(env.ctl_of(D.MSG_RCV_RDY)) == 8192, limit=20000, what="RCV_RDY drained")
+    cycles = await abort_cycles(env, 7, 4096)
+    dut._log.info("abort of 8 posted receives beside 4,088 others: %d cycles", cycles)
+    assert cycles <= 128, f"abort of 8 posted receives took {cycles} cycles"
+    assert len([p for p in env.mat_posted if p["sched"] == 6]) == 4088
+    assert not [p for p in env.mat_posted if p["sched"] == 7]
+    sevens = [p["slot"] for p in env.posts if p["sched"] == 7]
+    assert len(sevens) == len(small) and all(any(u[1] == slot for u in env.unposts) for slot in sevens)
     no_aborts(env)

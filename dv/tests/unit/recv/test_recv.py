@@ -16,6 +16,9 @@ SOURCES = rtl_files([
     "mdo_recv_issue",
     "mdo_recv_prefetch",
     "mdo_recv_update",
+    "mdo_recv_list",
+    "mdo_recv_xfer",
+    "mdo_recv_out",
     "mdo_recv",
 ]) + [ROOT / "dv" / "sva" / "recv_checker.sv"]
 

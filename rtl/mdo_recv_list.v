@@ -1,0 +1,251 @@
+// Receive slot lists per schedule
+
+module mdo_recv_list (
+    clk,
+    rst_n,
+    list_read_valid_s0,
+    list_read_slot_s0,
+    list_valid_s1,
+    list_slot_s1,
+    list_append_s1,
+    list_append_sched_s1,
+    list_remove_s1,
+    list_remove_sched_s1,
+    list_visit_s1,
+    abt_aborting,
+    walk_valid,
+    walk_slot
+);
+
+  `include "mdo_limits.vh"
+
+  // link word {live, slot}
+  localparam LINK_W = 1 + MDO_SLOT_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire list_read_valid_s0;
+  input wire [MDO_SLOT_W-1:0] list_read_slot_s0;
+  input wire list_valid_s1;
+  input wire [MDO_SLOT_W-1:0] list_slot_s1;
+  input wire list_append_s1;
+  input wire [MDO_SCHED_W-1:0] list_append_sched_s1;
+  input wire list_remove_s1;
+  input wire [MDO_SCHED_W-1:0] list_remove_sched_s1;
+  input wire list_visit_s1;
+  input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  output wire walk_valid;
+  output wire [MDO_SLOT_W-1:0] walk_slot;
+
+  // Heads and tails per schedule. The next link of a tail is never read,
+  // so an append writes only the old tail's next link and its own previous
+  // link, one write to each table.
+  reg [MDO_SCHED_COUNT-1:0] live_q;
+  reg walk_active_q;
+  reg [MDO_SCHED_W-1:0] walk_sched_q;
+  reg walk_live_q;
+  reg [MDO_SLOT_W-1:0] walk_ptr_q;
+  reg [MDO_SLOT_W-1:0] head_q[0:MDO_SCHED_COUNT-1];
+  reg [MDO_SLOT_W-1:0] tail_q[0:MDO_SCHED_COUNT-1];
+
+  wire [LINK_W-1:0] next_rdata;
+  wire [LINK_W-1:0] prev_rdata;
+  reg next_write;
+  reg [MDO_SLOT_W-1:0] next_write_addr;
+  reg [LINK_W-1:0] next_write_data;
+  reg prev_write;
+  reg [MDO_SLOT_W-1:0] prev_write_addr;
+  reg [LINK_W-1:0] prev_write_data;
+
+  mdo_xport_lvt #(
+      .WIDTH (LINK_W),
+      .DEPTH (MDO_SLOT_COUNT),
+      .ADDR_W(MDO_SLOT_W)
+  ) u_next (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lvt_write(next_write),
+      .lvt_write_addr(next_write_addr),
+      .lvt_write_data(next_write_data),
+      .lvt_read(list_read_valid_s0),
+      .lvt_read_addr(list_read_slot_s0),
+      .lvt_read_data(next_rdata)
+  );
+
+  mdo_xport_lvt #(
+      .WIDTH (LINK_W),
+      .DEPTH (MDO_SLOT_COUNT),
+      .ADDR_W(MDO_SLOT_W)
+  ) u_prev (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lvt_write(prev_write),
+      .lvt_write_addr(prev_write_addr),
+      .lvt_write_data(prev_write_data),
+      .lvt_read(list_read_valid_s0),
+      .lvt_read_addr(list_read_slot_s0),
+      .lvt_read_data(prev_rdata)
+  );
+
+  // Forward the writes of the cycle in which stage 1 read the tables
+  reg next_fwd_q;
+  reg [MDO_SLOT_W-1:0] next_fwd_addr_q;
+  reg [LINK_W-1:0] next_fwd_data_q;
+  reg prev_fwd_q;
+  reg [MDO_SLOT_W-1:0] prev_fwd_addr_q;
+  reg [LINK_W-1:0] prev_fwd_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_fwd_q <= 1'b0;
+      prev_fwd_q <= 1'b0;
+    end else begin
+      next_fwd_q <= next_write;
+      prev_fwd_q <= prev_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    next_fwd_addr_q <= next_write_addr;
+    next_fwd_data_q <= next_write_data;
+    prev_fwd_addr_q <= prev_write_addr;
+    prev_fwd_data_q <= prev_write_data;
+  end
+
+  wire [LINK_W-1:0] next_s1 = (next_fwd_q && (next_fwd_addr_q == list_slot_s1)) ? next_fwd_data_q :
+      next_rdata;
+  wire [LINK_W-1:0] prev_s1 = (prev_fwd_q && (prev_fwd_addr_q == list_slot_s1)) ? prev_fwd_data_q :
+      prev_rdata;
+
+  // Links of the slot in stage 1 within its own schedule's list
+  wire [MDO_SCHED_W-1:0] own_sched = list_remove_s1 ? list_remove_sched_s1 : walk_sched_q;
+  wire own_tail = live_q[own_sched] && (tail_q[own_sched] == list_slot_s1);
+  wire own_head = live_q[own_sched] && (head_q[own_sched] == list_slot_s1);
+  wire next_live = next_s1[LINK_W-1] & ~own_tail;
+  wire prev_live = prev_s1[LINK_W-1] & ~own_head;
+  wire [MDO_SLOT_W-1:0] next_slot = next_s1[MDO_SLOT_W-1:0];
+  wire [MDO_SLOT_W-1:0] prev_slot = prev_s1[MDO_SLOT_W-1:0];
+
+  wire do_append = list_valid_s1 & list_append_s1;
+  wire do_remove = list_valid_s1 & list_remove_s1;
+  wire append_live = live_q[list_append_sched_s1];
+
+  // Link writes of stage 1
+  always @(*) begin
+    next_write = 1'b0;
+    next_write_addr = tail_q[list_append_sched_s1];
+    next_write_data = {1'b1, list_slot_s1};
+    prev_write = 1'b0;
+    prev_write_addr = list_slot_s1;
+    prev_write_data = {append_live, tail_q[list_append_sched_s1]};
+    if (do_append) begin
+      next_write = append_live;
+      prev_write = 1'b1;
+    end else if (do_remove) begin
+      next_write = prev_live;
+      next_write_addr = prev_slot;
+      next_write_data = {next_live, next_slot};
+      prev_write = next_live;
+      prev_write_addr = next_slot;
+      prev_write_data = {prev_live, prev_slot};
+    end
+  end
+
+  // Heads and tails
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= {MDO_SCHED_COUNT{1'b0}};
+      for (s = 0; s < MDO_SCHED_COUNT; s = s + 1) begin
+        head_q[s] <= {MDO_SLOT_W{1'b0}};
+        tail_q[s] <= {MDO_SLOT_W{1'b0}};
+      end
+    end else if (do_append) begin
+      live_q[list_append_sched_s1] <= 1'b1;
+      tail_q[list_append_sched_s1] <= list_slot_s1;
+      if (!append_live) begin
+        head_q[list_append_sched_s1] <= list_slot_s1;
+      end
+    end else if (do_remove) begin
+      if (!prev_live) begin
+        head_q[list_remove_sched_s1] <= next_slot;
+      end
+      if (!next_live) begin
+        tail_q[list_remove_sched_s1] <= prev_slot;
+      end
+      if (!prev_live && !next_live) begin
+        live_q[list_remove_sched_s1] <= 1'b0;
+      end
+    end
+  end
+
+  // Abort walk: one pass over an aborting schedule's list at a time, taken
+  // in turn among the aborting schedules, with one visit per cycle
+  reg [MDO_SCHED_W-1:0] pick_sched;
+  reg pick_valid;
+  integer offset;
+  reg [MDO_SCHED_W-1:0] candidate;
+
+  // pick the next aborting schedule with a live list after the last one
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick_sched = walk_sched_q;
+    for (offset = MDO_SCHED_COUNT; offset >= 1; offset = offset - 1) begin
+      candidate = walk_sched_q + offset[MDO_SCHED_W-1:0];
+      if (abt_aborting[candidate] && live_q[candidate]) begin
+        pick_valid = 1'b1;
+        pick_sched = candidate;
+      end
+    end
+  end
+
+  // The visit in stage 1, or a removal of the slot the walk points at, moves
+  // the walk on to that slot's successor in the same cycle.
+  wire visit_here = list_valid_s1 & list_visit_s1;
+  wire removed_here = do_remove & walk_live_q & (list_remove_sched_s1 == walk_sched_q) &
+      (list_slot_s1 == walk_ptr_q);
+  wire step_here = walk_active_q & (visit_here | removed_here);
+  wire cur_live = step_here ? next_live : walk_live_q;
+  wire [MDO_SLOT_W-1:0] cur_slot = step_here ? next_slot : walk_ptr_q;
+  wire walk_on = walk_active_q & abt_aborting[walk_sched_q];
+
+  assign walk_valid = walk_on & cur_live;
+  assign walk_slot  = cur_slot;
+
+  // A new pass starts at the head as stage 1 leaves it in this cycle
+  wire start_removed = do_remove & (list_remove_sched_s1 == pick_sched);
+  wire start_appended = do_append & (list_append_sched_s1 == pick_sched) & ~append_live;
+  reg start_live;
+  reg [MDO_SLOT_W-1:0] start_slot;
+
+  always @(*) begin
+    start_live = live_q[pick_sched];
+    start_slot = head_q[pick_sched];
+    if (start_appended) begin
+      start_live = 1'b1;
+      start_slot = list_slot_s1;
+    end else if (start_removed && !prev_live) begin
+      start_live = next_live;
+      start_slot = next_slot;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active_q <= 1'b0;
+      walk_sched_q  <= {MDO_SCHED_W{1'b0}};
+      walk_live_q   <= 1'b0;
+      walk_ptr_q    <= {MDO_SLOT_W{1'b0}};
+    end else if (!walk_on || !cur_live) begin
+      walk_active_q <= pick_valid;
+      walk_sched_q  <= pick_sched;
+      walk_live_q   <= pick_valid & start_live;
+      walk_ptr_q    <= start_slot;
+    end else begin
+      // a taken visit steps the walk on when it reaches stage 1
+      walk_ptr_q <= cur_slot;
+    end
+  end
+
+endmodule
