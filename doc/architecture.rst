@@ -157,6 +157,23 @@ the dispatcher. The receive engine can hand a descriptor back when it cannot
 post it yet. The dispatcher then keeps it at the head of its queue and serves
 other schedules meanwhile.
 
+A pick takes three cycles. In the first the dispatcher chooses the queue from
+flags held in flops and reads the queue's head and tail. In the second it
+reads the link and operation RAMs at the head, and in the third it writes the
+new head and offers the descriptor. A queue can be picked again in the cycle
+its new head is written, so each queue gives one descriptor every two cycles
+and the dispatcher as a whole one per cycle. The heads are kept in two copies
+with a live-value flag per queue, one written by pops and one by releases into
+an empty queue, and the tails in two copies, one read by releases and one by
+picks. Reads of a word written in the same cycle are forwarded.
+
+Each schedule has a stack of handed-back receives, linked through a hand-back
+link RAM of its own, and the dispatcher serves that stack before the
+schedule's RECV queue. A hand-back is pushed in the cycle after it arrives,
+whatever else happens, so the dispatcher takes one hand-back every cycle and
+its hand-back port needs no ready and no buffer. Several hand-backs of one
+schedule go out again in the reverse order of their arrival.
+
 Rendezvous
 ----------
 
@@ -191,6 +208,207 @@ and a pending RCV_RDY of a receive is cancelled when its transfer starts, so
 an announcement that leaves late cannot get a send matched twice. The full
 message rules are in the interface specification.
 
+Send engine
+-----------
+
+The send engine (``mdo_send``) takes one operation every 4 cycles: a post,
+an inbound RCV_RDY, FIN or RCV_CANCEL, or follow-up work that an earlier
+operation left. A free-running phase counter splits each 4-cycle window into
+fixed steps, and an operation moves through two windows, so two operations
+are in flight at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Cycle
+     - Operation
+     - Other users
+   * - 0
+     - Issue: pick the operation, read the descriptor of the slot it names,
+       or pop a free slot for a post
+     - Drain reads the slot word of the next pending slot
+   * - 1
+     - Each list it uses sends its key to its hashed index, as a lookup, or
+       as an insert of an empty entry for a list it may append to
+     - Drain writes the slot word and reads the descriptor
+   * - 2
+     - A post writes its descriptor
+     - Drain loads the control message register
+   * - 6
+     - The index answers. The head found, or the named slot, is read from
+       the slot RAM and from each list's link RAMs
+     -
+   * - 7
+     - Decide, write the slot word and the links, write the index entry,
+       queue pending work and follow-up work
+     -
+
+Every access to a single-port RAM therefore falls in a phase of its own, and
+an operation reads the slot word and writes it in cycles 6 and 7, before the
+next operation reads it. Operations on one slot in consecutive windows need
+neither a stall nor forwarding. Operations on one list key do: the index
+answers 5 cycles after the lookup, after the next operation has already
+sent its own. Each list keeps the entry that the previous operation wrote,
+and an operation whose key equals the previous one's takes that entry
+instead of the index's answer. A list that becomes empty keeps its key in the
+index when the next operation uses the same key, so that operation's lookup,
+already on its way, stays true, and that operation removes the key if the
+list is still empty. Back-to-back messages on one key are therefore handled
+by forwarding, and on one slot by the fixed windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``mdo_send``
+     - Phase counter, slot, descriptor and free slot RAMs, the list requests
+   * - ``mdo_send_issue``
+     - Issue choice, follow-up queue, held and replayed operations, walker
+   * - ``mdo_send_list``
+     - One list: its index requests, forwarding and link RAMs (four
+       instances: envelope, peer, matched, schedule)
+   * - ``mdo_send_commit``
+     - Cycles 6 and 7: the sender rules, slot words and list commits
+   * - ``mdo_send_drain``
+     - Pending work queue, message choice and the control message register
+
+A send found by a specific RCV_RDY is taken in one operation, which removes
+it from its envelope and peer lists and appends it to the matched list of
+the request's peer and receive slot. A wildcard RCV_RDY with ANY_TAG needs
+the head of the peer list first and the send's own envelope after it, so it
+takes two operations: the first finds the head, the second reads that send's
+descriptor, checks that it is still the head and takes it.
+
+A FIN removes its send from the head of the matched list of its receive when
+it is there. If other sends remain in that list, the FIN hands the list to
+the walker. The walker reads one next link in each of the two phases that
+the lists leave free and queues one step per visited send. A step restarts a
+send matched to the receive at the FIN's generation, or unlinks a finished
+send. Every step takes an issue slot of its own, and the request that the
+FIN's send had taken, when it differs from the FIN's receive, is answered
+again after the last step. RCV_CANCEL walks the same way without the head
+removal. An abort takes a slot off its schedule's list in one operation and
+frees it in a second.
+
+Work that an operation leaves behind forms a chain. While a chain runs, a
+new request from the same peer waits, and so does every request that could
+start a chain of its own (FIN, RCV_CANCEL, a wildcard RCV_RDY, an abort).
+Posts and requests of other peers go on between the chain's steps. The
+operation issued right behind the one that opens a chain is already in
+flight when the chain is known. If it belongs to the chain's peer or could
+start a chain, it commits nothing and is issued again when the chain ends,
+ahead of any later request. Requests of two peers touch disjoint lists only
+because the rank map sends each rank of a communicator to one peer, so a
+RCV_RDY always comes from the peer of the rank it names.
+
+The drain holds back the messages of matched sends while a FIN or
+RCV_CANCEL is in flight or a chain runs, and the SND_RDY of unmatched sends
+while a wildcard answer is in flight, so no SND_RDY or ACK leaves that a
+request accepted before it would cancel or merge. A finished send that is
+still linked in a matched list is freed by the step that unlinks it, not by
+the drain, so a walked list never reaches a reused slot.
+
+A SND_RDY or ACK in the control message register is still owed, because it
+can wait there for control credit for as long as the transport holds it. The
+same holds apply to it, and while one is active its valid is low. A commit
+that cancels the message (a FIN, a restart or an abort of its send) or
+records SND_RDY again (a wildcard answer) withdraws it from the register.
+FIN_ACK is never held or withdrawn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 18 32
+
+   * - Sustained intake (unit bench ``dv/tests/unit/send``)
+     - Measured
+     - Test
+   * - Posts; RCV_RDY with posts; FIN with RCV_RDY, 8 peers
+     - One every 4.00 cycles in each stream
+     - ``sustained_rate_many_peers``
+   * - The same streams on one peer and one communicator
+     - One every 4.00 cycles in each stream
+     - ``sustained_rate_one_peer``
+
+Receive engine
+--------------
+
+The receive engine (``mdo_recv``) runs every slot operation through a
+two-stage slot pipeline. Stage 0 picks one operation per cycle (a post, a
+matcher result, a start, a FIN_ACK, a read completion, a write response, a
+drain of pending work or an abort visit) and reads the slot word. Stage 1
+(``mdo_recv_update``) computes the new word, writes it back and forwards it
+to the next operation, so two operations on one slot in consecutive cycles
+see each other's effect. Its other files hold one stage or table each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``mdo_recv_front``
+     - Inbound SND_RDY, ACK and FIN_ACK, the started index, matcher requests
+   * - ``mdo_recv_update``
+     - Stage 1: slot states, pending work, FIN and abort rules, message build
+   * - ``mdo_recv_list``
+     - Slot lists per schedule and the abort walk
+   * - ``mdo_recv_out``
+     - Queues of control messages, completions, index updates and unposts,
+       and the rank map lookup of outgoing copies
+   * - ``mdo_recv_xfer``
+     - Transfer words, the piece sequencer (``mdo_recv_issue``) and the
+       operand prefetch (``mdo_recv_prefetch``)
+   * - ``mdo_recv_bitmap``
+     - Free slots, slots that owe a message, transfers to sequence
+
+A receive with ANY_SOURCE or ANY_TAG is posted to the matcher with its flags,
+like any other. An ANY_SOURCE post also reads the size and rank map base of
+its communicator, on the loader's lookup port in a cycle that the loader
+leaves free, and keeps them in its slot word. The slot then owes RCV_RDY
+until a copy cursor has passed every rank of the communicator. Each drain of
+the slot sends one copy, to the rank under the cursor, in ascending order
+with the local rank skipped, so the copies share control credit with all
+other pending work and inbound handling never waits for them. The peer of a
+copy is read from the rank map as the message leaves the output queue, on
+the loader's port when the loader leaves it free, one cycle before the
+message is offered to the transport interface.
+
+When an ANY_SOURCE receive starts, the copies that have not left stop, and a
+cancel walk begins over the ranks below the copy cursor, less the local rank
+and the rank whose announcement started it. Each drain sends one RCV_CANCEL
+with its peer looked up as for a copy. FIN and the walk drain in any order.
+A receive whose FIN_ACK arrives before the walk ends completes and is held
+in a closing state until the walk ends, and only then is the slot freed.
+An aborted ANY_SOURCE receive walks the same way over every copy that left.
+
+Each schedule's slots form a doubly linked list, with the head and tail in
+flops and the previous and next links in two tables of 4,096 entries. A post
+appends its slot, and a free unlinks it, in stage 1 of the operation
+concerned. The next link of a tail is never read, so each operation writes
+each table at most once. An abort walks its schedule's list at one slot per
+cycle, in the pipeline's idle cycles, and repeats the pass while the
+schedule is still aborting, because a visit can find a queue full and leave
+the slot for the next pass. A free of the slot that the walk points at moves
+the walk on to that slot's successor in the same cycle. Aborting schedules
+are walked in turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Abort case (unit bench, ``test_abort_walks_own_slots``)
+     - Cycles
+     - Bound
+   * - 4,096 posted receives of one schedule
+     - 16,392
+     - One matcher unpost every 4 cycles
+   * - 8 posted receives beside 4,088 of another schedule
+     - 40
+     - Own slots only
+
 Matching
 --------
 
@@ -221,6 +439,81 @@ pipeline stages 2 to 5, so two operations never meet on a single-port RAM,
 and each operation reads what the previous one wrote. Receives are doubly
 linked, so a removal from the head, middle or tail of a FIFO takes one issue
 slot. A removal of a slot that is not posted is ignored.
+
+Ordered store
+~~~~~~~~~~~~~
+
+The store (``mdo_matcher_store``) holds up to 512 receives in flops, each
+with its slot, communicator, rank, tag, wildcard flags and sequence number.
+The live entries always sit at positions 0 to n-1 in posting order. A post
+writes position n, and a removal moves every entry above the removed one
+down by one position, so the store never needs sorting and the oldest hit is
+the lowest position.
+
+A match or an unpost looks the store up in the same pipeline as the bins.
+Stage 1 compares the envelope, or the slot of an unpost, with all 512
+entries. An entry matches an envelope when its communicator is equal, its
+rank is equal or it has ANY_SOURCE, and its tag is equal or it has ANY_TAG.
+Stage 2 forms the prefix OR of the 512 hit bits, which marks the first hit
+and every position above it. Stage 3 selects the slot and sequence number of
+the first hit, and stage 4 compares that number with the FIFO head's,
+relative to the communicator's next number. A post appends at the end of
+stage 4. A removal is applied one cycle later, in stage 5, with the prefix
+mask as the shift mask. The next operation compares in that same cycle, so
+its hit bits are shifted down by the same mask to index the store as it will
+be. The stage 4 comparison therefore drives one flop, not the 47,000 flops
+of the store.
+
+The slot record of a stored receive carries a store flag. An unpost reads
+the record as for a binned receive, leaves the bins alone when the flag is
+set, and still lowers the quarter count of the receive.
+
+Matcher requests
+~~~~~~~~~~~~~~~~
+
+The receive engine drives three request ports (``rcv_post``, ``rcv_match``
+and ``rcv_unpost``). Each request holds its valid and fields until it is
+accepted. The matcher accepts at most one request every 4 cycles, and none
+before ``mat_init_done`` rises. Every accepted post gets exactly one
+``mat_post_done`` and every accepted match exactly one ``mat_decision``, 5
+cycles after acceptance, in acceptance order. An unpost has no result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request
+     - Outcome
+   * - Post, exact, its envelope holds a way
+     - Appended to the envelope's FIFO. ``mat_post_done_ok`` is 1.
+   * - Post, exact, new envelope
+     - Takes a free way of the emptier of its two sets, bank 0 on a tie. If
+       both sets are full it goes to the store. ``mat_post_done_ok`` is 1.
+   * - Post with ``rcv_post_any_source`` or ``rcv_post_any_tag``
+     - Goes to the store. The rank is ignored with ANY_SOURCE and the tag
+       with ANY_TAG. ``mat_post_done_ok`` is 1.
+   * - Post that needs the store while it holds 512 receives
+     - Handed back, ``mat_post_done_ok`` is 0.
+   * - Post whose sequence number would open a quarter of its communicator
+       that still holds live receives
+     - Handed back, ``mat_post_done_ok`` is 0, whatever the kind of receive.
+   * - Match
+     - ``mat_decision_found`` is 1 with the slot of the earliest-posted live
+       receive of the communicator that the envelope matches, whether it
+       sits in the bins or in the store, and that receive is removed.
+       Otherwise ``mat_decision_found`` is 0. ``mat_decision_id`` returns
+       ``rcv_match_id``.
+   * - Unpost
+     - Removes the receive of the slot from its FIFO or from the store. A
+       slot that is not posted is ignored.
+
+A hand-back changes nothing in the matcher. It takes no sequence number and
+no quarter count, so the receive engine can offer the same receive again
+later, and in the meantime it returns the descriptor to the dispatcher on
+``rcv_back``. The matcher never waits for store space, so a full store holds
+up no other post. The matcher keeps no schedule number (``rcv_post_sched``
+is unused). An abort removes a schedule's receives from the bins and the
+store alike with one unpost per posted receive.
 
 Transport interface
 -------------------
@@ -270,25 +563,123 @@ beats every 648 cycles, about 0.79 beats per cycle. Chunks of 2 KB double the
 window to 1,024 beats, which leaves margin for the transport's own latency and
 for the time data spends in the buffer.
 
+The reduce rate is a sustained rate. It is measured on ``s_axis_rxd`` from
+the first beat that the engine accepts to the last beat of the 256 KiB
+segment, and the write channel is measured the same way. The wait from the
+first beat offered to the first beat accepted is reported beside it as a
+latency. A receive cannot read its operand before it is posted, and that read
+takes the full memory latency of 640 cycles. When the transport answers an
+RDMA read within 16 to 32 cycles, the first beat therefore waits about 600
+cycles for its operand, and no design can accept it sooner.
+
 Reduce datapath
 ---------------
 
-The datapath takes one beat per cycle in every format, has a fixed latency
-and never stalls. A ``user`` field travels beside the data so the mover can
-match each result to its piece. COE-A converts every element to FP32,
-computes in FP32 and converts back, with the saturating option for FP8. A
-lane may be narrower than a full FP32 unit only if it is bit-exact to the
-FP32 computation for every input pair of its format. A 32-bit add takes about
-1.1 ns at the slow corner and a 16x16 multiply about 1.5 ns, so every FP32
-adder and the FP64 multiplier built from 16x16 partial products span several
-pipeline stages.
+The datapath takes one beat per cycle in every format and operator and never
+stalls. Every result leaves exactly 8 cycles after its operands
+(``MDO_RED_LATENCY``) in both variants, so results keep their order across
+formats and operators. A ``user`` field travels beside the data so the mover
+can match each result to its piece. The mover admits a beat only while its
+16-entry result buffer has room for every beat in flight, which the 8-cycle
+latency leaves room for at full rate.
+
+The beat is split into lanes of 32 bits (COE-A, ``mdo_reduce_lane_a``) or 64
+bits (COE-H, ``mdo_reduce_lane_h``). Both variants are built from the same
+source, and the ``VARIANT`` parameter picks the lane type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Lane
+     - Unit
+     - Elements and operators
+   * - COE-A
+     - FP32 adder (``mdo_fp_add``)
+     - FP32 SUM. INT32 SUM, and MIN and MAX of FP32 and INT32, pass
+       through its bypass.
+   * - COE-A
+     - Two 16-bit units (``mdo_reduce_half``)
+     - BF16 and FP16, one element each
+   * - COE-A
+     - Four 8-bit units (``mdo_reduce_quarter``)
+     - E4M3 and E5M2, one element each
+   * - COE-H
+     - FP64 adder
+     - FP64 SUM. INT64 SUM, MIN and MAX of every format, and the bitwise
+       operators pass through its bypass.
+   * - COE-H
+     - Two FP32 adders
+     - FP32 and INT32 SUM
+   * - COE-H
+     - Multiplier (``mdo_fp_mul``)
+     - PROD of one FP64 or INT64 element, or of two FP32 or INT32 elements
+
+The 16-bit and 8-bit units are narrower than FP32 but give the same bits as
+the FP32 computation. A 16-bit unit adds in a format with 8 exponent and 10
+fraction bits, and an 8-bit unit in one with 5 exponent and 3 fraction bits.
+Both formats hold every input exactly, and the sum is rounded once, at the
+precision of the element format. Rounding first to FP32 and then to a format
+of p significand bits gives the same result for a sum whenever FP32 has at
+least 2p + 1 bits, which holds for FP16 (p = 11) and every narrower format. A
+sum that falls below the normal range of its format is exact, so the
+conversion back to FP16 or E4M3 shifts out only zeros. MIN and MAX compare
+the raw bits in sign and magnitude order and need no conversion.
+
+The multiplier forms 16 partial products of 16 x 16 bits in one stage,
+compresses them to two rows with six levels of carry-save adders in the next,
+and adds the two rows in the stage after. The 53 x 53-bit FP64 product and the two 24 x 24-bit FP32
+products come from the same array. For two 32-bit elements the partial
+products that cross the halves are left out. A product is then normalized in
+one shift, to the left up to its leading one or to the right for a
+subnormal result, and rounded to nearest even.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Stage
+     - Adders and compare
+     - Multiplier
+   * - 0
+     - Operand registers
+     - Operand registers
+   * - 1
+     - Order by magnitude, exponent difference, MIN, MAX and bypass word
+     - Significands, special values, exponent sum
+   * - 2
+     - Align the smaller significand
+     - 16 x 16 partial products
+   * - 3
+     - Add or subtract
+     - Carry-save compression
+   * - 4
+     - Normalize
+     - Carry-propagate add
+   * - 5
+     - Round
+     - Leading zeros and shift amount
+   * - 6
+     - Convert back to the element format (COE-A), wait (COE-H)
+     - Shift, guard and sticky bits
+   * - 7
+     - Result register
+     - Round and result register
+
+A 32-bit add takes about 1.1 ns at the slow corner and a 16 x 16 multiply
+about 1.5 ns, against a cycle of 1.876 ns, so no stage holds more than one
+of either. A format and operator pair that the loader refuses gives an
+all-zero beat.
 
 RAMs
 ====
 
 Every RAM sits behind ``mdo_ram_sp``, which has one port, a registered read of
 one cycle and whole-word writes, because the ASAP7 macros are single-port
-without a write mask. A table that needs a read and a write in one cycle is
+without a write mask. The dispatcher's head, tail and ready link tables sit
+behind ``mdo_ram_1r1w``, which has one read and one write port and maps to the
+platform's register files. A read of the word written in the same cycle
+returns an undefined value, and the simulation model returns X for it. A table that needs a read and a write in one cycle is
 built from single-port RAMs, either as two copies with a live-value table or
 by banking or doubling the word. Small tables are flops. No RAM content is
 relied on after reset. Tables whose entries carry a valid bit are cleared by
@@ -337,9 +728,10 @@ a pass of up to 4,096 cycles after reset, and STATUS.READY waits for it.
    * - Hashed indexes
      - Send and receive engines
      - Two hash choices, 4-way sets, stash
-   * - Send link RAM
+   * - Send link RAMs
      - Send engine
-     - One per send slot, doubly linked
+     - Previous and next links of each of its four lists, one entry per
+       send slot
    * - Work request table
      - Transport interface
      - 256 entries
@@ -349,6 +741,266 @@ a pass of up to 4,096 cycles after reset, and STATUS.READY waits for it.
    * - Rank map
      - Registers
      - 16,384 peer numbers
+
+For synthesis, ``syn/mdo_ram_sp.v`` and ``syn/mdo_ram_1r1w.v`` replace the
+behavioural wrappers and tile each RAM with ASAP7 macros: ``fakeram7`` macros
+for one port and ``fakeregfile`` macros for one read and one write port. A view
+picks the macro shape that gives the lowest total area for the RAM's depth and
+width, where every macro is charged 1,000 um2 on top of its own area for its
+halo and pin access. Deep RAMs are split by the upper address bits, and the
+row of the last read selects the read data, so the views rely on a macro
+holding its read data until its next read. The table lists every RAM
+instance of the engine, 120 in all, which map to 652 macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 8 16 8 24
+
+   * - Instance
+     - Count
+     - Words x bits
+     - Ports
+     - Macros each
+   * - ``u_csr.u_rankmap_ram``
+     - 1
+     - 16,384 x 16
+     - 1RW
+     - 8 ``fakeram7_2048x39``
+   * - ``u_loader.u_sched``
+     - 1
+     - 64 x 81
+     - 1RW
+     - 1 ``fakeram7_64x256``
+   * - ``u_loader.u_vmap``
+     - 1
+     - 1,024 x 11
+     - 1RW
+     - 1 ``fakeram7_2048x39``
+   * - ``u_loader.u_emap``
+     - 1
+     - 1,024 x 11
+     - 1RW
+     - 1 ``fakeram7_2048x39``
+   * - ``u_resolver.u_vtx_ram``
+     - 1
+     - 17,408 x 40
+     - 1RW
+     - 18 ``fakeram7_2048x39``
+   * - ``u_dispatch.u_kind_a``
+     - 1
+     - 17,408 x 3
+     - 1RW
+     - 9 ``fakeram7_2048x39``
+   * - ``u_dispatch.u_kind_b``
+     - 1
+     - 17,408 x 3
+     - 1RW
+     - 9 ``fakeram7_2048x39``
+   * - ``u_dispatch.u_head_a``
+     - 1
+     - 320 x 15
+     - 1R1W
+     - 3 ``fakeregfile_128x64``
+   * - ``u_dispatch.u_head_b``
+     - 1
+     - 320 x 15
+     - 1R1W
+     - 3 ``fakeregfile_128x64``
+   * - ``u_dispatch.u_tail_pick``
+     - 1
+     - 320 x 15
+     - 1R1W
+     - 3 ``fakeregfile_128x64``
+   * - ``u_dispatch.u_tail_append``
+     - 1
+     - 320 x 15
+     - 1R1W
+     - 3 ``fakeregfile_128x64``
+   * - ``u_dispatch.u_link``
+     - 1
+     - 17,408 x 15
+     - 1R1W
+     - 136 ``fakeregfile_128x64``
+   * - ``u_dispatch.u_back_link``
+     - 1
+     - 17,408 x 16
+     - 1RW
+     - 9 ``fakeram7_2048x39``
+   * - ``u_dispatch.u_op_ram``
+     - 1
+     - 17,408 x 245
+     - 1RW
+     - 68 ``fakeram7_256x256``
+   * - ``u_matcher.u_comm``
+     - 1
+     - 64 x 76
+     - 1RW
+     - 1 ``fakeram7_64x256``
+   * - ``u_send.u_state``
+     - 1
+     - 4,096 x 47
+     - 1RW
+     - 4 ``fakeram7_2048x39``
+   * - ``u_send.u_descriptor``
+     - 1
+     - 4,096 x 203
+     - 1RW
+     - 12 ``fakeram7_2048x39``
+   * - ``u_send.u_free_stack``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_pending``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_desc``
+     - 1
+     - 4,096 x 142
+     - 1RW
+     - 8 ``fakeram7_2048x39``
+   * - ``u_recv.u_xfer``
+     - 1
+     - 4,096 x 112
+     - 1RW
+     - 6 ``fakeram7_2048x39``
+   * - ``u_loader.u_vertex_blocks.u_next``
+     - 1
+     - 1,088 x 11
+     - 1RW
+     - 1 ``fakeram7_2048x39``
+   * - ``u_loader.u_edge_blocks.u_next``
+     - 1
+     - 1,088 x 11
+     - 1RW
+     - 1 ``fakeram7_2048x39``
+   * - ``u_loader.u_edge.u_span``
+     - 1
+     - 16,384 x 31
+     - 1RW
+     - 8 ``fakeram7_2048x39``
+   * - ``u_resolver.u_cplq.g_queue[*].u_link_ram``
+     - 2
+     - 8,704 x 29
+     - 1RW
+     - 5 ``fakeram7_2048x39``
+   * - ``u_resolver.u_walk.u_edge_ram``
+     - 1
+     - 69,632 x 15
+     - 1RW
+     - 34 ``fakeram7_2048x39``
+   * - ``u_resolver.u_walk.u_link_ram``
+     - 1
+     - 1,088 x 11
+     - 1RW
+     - 1 ``fakeram7_2048x39``
+   * - ``u_matcher.u_bins.g_cell[*].u_way``
+     - 8
+     - 1,024 x 79
+     - 1RW
+     - 3 ``fakeram7_2048x39``
+   * - ``u_matcher.u_slots.g_bank[*].u_record``
+     - 4
+     - 1,024 x 44
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_matcher.u_slots.u_next``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_matcher.u_slots.u_prev``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_env_list.u_prev``
+     - 1
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_env_list.u_next``
+     - 1
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_peer_list.u_prev``
+     - 1
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_peer_list.u_next``
+     - 1
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_match_list.u_prev``
+     - 1
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_match_list.u_next``
+     - 1
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_sched_list.u_prev``
+     - 1
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_sched_list.u_next``
+     - 1
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_slots.u_copy*``
+     - 2
+     - 4,096 x 249
+     - 1RW
+     - 16 ``fakeram7_256x256``
+   * - ``u_mover.u_rob.g_bank[*].u_bank``
+     - 16
+     - 64 x 1024
+     - 1RW
+     - 4 ``fakeram7_64x256``
+   * - ``u_resolver.u_count.g_bank[*].u_bank.u_copy*``
+     - 16
+     - 2,176 x 42
+     - 1RW
+     - 4 ``fakeram7_2048x39``
+   * - ``u_send.u_env_list.g_hashed.u_index.g_slot[*].u_way``
+     - 8
+     - 1,024 x 79
+     - 1RW
+     - 3 ``fakeram7_2048x39``
+   * - ``u_send.u_peer_list.g_hashed.u_index.g_slot[*].u_way``
+     - 8
+     - 1,024 x 47
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_match_list.g_hashed.u_index.g_slot[*].u_way``
+     - 8
+     - 1,024 x 53
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_front.u_started.g_slot[*].u_way``
+     - 8
+     - 1,024 x 53
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_xport.u_table.u_stamp.u_copy*``
+     - 2
+     - 256 x 52
+     - 1RW
+     - 2 ``fakeram7_128x64``
+   * - ``u_xport.u_rxd.u_context.u_copy*``
+     - 2
+     - 256 x 111
+     - 1RW
+     - 1 ``fakeram7_256x256``
 
 Flow control
 ============
@@ -533,8 +1185,14 @@ completes, and falls in the cycle of ``abt_done_valid`` for s.
      - Incoming control messages with the source peer
    * - ``snd_ctl``, ``rcv_ctl``
      - engines to transport interface
-     - valid, ready
-     - Outgoing control messages with peer and schedule
+     - valid, ready. ``snd_ctl_valid`` of a SND_RDY or ACK, and
+       ``rcv_ctl_valid`` of a RCV_RDY with a specific source, may fall
+       without a transfer. The receive engine withdraws a queued RCV_RDY
+       when its receive starts. An ANY_SOURCE copy counts as sent once it
+       is queued, so its rank gets a RCV_CANCEL instead.
+     - Outgoing control messages with peer and schedule. The transport
+       interface takes one only with control credit and keeps no state
+       from an offer that it did not take.
    * - ``rcv_rd``, ``xp_rcv_rd_done``
      - receive engine, transport interface
      - valid, ready. Done is valid-only.

@@ -125,23 +125,28 @@ with ``make model``.
      - Medium
      - Sequence numbers and quarter counts per communicator, 24 bits wide,
        and a receive that cannot be posted goes back to the dispatcher.
-     - ``dv/tests/unit/matcher`` (quarter hand-back) and
-       ``dv/tests/unit/dispatch`` (hand-back to the queue head). The
-       store is not built, so the full-store case is planned.
+     - ``dv/tests/unit/matcher`` (quarter hand-back, and
+       ``full_store_handed_back``, where posts into a full store go back
+       within 8 cycles while decisions go on) and ``dv/tests/unit/dispatch``
+       (``hand_backs_every_cycle``). The case of another schedule running to
+       completion beside a full store at the top level is planned.
    * - DR-11
      - 64 reads of 1 KB at 640 cycles of latency supply about 0.79 beats
        per cycle, under the 0.9 target.
      - High
      - Reads of 2 KB into a 128 KB buffer of 64 chunks, one per read ID.
      - ``dv/tests/unit/mover``: 1.000 beats per cycle streaming at 640-cycle
-       latency. The reduce throughput run at the top level is planned.
+       latency. ``dv/tests/top/test_top_recv_data.py`` throughput cases:
+       0.959 beats per cycle with a transport latency of 640 to 700 cycles,
+       0.771 with 16 to 32 cycles (a known issue).
    * - DR-12
      - The same fault as DR-04. One-beat write bursts would cap writes at
        64 tags per 640 cycles, about 0.1 beats per cycle.
      - High
      - As DR-04
-     - Planned: the top-level throughput run, which also checks the write
-       channel rate.
+     - ``dv/tests/top/test_top_recv_data.py`` throughput cases measure the
+       write channel beside the receive stream: 0.959 and 0.977 beats per
+       cycle at the two transport latencies.
    * - DR-13
      - One single-port link RAM shared by the ready queues and the
        completion queue needs four accesses per vertex and caps NOP trees
@@ -158,14 +163,19 @@ with ``make model``.
      - High
      - The store is kept in posting order, so the oldest match is a
        priority encode.
-     - Planned: the store is not built yet.
+     - ``dv/tests/unit/matcher``: ``rate_at_capacity_with_wildcards`` (4,096
+       posted, 397 wildcards, one decision per 4 cycles, 5 to 8 cycles of
+       latency) and ``any_source_hot_tag_rate`` (ANY_SOURCE receives on one
+       tag, requests from 63 ranks, at most 8 cycles).
    * - DR-15
      - Two banks of 2,048 sets with 2 ways overflow about 115 exact
        envelopes into the store under churn, so store demand peaks near 600
        entries, over 512.
      - Medium
      - Two banks of 1,024 sets with 4 ways, the same number of ways.
-     - Planned: the store is not built yet.
+     - ``dv/tests/unit/matcher``: ``churn_with_wildcards``, 40,000 cycles
+       at about 4,000 live receives with 10% wildcards, store high-water
+       mark 406 of 512.
    * - DR-16
      - A root vertex plus block rounding let only 51 schedules of 256
        operations load out of 64.
