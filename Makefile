@@ -68,20 +68,27 @@ elab:
 	$(ELAPSED)
 
 # Deliberate one-line test bugs applied to copies of the RTL; the table is
-# dv/mutants/mutants.csv. The mover and the transport interface are left out
-# while rows 19 and 7 survive with neither a killing test nor a finished proof.
-MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,reduce,resolver
+# dv/mutants/mutants.csv.
+MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,mover,reduce,resolver,xport
+# When make test runs first in the same call, every unit bench has just passed
+# on the unchanged RTL, so the runner skips its baseline runs.
+MUTANT_FLAGS := $(if $(filter test,$(MAKECMDGOALS)),--no-baseline --timeout 1800)
 mutants:
 	$(START)
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS) $(MUTANT_FLAGS)
 	$(ELAPSED)
 
-# Synthesis of one block to a netlist and its setup slack at the slow corner,
-# before placement (for example make synth BLOCK=mdo_reduce VARIANT=1)
-BLOCK ?= mdo_reduce
+# Synthesis to a netlist and its setup slack at the slow corner, before
+# placement: the whole engine in both variants, or one block with
+# make synth BLOCK=mdo_reduce VARIANT=1
+BLOCK ?=
 VARIANT ?= 0
 synth:
-	bash syn/run.sh $(BLOCK) $(VARIANT)
+	@if [ -n "$(BLOCK)" ]; then \
+	  bash syn/run.sh $(BLOCK) $(VARIANT); \
+	else \
+	  for pair in $(VARIANTS); do bash syn/run.sh $(TOP) $${pair#*:} || exit 1; done; \
+	fi
 
 model:
 	bash dv/protocol/run.sh $(BUILD)/protocol

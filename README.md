@@ -53,15 +53,22 @@ make lint test elab mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on both variants; waivers and their reasons are in `rtl/lint.vlt` and the `Makefile` |
-| `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel |
+| `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel (`JOBS`, default all cores) |
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
-| `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the RTL and run against its unit bench; fails on a survivor without a test, proof or waiver |
-| `make synth BLOCK=<module> VARIANT=<0 or 1>` | Synthesis of one block with the OpenROAD flow scripts and its setup slack at the slow corner before placement (outside CI) |
-| `make model` | The Murphi model of the rendezvous protocol under rumur (outside CI; needs the `rumur` package) |
+| `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
+| `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, and setup slack at the slow corner before placement (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block |
+| `make model` | The Murphi model of the rendezvous protocol under rumur, in two configurations (outside CI; needs the Debian package `rumur`) |
 | `make regs` | Regenerates the C register header |
 
-The tools (Verilator 5.052, slang, Yosys with `read_slang`, rumur) come from
-the machine image.
+Every bench builds through `dv/lib/mdo_build.py`, which keeps one build per
+design, variant and option set, keyed by a hash of its sources, and lets
+benches that run at once share it. All single-engine top-level benches of a
+variant run on one build of `mdo_coe_top`, and the collectives on one build of
+the four-rank top. Each make target prints its wall-clock time, and `.ci/run`
+prints the time and processor time of the whole run.
+
+The tools (Verilator 5.052, slang, Yosys with `read_slang`, eqy, the OpenROAD
+flow scripts) come from the machine image.
 
 ## What works
 
@@ -77,37 +84,62 @@ passes.
 | Schedule loader | `mdo_loader` | `dv/tests/unit/loader` |
 | Dependency resolver | `mdo_resolver` | `dv/tests/unit/resolver` (independent), `dv/tests/unit/resolver_smoke` |
 | Dispatcher | `mdo_dispatch` | `dv/tests/unit/dispatch` |
-| Tag matcher | `mdo_matcher` | `dv/tests/unit/matcher` |
-| Send protocol engine | `mdo_send` | `dv/tests/unit/send` |
-| Receive protocol engine | `mdo_recv` | `dv/tests/unit/recv` |
+| Tag matcher with its 512-entry ordered store | `mdo_matcher` | `dv/tests/unit/matcher` (exact receives, and `test_matcher_store.py` with wildcards) |
+| Send protocol engine, pipelined | `mdo_send` | `dv/tests/unit/send` |
+| Receive protocol engine, with wildcard receives | `mdo_recv` | `dv/tests/unit/recv` |
 | Transport interface | `mdo_xport` | `dv/tests/unit/xport` |
-| Reduce-on-receive datapath | `mdo_reduce` | `dv/tests/unit/reduce` |
+| Reduce-on-receive datapath, every format and operator of both variants | `mdo_reduce` | `dv/tests/unit/reduce` |
 | Operand mover | `mdo_mover` | `dv/tests/unit/mover` |
 | Error and abort | `mdo_abort` | `dv/tests/unit/abort` |
 | Hashed index | `mdo_hash_index` | `dv/tests/unit/hash_index` |
 | Top-level port checkers | `dv/sva/top_checker.sv` | `dv/tests/unit/top_checker` |
 
-Through the top level (`dv/tests/top`, both variants, against the reference
-model in `dv/model`): registers and reset, schedule load with every loader
-rejection and its detail, run, rerun without refetch, rerun across the epoch
-wrap, unload, command and handle states, host abort, run timeout, copies,
-completion ring wrap, doorbells during a fetch, 64 schedules of 256
-operations and 1,024 edges, an uneven set summing to 16,384 operations and
-65,536 edges, and loading of ring allreduce, recursive-doubling allreduce,
-binomial broadcast and sparse neighbor exchange images.
+The reduce bench checks every legal format and operator pair of both variants
+against NumPy, ml-dtypes and softfloatpy: all 65,536 input pairs of each FP8
+format, operator and saturation setting, directed special values and random
+beats of the wider formats, and back-to-back beats of mixed formats.
 
-With an emulated peer rank on the transport streams (`dv/tests/top/test_top_protocol.py`,
-checked by the protocol reference model in `dv/model/protocol.py`): sends and
-receives in both arrival orders, 8 sends and 8 receives under random
-back-pressure with slot reuse, duplicate SND_RDY and ACK, the ACK-ordering
-case of the review, late FIN and FIN_ACK after slot reuse, one control
-credit with held completions, and truncation. Receive data
-(`dv/tests/top/test_top_recv_data.py`): reduce receives bit-exact against
-NumPy with ml-dtypes and softfloatpy (BF16 and FP32 on COE-A, FP64 on COE-H),
-two reduce receives answered in reverse piece order, plain receives from
-several peers with write back-pressure, and an SLVERR on an operand read in
-the middle of a reduction followed by a normal run. The collectives do not
-yet run end to end, because the four-rank top is not built.
+Through the top level (`dv/tests/top`, against the reference model in
+`dv/model`):
+
+- Registers and reset, schedule load with every loader rejection and its
+  detail, run, rerun without refetch, rerun across the epoch wrap, unload,
+  command and handle states, host abort, run timeout, copies, completion ring
+  wrap, doorbells during a fetch, 64 schedules of 256 operations and 1,024
+  edges, and an uneven set summing to 16,384 operations and 65,536 edges
+  (`test_top.py`).
+- The rendezvous protocol with emulated peers (`test_top_protocol.py`,
+  `test_top_wildcard.py`, checked by `dv/model/protocol.py`): both arrival
+  orders, random back-pressure with slot reuse, duplicate SND_RDY and ACK, the
+  ACK-ordering case of the review, late FIN, FIN_ACK and ACK after slot reuse,
+  one control credit with held completions, truncation, a read timeout with a
+  late completion, an ACK owed when its send's FIN arrives, a RCV_RDY waiting
+  for credit when its receive starts, a wildcard receive
+  posted before and after a specific one, ANY_SOURCE with three peers
+  answering at once, ANY_TAG from one peer, and the abort of a wildcard
+  receive whose copies have left.
+- Receive data (`test_top_recv_data.py`): every operator of every format of
+  both variants as a reduce receive, bit-exact against the model, FP8 with both
+  saturation settings and with overflow, NaN, infinity and subnormal inputs,
+  reduce receives answered in reverse piece order, plain receives from several
+  peers with write back-pressure, and SLVERR on an operand read and on a result
+  write in the middle of a reduction, each followed by a normal run.
+- The host queue (`test_top_host.py`): interrupt coalescing by count and by
+  timer and at the timer's last cycle, fatal ring errors on the submission and
+  completion rings and on the interrupt write, ABORT in every handle state and
+  racing its run's end, every counter read while it changes, SLVERR and DECERR
+  on R and B of copies with another schedule running on, reset during a fetch
+  and during copies, accesses in the first cycle after reset, and an abort
+  with 64 reads outstanding followed by a rerun.
+
+The four-rank top (`dv/tb/mdo_quad_top.v`, `dv/lib/mdo_fabric.py`,
+`dv/tests/quad`) joins four engines through a Python fabric. Ring allreduce
+(BF16 and FP32 on COE-A, FP64 on COE-H, INT32 and INT64 on three ranks),
+recursive-doubling allreduce, binomial broadcast, ring allgather, sparse
+neighbor exchange, a rerun without reload, tight credits and two collectives
+on two communicators at once run end to end and match the collective model
+(`dv/model/collective.py`) and NumPy bit for bit, with the protocol scoreboard
+on every engine.
 
 ## Measured results
 
@@ -115,14 +147,18 @@ yet run end to end, because the four-rank top is not built.
 | --- | --- | --- | --- |
 | Release of n successors after a completion | n + 8 cycles | n + 7 cycles for n = 1, 8, 64, 4,096, spread and same-bank patterns | `make test`, `dv/tests/unit/resolver` |
 | Counter updates per cycle, 8 schedules of NOP trees | at least 0.8 | 0.806 (binary trees, every completion returned), 0.897 (random trees) | `make test`, `dv/tests/unit/resolver` |
-| Matcher decision rate, back-to-back requests | one per 4 cycles | one per 4 cycles (0.250 per cycle), exact receives only | `make test`, `dv/tests/unit/matcher` |
-| Matcher request-to-decision latency | at most 24 cycles | 5 to 8 cycles back to back, at most 16 under mixed traffic | `make test`, `dv/tests/unit/matcher` |
+| Matcher decision rate, 4,096 posted receives over 64 communicators, 397 of them wildcards, 512 back-to-back requests | one per 4 cycles | 0.250 per cycle | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`) |
+| Matcher header-to-decision latency, the same condition | at most 24 cycles | 5 to 8 cycles; at most 16 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
+| Ordered store high-water mark under that churn | at most 512 | 406 | `make test`, `dv/tests/unit/matcher` (`churn_with_wildcards`) |
+| Send engine intake: posts, RCV_RDY and FIN, on 8 peers and on one peer | one every 4 cycles | one every 4.00 cycles in each stream | `make test`, `dv/tests/unit/send` (`sustained_rate_many_peers`, `sustained_rate_one_peer`) |
+| Abort of a schedule holding 4,096 posted receives | (no target) | 16,392 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 40 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
-| Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots | no error | no error, 8,996,404 states | `make model` |
-| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles | at least 0.9 beats per cycle | 0.959 (BF16 on COE-A, FP64 on COE-H); write channel 0.959 | `make test`, `dv/tests/top/test_top_recv_data.py` |
-| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.770 on both variants (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
-| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64, +733.7 ps `mdo_reduce` COE-A, +453.4 ps COE-H, +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
+| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.959 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.959; first beat accepted 0 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` |
+| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.771 on all four (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
+| Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
+| Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
+| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
 
 ## Known issues
 
@@ -131,20 +167,21 @@ found by a test, a probe or by reading. None of them fails CI.
 
 | Area | Issue | Reason |
 | --- | --- | --- |
-| Matching | Receives with ANY_SOURCE or ANY_TAG are handed back to the dispatcher, and the matcher's 512-entry age-ordered store is not built, so a schedule with a wildcard receive never finishes and ends by its run timeout | Not built yet |
-| Matching | The matcher targets were measured with exact receives only; the condition of 10% wildcards is not measured | The store is not built |
-| Protocol | An ANY_SOURCE receive with three or more ranks can leave the send of a rank whose RCV_RDY copy lost the race matched forever (`test_any_source_copy_answered_by_a_second_rank`, marked xfail) | Gap in the protocol rules, which the two-rank Murphi model cannot show; a candidate rule (RCV_CANCEL to the other copies on start) passes in the Python model and is not specified yet |
-| Reduction | FP16, FP8 E4M3 and E5M2, MIN, MAX, PROD, AND, OR and XOR are not built, and neither are FP32 and INT32 on COE-H. The loader accepts these pairs as the specification allows, and the datapath writes all-zero beats for them, which is wrong data | Not built yet |
-| Reduction | Reduce-on-receive misses 0.9 beats per cycle when the transport answers quickly: 0.770 beats per cycle with a transport latency of 16 to 32 cycles on both variants (`test_recv_throughput_short_a` and `_h`, marked xfail). With 640 to 700 cycles it reaches 0.959 | First attempt at the target. A piece's RDMA read leaves together with its operand read, and the prefetch at post gains only the rendezvous round trip against 640 cycles of memory latency, so the stream waits about 560 cycles for the first operand |
-| Send engine | `mdo_send` handles one inbound message, post or drain at a time, 15 to 40 cycles each, and `mdo_send.v` (about 1,300 lines) and `mdo_recv.v` (about 1,200 lines) are past the 600-line guide | First implementation; no rate is specified for the engine, but pipelining is the next step |
-| Receive engine | An abort finds posted receives with a sweep of one slot per cycle, so it can take about 4,096 cycles; prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
+| Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
+| Errors | After an RDMA read completes with an error status, every rank's run completion reads back ABORTED RUN_TIMEOUT, not TRANSPORT (`test_quad_abort_a`, marked xfail). A trace shows the engine aborting the schedule with TRANSPORT about 100 cycles after the completion | The error is lost between the host queue's run end and the completion that the bench reads; not yet traced further |
+| Host queue | When an ABORT loses the race against its run's end, the abort unit still finishes its drain later. A RUN of the same handle started before that would take the late drain end as its own end and complete ABORTED | Found by reading; not tested |
+| Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
+| Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
+| Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
+| Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
+| Matching | A wildcard receive inside the sparse neighbor exchange on the four-rank top is not tested; wildcard receives are tested with emulated peers only | Not written yet |
 | Resolver | While another schedule loads, runs go at half rate; up to about 4 edges past the walker can still release vertices after an abort starts | Loader writes share the counter banks |
-| Dispatcher | The hand-back buffer holds 8 entries and its overflow is caught only by an assertion | No bound was proved |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
-| Host queue | Commands execute one at a time, at least 3 cycles each; the unit bench has no case for a completion ring write error or a reset in mid-traffic | First implementation |
-| Timing | The 533 MHz clock is checked only before placement and only for `mdo_fp_add`, `mdo_reduce` and `mdo_resolver_count`. `mdo_dispatch` does not synthesize in the flow, because its queue head and tail tables (320 x 15 flops each) exceed the flow's 4,096-bit memory limit, and its synthesis with the limit raised did not finish in 49 minutes. No block is placed or routed, and hold is not checked | Synthesis of the other units, moving those tables behind `mdo_ram_sp`, and layout are later work |
-| Protocol model | `make model` checks 2 send and 2 receive slots in one direction, not 3 per side; the configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; the documents in `dv/protocol/rules.rst` say what the model leaves out |
-| Verification | Not yet built: the four-rank top and the collectives end to end, coverage, formal proofs, synthesis of the full design (`make synth`) and place and route (`make pnr`); top-level tests of interrupts, fatal ring errors and m_axi write errors | Later work |
-| Mutants | Rows 19 (mover) and 7 (transport interface) survive: each changes the reset value of a payload register that no port shows, and the equivalence proof of row 7 (`dv/mutants/equiv/7.eqy`) does not finish within the runner's limit. The mover's and the transport interface's rows are therefore left out of `make mutants` | A proof on the whole unit with a reset wrapper is still to be written |
+| Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
+| Timing | `make synth` of the whole engine has not completed in either variant. It stops on the flow's 4,096-bit memory limit at the mover's flop FIFOs of 1,026-bit beats (16 and 4 entries); with the limit raised in a local run, variant 0 was still in cell mapping after 90 minutes (about 1.2 million generic gates). `mdo_reduce` and `mdo_dispatch` are not synthesized whole, and no block is placed or routed, and hold is not checked | Size of the design; the FIFOs must move behind the RAM wrappers |
+| Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
+| RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 652 | It needs one read and one write per cycle; banking over single-port macros is later work |
+| Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
+| Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
+| Mutants | The send and receive engines have no rows in the table, because the draw's unit list predates their unit benches | The next draw adds them |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
-| CI | A run of `.ci/run` took 43 minutes on an 8-core machine (23 of them in `make test`, 17 in `make mutants`), against the aim of ten minutes | Five full-design Verilator builds, and a build per mutant |
