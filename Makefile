@@ -4,8 +4,10 @@ SHELL := /bin/bash
 PYTHON ?= python3
 TOP := mdo_coe_top
 BUILD := build
-# file list suffix and VARIANT value of each shipped build
-VARIANTS := a:0 h:1
+# shipped builds, by file list suffix, and their VARIANT values
+LETTERS := a h
+VARIANT_a := 0
+VARIANT_h := 1
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
@@ -13,22 +15,21 @@ export TMPDIR ?= /tmp
 START = @mkdir -p $(BUILD) && date +%s > $(BUILD)/.start_$@
 ELAPSED = @echo "make $@: $$(( $$(date +%s) - $$(cat $(BUILD)/.start_$@) )) s"
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants synth model regs clean
+.PHONY: all lint test elab mutants synth model regs clean
 
 all: lint test elab
 
+# The variants and tools run side by side.
 lint:
 	$(START)
-	@$(MAKE) --no-print-directory lint-verilator lint-slang
+	@$(MAKE) --no-print-directory -j4 $(addprefix lint-verilator-,$(LETTERS)) $(addprefix lint-slang-,$(LETTERS))
 	$(ELAPSED)
 
 # Verilator -Wall, waivers in rtl/lint.vlt
-lint-verilator:
-	@for pair in $(VARIANTS); do v=$${pair%:*}; n=$${pair#*:}; \
-	  echo "lint: verilator -Wall, variant $$v"; \
-	  verilator --lint-only -Wall -Irtl/include --top-module $(TOP) -GVARIANT=$$n \
-	    rtl/lint.vlt -F rtl/coe_$$v.f || exit 1; \
-	done
+lint-verilator-%:
+	@echo "lint: verilator -Wall, variant $*"
+	@verilator --lint-only -Wall -Irtl/include --top-module $(TOP) -GVARIANT=$(VARIANT_$*) \
+	  rtl/lint.vlt -F rtl/coe_$*.f
 
 # slang, every warning enabled, with these waivers:
 #  unused-parameter: every unit includes the shared localparam files.
@@ -41,12 +42,10 @@ lint-verilator:
 SLANG_WAIVERS := -Wno-unused-parameter -Wno-unused-net -Wno-unused-but-set-net -Wno-unused-port \
   -Wno-arith-op-mismatch -Wno-sign-compare -Wno-unused-def
 
-lint-slang:
-	@for pair in $(VARIANTS); do v=$${pair%:*}; n=$${pair#*:}; \
-	  echo "lint: slang -Weverything, variant $$v"; \
-	  slang --std 1364-2005 -Weverything $(SLANG_WAIVERS) -Werror -q \
-	    -Irtl/include --top $(TOP) -G VARIANT=$$n -F rtl/coe_$$v.f || exit 1; \
-	done
+lint-slang-%:
+	@echo "lint: slang -Weverything, variant $*"
+	@slang --std 1364-2005 -Weverything $(SLANG_WAIVERS) -Werror -q \
+	  -Irtl/include --top $(TOP) -G VARIANT=$(VARIANT_$*) -F rtl/coe_$*.f
 
 # Benches share one build per design and variant (dv/lib/mdo_build.py), and
 # idle workers take queued tests from busy ones.
@@ -57,15 +56,16 @@ test:
 
 elab:
 	$(START)
-	@mkdir -p $(BUILD)/elab
-	@for pair in $(VARIANTS); do v=$${pair%:*}; n=$${pair#*:}; \
-	  echo "elab: yosys read_slang, variant $$v"; \
-	  MDO_VARIANT=$$n MDO_FILELIST=rtl/coe_$$v.f MDO_REPORT=$(BUILD)/elab/check_$$v.txt \
-	    yosys -q -c syn/elab.tcl > $(BUILD)/elab/yosys_$$v.txt 2>&1 \
-	    || { tail -40 $(BUILD)/elab/yosys_$$v.txt; exit 1; }; \
-	  tail -1 $(BUILD)/elab/yosys_$$v.txt; \
-	done
+	@$(MAKE) --no-print-directory -j2 $(addprefix elab-,$(LETTERS))
 	$(ELAPSED)
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang, variant $*"
+	@MDO_VARIANT=$(VARIANT_$*) MDO_FILELIST=rtl/coe_$*.f MDO_REPORT=$(BUILD)/elab/check_$*.txt \
+	  yosys -q -c syn/elab.tcl > $(BUILD)/elab/yosys_$*.txt 2>&1 \
+	  || { tail -40 $(BUILD)/elab/yosys_$*.txt; exit 1; }
+	@tail -1 $(BUILD)/elab/yosys_$*.txt
 
 # Deliberate one-line test bugs applied to copies of the RTL; the table is
 # dv/mutants/mutants.csv.
@@ -87,7 +87,7 @@ synth:
 	@if [ -n "$(BLOCK)" ]; then \
 	  bash syn/run.sh $(BLOCK) $(VARIANT); \
 	else \
-	  for pair in $(VARIANTS); do bash syn/run.sh $(TOP) $${pair#*:} || exit 1; done; \
+	  bash syn/run.sh $(TOP) $(VARIANT_a) && bash syn/run.sh $(TOP) $(VARIANT_h); \
 	fi
 
 model:

@@ -34,30 +34,44 @@ def _run(variant, folder, cases):
     )
 
 
-def test_quad_allreduce_a():
-    _run(
-        0,
-        "allreduce_a",
-        ["ring_allreduce_bf16", "ring_allreduce_fp32", "doubling_allreduce_fp32", "doubling_allreduce_two_ranks", "ring_allreduce_int_three_ranks"],
-    )
+# One pytest item per case, so that the cases of a variant run side by side
+# on the shared build
+CASES_A = [
+    "ring_allreduce_bf16",
+    "ring_allreduce_fp32",
+    "doubling_allreduce_fp32",
+    "doubling_allreduce_two_ranks",
+    "ring_allreduce_int_three_ranks",
+    "binomial_broadcast",
+    "ring_allgather",
+    "sparse_neighbor_exchange",
+    "ring_allreduce_bf16_rerun",
+    "ring_allreduce_tight_credits",
+    "two_collectives_at_once",
+    "ring_allreduce_bf16_large",
+]
+ABORT_CASES_A = ["read_error_without_data", "read_error_with_data"]
+CASES_H = [
+    "ring_allreduce_fp64",
+    "doubling_allreduce_fp64",
+    "doubling_allreduce_two_ranks",
+    "binomial_broadcast",
+    "ring_allreduce_tight_credits",
+    "ring_allreduce_int_three_ranks",
+]
 
 
-def test_quad_movement_a():
-    _run(0, "movement_a", ["binomial_broadcast", "ring_allgather", "sparse_neighbor_exchange"])
-
-
-def test_quad_stress_a():
-    _run(0, "stress_a", ["ring_allreduce_bf16_rerun", "ring_allreduce_tight_credits", "two_collectives_at_once", "ring_allreduce_bf16_large"])
+@pytest.mark.parametrize("case", CASES_A)
+def test_quad_a(case):
+    _run(0, f"a_{case}", [case])
 
 
 @TRANSPORT_ERROR_IGNORED
-def test_quad_abort_a():
-    _run(0, "abort_a", ["read_error_without_data", "read_error_with_data"])
+@pytest.mark.parametrize("case", ABORT_CASES_A)
+def test_quad_abort_a(case):
+    _run(0, f"a_{case}", [case])
 
 
-def test_quad_allreduce_h():
-    _run(1, "allreduce_h", ["ring_allreduce_fp64", "doubling_allreduce_fp64", "doubling_allreduce_two_ranks"])
-
-
-def test_quad_movement_h():
-    _run(1, "movement_h", ["binomial_broadcast", "ring_allreduce_tight_credits", "ring_allreduce_int_three_ranks"])
+@pytest.mark.parametrize("case", CASES_H)
+def test_quad_h(case):
+    _run(1, f"h_{case}", [case])
