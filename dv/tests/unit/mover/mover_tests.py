@@ -48,6 +48,10 @@ def fill(mem, seed, lo, hi):
     mem.write(lo, bytes(rng.getrandbits(8) for _ in range(hi - lo)))
 
 
+# Every case ends within about 11 us of simulated time, so a case that hangs
+# fails at this limit instead of running until the wall-clock limit.
+WATCHDOG_US = 60
+
 def random_read(rng, lo, hi):
     """An aligned read of 1..2048 bytes inside one 2 KB block of [lo, hi)."""
     block = rng.randrange(lo, hi, 2048)
@@ -103,7 +107,7 @@ async def drain(dut, mem, limit=20000):
                    and not mem.b_pending and not mem.aw_queue, limit, "idle")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stream_reads_interleaved(dut):
     """hq and ldr stream reads at once against out-of-order, interleaved R."""
     await start(dut)
@@ -127,7 +131,7 @@ async def stream_reads_interleaved(dut):
     assert not problems, problems[:5]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def read_clients_take_turns(dut):
     """Streaming clients that always have a read waiting are granted in turn."""
     await start(dut)
@@ -169,7 +173,7 @@ async def read_clients_take_turns(dut):
     assert max(worst.values()) <= 3, worst
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reads_in_flight_64(dut):
     """The mover keeps exactly 64 reads in flight and never reuses a busy chunk."""
     await start(dut)
@@ -187,7 +191,7 @@ async def reads_in_flight_64(dut):
     assert not problems, problems[:5]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def read_rate_640(dut):
     """Streaming read rate with 640 cycles of memory latency and 2 KB reads."""
     await start(dut)
@@ -212,7 +216,7 @@ async def read_rate_640(dut):
     assert rate >= 0.9, rate
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def hq_write_bursts(dut):
     """hq write bursts with strobes, B out of order, done pulses in order."""
     await start(dut)
@@ -256,7 +260,7 @@ async def hq_write_bursts(dut):
     dut._log.info("%d hq writes checked, most writes open %d", len(hq.writes), mem.max_writes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def local_copies(dut):
     """Copies of several lengths and alignments, split at 2 KB on both sides."""
     await start(dut)
@@ -282,7 +286,7 @@ async def local_copies(dut):
     assert not mon.aborts, mon.aborts
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def copy_read_slverr(dut):
     """SLVERR on a copy read aborts the schedule and ends the copy without completion."""
     await start(dut)
@@ -312,7 +316,7 @@ async def copy_read_slverr(dut):
     dut._log.info("aborts %s, copy after the error completed", mon.aborts)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def receive_plain_backpressure(dut):
     """Plain responses become one write burst each under W back-pressure."""
     await start(dut)
@@ -357,7 +361,7 @@ async def reserve(dut, sched, addr, nbytes):
     return chunk
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def receive_reduce_reverse(dut):
     """Two reduce receives with responses in reverse piece order, gated by arrival."""
     await start(dut)
@@ -401,7 +405,7 @@ async def receive_reduce_reverse(dut):
     dut._log.info("%d reduce pieces checked beat by beat", len(pieces))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def axiram_stream_and_write(dut):
     """Stream reads and hq writes against the cocotbext-axi AxiRam."""
     await start(dut)
@@ -434,7 +438,7 @@ async def axiram_stream_and_write(dut):
                   len(hq.beats) + len(ldr.beats), len(writer.done))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def receive_abort_and_operand_error(dut):
     """An aborting schedule's response is written with no strobes, and an SLVERR on a
     reduce operand read aborts its schedule and leaves the rest of the piece unwritten."""
@@ -481,7 +485,7 @@ async def receive_abort_and_operand_error(dut):
     dut._log.info("aborting response and operand SLVERR handled, aborts %s", mon.aborts)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def writes_in_flight_64(dut):
     """Receive writes fill all 64 write tags and B returns in any order."""
     await start(dut)
@@ -511,7 +515,7 @@ READIES = ["mov_hq_rd_req_ready", "mov_ldr_rd_req_ready", "mov_hq_wr_req_ready",
            "mov_chunk_ready", "mov_rxd_ready", "m_axi_rready", "m_axi_bready"]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_mid_traffic(dut):
     """Reset with reads, copies and receive writes in flight, then a read in the first
     cycle after the engine is ready again."""
@@ -577,7 +581,7 @@ async def reset_mid_traffic(dut):
     dut._log.info("read and receive write after reset checked")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stream_read_errors(dut):
     """SLVERR on hq and ldr reads comes back on every beat of the request only."""
     await start(dut)
@@ -605,7 +609,7 @@ async def stream_read_errors(dut):
     dut._log.info("%d beats carried the error flag, no schedule abort", flagged)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def chunk_leak_after_errors(dut):
     """Reserved chunks whose operand reads fail and that are freed unused all return,
     so 64 reads still fit in the buffer afterwards."""
@@ -638,7 +642,7 @@ async def chunk_leak_after_errors(dut):
     dut._log.info("144 reserved chunks failed and freed, then %d reads in flight", mem.max_reads)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reduce_rate(dut):
     """Reduce responses at one beat per cycle with their operands in place, while an ldr
     stream keeps R busy writing other chunks."""
