@@ -158,6 +158,7 @@ on every engine.
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.771 on all four (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
 | Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
+| `.ci/run` on 8 cores, one run, before lint and elaboration ran their variants side by side | under 30 minutes | 3,337 s (56 minutes): lint 147 s, test 1,290 s, elab 170 s, mutants 1,730 s; 202 minutes of processor time (missed, see Known issues) | `.ci/run` |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
 
 ## Known issues
@@ -178,10 +179,11 @@ found by a test, a probe or by reading. None of them fails CI.
 | Resolver | While another schedule loads, runs go at half rate; up to about 4 edges past the walker can still release vertices after an abort starts | Loader writes share the counter banks |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | `make synth` of the whole engine has not completed in either variant. It stops on the flow's 4,096-bit memory limit at the mover's flop FIFOs of 1,026-bit beats (16 and 4 entries); with the limit raised in a local run, variant 0 was still in cell mapping after 90 minutes (about 1.2 million generic gates). `mdo_reduce` and `mdo_dispatch` are not synthesized whole, and no block is placed or routed, and hold is not checked | Size of the design; the FIFOs must move behind the RAM wrappers |
+| Timing | `make synth` of the whole engine has not completed in either variant. It stops on the flow's 4,096-bit memory limit at the mover's flop FIFOs of 1,026-bit beats (16 and 4 entries); with the limit raised in a local run, variant 0 was still in cell mapping (about 1.2 million generic gates) when it was stopped after nearly three hours. `mdo_reduce` and `mdo_dispatch` are not synthesized whole, and no block is placed or routed, and hold is not checked | Size of the design; the FIFOs must move behind the RAM wrappers |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 652 | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
+| CI | One run of `.ci/run` took 56 minutes on 8 cores against 30, and used 202 minutes of processor time, so a 2-core machine would need about 100 minutes. Mutant row 1 alone ran 1,729 s, because under that fault every wait of the mover bench runs to its limit | The benches drive and sample the ports from Python every cycle, so the mover and loader benches simulate a few hundred cycles per second. First attempt at the time target |
 | Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
 | Mutants | The send and receive engines have no rows in the table, because the draw's unit list predates their unit benches | The next draw adds them |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
