@@ -71,8 +71,10 @@ elab-%:
 # dv/mutants/mutants.csv.
 MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,mover,reduce,resolver,xport
 # When make test runs first in the same call, every unit bench has just passed
-# on the unchanged RTL, so the runner skips its baseline runs.
-MUTANT_FLAGS := $(if $(filter test,$(MAKECMDGOALS)),--no-baseline --timeout 1800)
+# on the unchanged RTL, so the runner skips its baseline runs. The wall-clock
+# limit is then the runner's default, because row 1 runs the mover bench's
+# waits to their limits for about half an hour.
+MUTANT_FLAGS := $(if $(filter test,$(MAKECMDGOALS)),--no-baseline --timeout 3600)
 mutants:
 	$(START)
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS) $(MUTANT_FLAGS)
