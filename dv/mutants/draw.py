@@ -30,6 +30,8 @@ BENCHES = {
     "loader": "dv/tests/unit/loader/test_loader.py",
     "matcher": "dv/tests/unit/matcher/test_matcher.py",
     "xport": "dv/tests/unit/xport/test_xport.py",
+    "send": "dv/tests/unit/send/test_send.py",
+    "recv": "dv/tests/unit/recv/test_recv.py",
 }
 
 # RTL file to unit, first match wins. A shared block is counted with the
@@ -46,6 +48,8 @@ UNIT_OF_FILE = [
     (r"mdo_loader", "loader"),
     (r"mdo_matcher", "matcher"),
     (r"mdo_xport", "xport"),
+    (r"mdo_send", "send"),
+    (r"mdo_recv", "recv"),
     (r"mdo_fifo$", "hostq"),
     (r"mdo_ram_sp$", "resolver"),
 ]
