@@ -218,6 +218,23 @@ class EngineTransport:
     def idle(self):
         return self.ledger.idle() and not self.responses and not self.completions
 
+    def flush(self):
+        """Forget every work request of the engine, as the transport must at an engine reset.
+
+        Control messages from peers still in the network are kept. Call it
+        when rst_n is asserted and again before it is released, because a
+        response cut off by the reset schedules its completion late.
+        """
+        self.inline.clear()
+        self.beats.clear()
+        self.responses.clear()
+        self.completions.clear()
+        self.ledger.outstanding.clear()
+        self.ledger.limits = {"control": 0, "bulk": 0}
+        self.beat_tag = None
+        self.rxd_source.clear()
+        self.cpl_source.clear()
+
     @property
     def cycle(self):
         return self.fabric.cycle

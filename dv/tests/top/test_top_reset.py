@@ -1,0 +1,53 @@
+"""Resets under traffic and stale messages after a reset, on mdo_coe_top."""
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+# The runner passes sys.path to the simulator as PYTHONPATH
+for path in (HERE.parents[1] / "lib", HERE.parents[1], HERE):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import pytest  # noqa: E402
+
+from mdo_build import BUILD, run_top  # noqa: E402
+
+# (case, variant); only the reduction shows the variant at the ports
+CASES = [
+    ("stale_after_reset", 0),
+    ("stale_with_new_traffic", 0),
+    ("reset_mid_reduction", 0),
+    ("reset_mid_reduction", 1),
+    ("reset_control_both_ways", 0),
+    ("abort_lost_then_rerun", 0),
+    ("register_access_at_release", 0),
+    ("reset_during_clear", 0),
+    ("status_during_clear", 0),
+]
+
+# Cases that fail on the design, each with its reason
+KNOWN = {
+    "abort_lost_then_rerun_a": (
+        "When the ABORT loses against its run's end (RUN and ABORT both complete OK), "
+        "a RUN of the same handle taken right behind the ABORT completes BUSY instead of starting"
+    ),
+    "register_access_at_release_a": (
+        "s_axil takes a read or write held from release in the third cycle after rst_n rises, "
+        "one cycle after the first cycle after the synchronized release"
+    ),
+    "status_during_clear_a": "STATUS reads 0x4 (XPORT_IDLE set) while READY is 0 during the table clear after reset, not 0",
+}
+
+
+def _params():
+    for case, variant in CASES:
+        name = f"{case}_{'ah'[variant]}"
+        marks = [pytest.mark.xfail(strict=True, reason=KNOWN[name])] if name in KNOWN else []
+        yield pytest.param(case, variant, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("case, variant", list(_params()))
+def test_top_reset(case, variant):
+    name = f"{case}_{'ah'[variant]}"
+    run_top(variant, "reset_bench", BUILD / "verify_reset" / name, case, label=f"verify_reset/{name}")
