@@ -194,6 +194,10 @@ module mdo_csr #(
   reg snapshot_hi_pending_q;
   reg [2:0] snapshot_select_q;
 
+  // The transport clears its tables before the other units, so its idle flag
+  // is held off until the whole engine is ready.
+  wire xport_idle = xp_idle && engine_ready;
+
   integer i;
 
   // merge the written bytes into a register value
@@ -226,7 +230,7 @@ module mdo_csr #(
         MDO_REG_STATUS: begin
           value[MDO_STATUS_READY_BIT] = engine_ready;
           value[MDO_STATUS_FATAL_BIT] = hq_fatal;
-          value[MDO_STATUS_XPORT_IDLE_BIT] = xp_idle;
+          value[MDO_STATUS_XPORT_IDLE_BIT] = xport_idle;
         end
         MDO_REG_CONTROL: value[MDO_CONTROL_ENABLE_BIT] = enable_q;
         MDO_REG_INCARNATION: value[MDO_INCARNATION_W-1:0] = incarnation_q;
@@ -277,22 +281,14 @@ module mdo_csr #(
   endfunction
 
   // AXI4-Lite handshakes
-  // Accept nothing while in reset; the readies rise one cycle after release.
-  reg live_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign s_axil_awready = live_q && !aw_held_q;
-  assign s_axil_wready  = live_q && !w_held_q;
+  // Gate the readies with the synchronized reset itself, which is the last
+  // flop of the synchronizer, so that a transfer is taken in the first cycle
+  // after release. A flop of its own behind the reset would cost a cycle.
+  assign s_axil_awready = rst_n && !aw_held_q;
+  assign s_axil_wready  = rst_n && !w_held_q;
   assign s_axil_bvalid  = b_valid_q;
   assign s_axil_bresp   = 2'b00;
-  assign s_axil_arready = live_q && !ar_pending_q && !r_valid_q;
+  assign s_axil_arready = rst_n && !ar_pending_q && !r_valid_q;
   assign s_axil_rvalid  = r_valid_q;
   assign s_axil_rdata   = r_data_q;
   assign s_axil_rresp   = 2'b00;
@@ -369,7 +365,7 @@ module mdo_csr #(
       counter_select_q <= 3'd0;
     end else begin
       sq_doorbell_q <= write_sq_tail;
-      credit_load_q <= write_control && w_strb_q[0] && w_data_q[MDO_CONTROL_CREDIT_LOAD_BIT] && xp_idle;
+      credit_load_q <= write_control && w_strb_q[0] && w_data_q[MDO_CONTROL_CREDIT_LOAD_BIT] && xport_idle;
       if (write_fire) begin
         case (write_addr)
           MDO_REG_CONTROL: enable_q <= write_merged[MDO_CONTROL_ENABLE_BIT];

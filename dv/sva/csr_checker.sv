@@ -20,6 +20,7 @@ module csr_checker (
     input wire s_axil_rready,
     input wire [31:0] s_axil_rdata,
     input wire [1:0] s_axil_rresp,
+    input wire engine_ready,
     input wire xp_idle,
     input wire csr_credit_load,
     input wire csr_sq_doorbell,
@@ -55,6 +56,23 @@ module csr_checker (
       ar_open_q <= ar_open_q + {1'b0, ar_fire} - {1'b0, r_fire};
     end
   end
+
+  // set by reset, clear from the second cycle after release
+  reg releasing_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      releasing_q <= 1'b1;
+    end else begin
+      releasing_q <= 1'b0;
+    end
+  end
+
+  // nothing taken in reset, everything from the first cycle after it
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+  a_ready_at_release :
+  assert property (@(posedge clk) rst_n && releasing_q |-> s_axil_awready && s_axil_wready && s_axil_arready);
 
   // manager rules, checked on the testbench side
   a_aw_hold :
@@ -93,7 +111,8 @@ module csr_checker (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(w_held_q) |-> $past(w_fire));
 
   // side effects
-  a_credit_idle : assert property (@(posedge clk) disable iff (!rst_n) csr_credit_load |-> $past(xp_idle));
+  a_credit_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_credit_load |-> $past(xp_idle && engine_ready));
   a_credit_pulse : assert property (@(posedge clk) disable iff (!rst_n) csr_credit_load |=> !csr_credit_load);
   a_doorbell_pulse : assert property (@(posedge clk) disable iff (!rst_n) csr_sq_doorbell |=> !csr_sq_doorbell);
 

@@ -32,11 +32,6 @@ KNOWN = {
         "When the ABORT loses against its run's end (RUN and ABORT both complete OK), "
         "a RUN of the same handle taken right behind the ABORT completes BUSY instead of starting"
     ),
-    "register_access_at_release_a": (
-        "s_axil takes a read or write held from release in the third cycle after rst_n rises, "
-        "one cycle after the first cycle after the synchronized release"
-    ),
-    "status_during_clear_a": "STATUS reads 0x4 (XPORT_IDLE set) while READY is 0 during the table clear after reset, not 0",
 }
 
 

@@ -99,7 +99,8 @@ class CsrBench:
         self.hold_rank = None
         self.inflight = None
 
-    async def start(self):
+    async def start(self, settle=True):
+        """Reset for 4 cycles; return after one more edge, or with `settle` False in the cycle right after release."""
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
@@ -118,7 +119,8 @@ class CsrBench:
             self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
-        await RisingEdge(dut.clk)
+        if settle:
+            await RisingEdge(dut.clk)
         cocotb.start_soon(self._drive_counters())
         cocotb.start_soon(self._drive_lookups())
 
@@ -231,7 +233,8 @@ async def reset_values_and_access(dut):
     for addr in RW_REGISTERS:
         value = await bench.read(addr)
         assert value == 0, f"register {addr:#x} resets to {value:#x}"
-    assert await bench.read(D.REG_STATUS) == 1 << D.STATUS_XPORT_IDLE_BIT
+    status = await bench.read(D.REG_STATUS)
+    assert status == 0, f"STATUS {status:#x} after reset with the transport idle and READY clear, expected 0"
     for addr in RO_REGISTERS[3:]:
         assert await bench.read(addr) == 0, f"register {addr:#x} not zero after reset"
 
@@ -262,15 +265,17 @@ async def status_and_port_values(dut):
     bench = CsrBench(dut)
     bench.count_inc = False
     await bench.start()
-    for ready, fatal, idle in ((0, 0, 0), (1, 0, 1), (1, 1, 0), (0, 1, 1)):
+    for ready, fatal, idle in ((0, 0, 0), (1, 0, 1), (1, 1, 0), (0, 1, 1), (0, 0, 1), (1, 0, 0)):
         dut.engine_ready.value = ready
         dut.hq_fatal.value = fatal
         dut.xp_idle.value = idle
         dut.hq_fatal_cause.value = 2 if fatal else 0
         dut.hq_sq_head.value = 0x1234 + ready
         dut.hq_cq_tail.value = 0xBEEF - idle
+        # XPORT_IDLE reads 0 until READY is set
+        expected = ready << D.STATUS_READY_BIT | fatal << D.STATUS_FATAL_BIT | (idle & ready) << D.STATUS_XPORT_IDLE_BIT
         status = await bench.read(D.REG_STATUS)
-        assert status == ready | fatal << 1 | idle << 2, f"STATUS {status:#x}"
+        assert status == expected, f"STATUS {status:#x} with READY {ready}, FATAL {fatal}, transport idle {idle}; expected {expected:#x}"
         assert await bench.read(D.REG_FATAL_CAUSE) == (2 if fatal else 0)
         assert await bench.read(D.REG_SQ_HEAD) == 0x1234 + ready
         assert await bench.read(D.REG_CQ_TAIL) == 0xBEEF - idle
@@ -378,7 +383,7 @@ async def write_channel_order(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def doorbell_and_credit_load(dut):
-    """SQ_TAIL rings the doorbell; CREDIT_LOAD pulses only while the transport is idle."""
+    """SQ_TAIL rings the doorbell; CREDIT_LOAD pulses only while STATUS.XPORT_IDLE is set."""
     bench = CsrBench(dut)
     bench.count_inc = False
     await bench.start()
@@ -401,6 +406,13 @@ async def doorbell_and_credit_load(dut):
     await ClockCycles(dut.clk, 3)
     assert pulses["doorbell"] == [5, 9, 0xFFFF], pulses["doorbell"]
 
+    dut._log.info("CREDIT_LOAD before READY, with the transport idle")
+    await bench.write(D.REG_CONTROL, 0x2)
+    await ClockCycles(dut.clk, 3)
+    assert pulses["credit"] == [], "credit load before READY, while STATUS.XPORT_IDLE reads 0"
+    dut.engine_ready.value = 1
+
+    dut._log.info("CREDIT_LOAD with the transport busy")
     dut.xp_idle.value = 0
     await bench.write(D.REG_CONTROL, 0x3)
     await ClockCycles(dut.clk, 3)
@@ -570,7 +582,7 @@ async def reset_in_traffic(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def write_held_across_reset(dut):
-    """AW and W held through the release of reset are taken once, and B follows both handshakes."""
+    """AW and W held through the release of reset are taken in the first cycle after it, once, and B follows."""
     dut.s_axil_bready.value = 1
     dut.s_axil_arvalid.value = 0
     dut.s_axil_rready.value = 0
@@ -583,7 +595,7 @@ async def write_held_across_reset(dut):
     bench = CsrBench(dut)
     bench.count_inc = False
     bench.use_master = False
-    await bench.start()
+    await bench.start(settle=False)
 
     # watch every cycle from the release, a ready seen in a cycle takes the transfer at its end
     aw_cycle = w_cycle = b_cycle = None
@@ -606,6 +618,7 @@ async def write_held_across_reset(dut):
     assert aw_cycle is not None and w_cycle is not None, "AW or W never accepted"
     assert b_cycle is not None, "no write response"
     assert b_cycle > max(aw_cycle, w_cycle), "BVALID in the cycle of the AW and W handshakes"
+    assert (aw_cycle, w_cycle) == (0, 0), f"AW taken in cycle {aw_cycle} and W in cycle {w_cycle} after release, expected both in cycle 0"
 
     # take B and check that exactly one write took effect
     await FallingEdge(dut.clk)
