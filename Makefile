@@ -69,11 +69,10 @@ elab-%:
 
 # Deliberate one-line test bugs applied to copies of the RTL; the table is
 # dv/mutants/mutants.csv.
-MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,mover,reduce,resolver,xport
+MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,mover,recv,reduce,resolver,send,xport
 # When make test runs first in the same call, every unit bench has just passed
-# on the unchanged RTL, so the runner skips its baseline runs. The wall-clock
-# limit is then the runner's default, because row 1 runs the mover bench's
-# waits to their limits for about half an hour.
+# on the unchanged RTL, so the runner skips its baseline runs and uses its
+# default wall-clock limit.
 MUTANT_FLAGS := $(if $(filter test,$(MAKECMDGOALS)),--no-baseline --timeout 3600)
 mutants:
 	$(START)

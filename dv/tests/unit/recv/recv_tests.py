@@ -765,3 +765,35 @@ async def test_abort_walks_own_slots(dut):
     sevens = [p["slot"] for p in env.posts if p["sched"] == 7]
     assert len(sevens) == len(small) and all(any(u[1] == slot for u in env.unposts) for slot in sevens)
     no_aborts(env)
+
+
+@cocotb.test()
+async def test_abort_after_first_posts(dut):
+    """The first posts after reset, two schedules side by side, then an abort of the one posted first."""
+    env = await bench(dut, 24)
+    first = [recv(150 + i, 0xA0 + i, 64, 0x110000 + 0x1000 * i, sched=20) for i in range(2)]
+    other = recv(152, 0xA2, 64, 0x118000, sched=21)
+    for r in first + [other]:
+        await env.post(r)
+    dut._log.info("first posts after reset in slots %s, other schedule in slot %d",
+                  [r.slot for r in first], other.slot)
+
+    # every posted receive of the aborting schedule leaves the matcher, the other one stays
+    env.aborting = 1 << 20
+    await env.wait_for(lambda: not (env.busy >> 20) & 1, what="abort of schedule 20", limit=ABORT_BOUND)
+    env.aborting = 0
+    for r in first:
+        assert any(u[1] == r.slot for u in env.unposts), f"posted receive in slot {r.slot} never left the matcher"
+        env.rules.unpost(r)
+        cancels = env.ctl_of(D.MSG_RCV_CANCEL, r.slot)
+        assert len(cancels) == len(env.ctl_of(D.MSG_RCV_RDY, r.slot)), \
+            f"slot {r.slot}: RCV_CANCEL must follow exactly a RCV_RDY that left"
+    assert not any(u[1] == other.slot for u in env.unposts), "a receive of another schedule left the matcher"
+    assert (env.busy >> 21) & 1
+    dut._log.info("abort of schedule 20 took its two receives out")
+
+    # the receive of the other schedule still starts and completes
+    outcome = await env.announce(PEER, **snd(12, 0x71, 0xA2, 64, 0x6000))
+    assert outcome is other
+    await finish(env, other)
+    no_aborts(env)

@@ -698,3 +698,33 @@ async def cancel_from_one_peer(dut):
     assert env.send_of(0x2000).state == "matched" and env.send_of(0x2000).rgen == 0x55F
     assert env.send_of(0x10000).state == "matched"
     assert env.unmatched == 0
+
+
+@cocotb.test()
+async def wildcard_answer_meets_pending_snd_rdy(dut):
+    """An ANY_SOURCE request taken while the send's first SND_RDY waits for credit leaves one SND_RDY."""
+    env = await make_env(dut, ready_chance=0.0, seed=29)
+    for delay in range(8):
+        addr = 0x1000 * (delay + 1)
+        env.post(sched=6, vertex=delay, comm=8, rank=3, peer=13, tag=40 + delay, addr=addr)
+        await ClockCycles(dut.clk, 100)
+        assert env.shown[-1][1]["type"] == SND_RDY and env.shown[-1][1]["addr"] == addr, "SND_RDY not offered"
+
+        # credit returns a few cycles after the request was taken
+        start = len(env.out)
+        env.rcv_rdy(peer=13, comm=8, dst_rank=3, tag=40 + delay, rslot=60 + delay, rgen=0x560, any_source=True)
+        for _ in range(1000):
+            if not env.msgs:
+                break
+            await RisingEdge(dut.clk)
+        assert not env.msgs, "ANY_SOURCE RCV_RDY not taken"
+        await ClockCycles(dut.clk, delay)
+        env.ready_chance = 1.0
+        await env.settle()
+        env.check()
+        s = env.send_of(addr)
+        kinds = [NAMES[m["type"]] for m in env.out[start:]]
+        assert kinds == ["SND_RDY"], f"credit {delay} cycles after the request: {kinds}, expected one SND_RDY"
+        assert (s.state, s.rslot, s.wild) == ("matched", 60 + delay, True)
+        env.ready_chance = 0.0
+    env.log.info("one SND_RDY for each of 8 requests met by a waiting SND_RDY")
