@@ -614,7 +614,9 @@ are 64 bits wide, start at 0 after reset and wrap.
      - Control messages dropped because a generation did not match
    * - 5
      - UNMATCHED_DROPS
-     - SND_RDY, RCV_RDY and ACK messages that matched nothing and were dropped
+     - SND_RDY, RCV_RDY and ACK messages that matched nothing and were dropped.
+       A duplicate of a message already taken, dropped by the conflict checks,
+       is not counted
    * - 6
      - WR_TIMEOUTS
      - Work requests that timed out
