@@ -29,6 +29,9 @@ SLOW_BYTES = 0x0100_0000
 # Slack for an event seen at a port to reach a counter
 COUNTER_SLACK = 16
 
+# Reads that m_axi may hold outstanding
+READ_WINDOW = 64
+
 ENGINE_PEER = 10
 REMOTE_PEER = 11
 INCARNATION = 3
@@ -440,8 +443,12 @@ async def _fatal_setup(env, log, rand, slow_latency=3000):
     return dest
 
 
-async def _after_fatal(env, log, name, cause, dest, fault_cycle, forced):
-    """Status registers, the forced interrupt, no fetch, no completion write, and the run going on."""
+async def _after_fatal(env, log, name, cause, dest, fault_cycle, forced, irq_since=None, run_end=False):
+    """Status registers, the forced interrupt, no fetch, no completion write, and the run going on.
+
+    With `irq_since`, the failed interrupt write must be the only one since that cycle. With
+    `run_end`, the end of the loaded run must write no completion either.
+    """
     dut = env.dut
     for _ in range(200):
         status = await env.read_reg(D.REG_STATUS)
@@ -472,6 +479,17 @@ async def _after_fatal(env, log, name, cause, dest, fault_cycle, forced):
                 break
             await ClockCycles(dut.clk, 200)
         await expect_bytes(env, dest.addr, dest.size, f"{name}: copies after the fatal error")
+
+    # Give the finished run time to post its completion, which must not be written
+    if run_end:
+        await ClockCycles(dut.clk, 1500)
+        entries = [f"cycle {cycle}: {entry}" for cycle, entry, _ in log.cq_written if cycle >= mark]
+        env.soft(not log.cq_writes(mark), f"{name}: completion written after the fatal error (error response at cycle {fault_cycle}): {entries[:2]}")
+        tail_after = await env.read_reg(D.REG_CQ_TAIL)
+        env.soft(tail_after == tail, f"{name}: CQ_TAIL moved from {tail} to {tail_after} after the run ended")
+    if irq_since is not None:
+        written = log.irq_writes(irq_since)
+        env.soft(len(written) == 1, f"{name}: interrupt writes at {written} since IRQ_CTRL was set, expected only the failed one")
 
     # Count the interrupts after the error
     writes = log.irq_writes(fault_cycle - 2)
@@ -559,25 +577,91 @@ async def fatal_cq_write(dut):
     env.finish()
 
 
-@top_test(cycles=100_000)
-async def irq_write_error(dut):
-    """An error on the interrupt write itself: FATAL cause 3 and no further interrupt."""
-    env = await start(dut, read_latency=16, write_latency=8)
-    log = PortLog(env)
-    rand = rng("irq_write_error")
-    dest = await _fatal_setup(env, log, rand)
+async def _irq_write_fault(env, log, rand, resp, run_end=False):
+    """Fail the interrupt write with `resp`: FATAL cause 3 and no interrupt after it.
+
+    Without `run_end` the copies run long enough to end after the fatal checks' window.
+    """
+    dut = env.dut
+    name = f"interrupt write {resp.name}"
+    dest = await _fatal_setup(env, log, rand, slow_latency=3000 if run_end else 6000)
     await set_irq(env, True, 2, 0)
-    env.mem.inject_write_error(log.irq_line, log.irq_line + D.BEAT_BYTES, AxiResp.SLVERR)
+    since = env.cycle
+    env.mem.inject_write_error(log.irq_line, log.irq_line + D.BEAT_BYTES, resp)
+    marker = len(log.responses)
     await env.submit(bad_handle(env), bad_handle(env))
     fault_cycle = None
     for _ in range(200):
-        failed = [cycle for cycle, addr, code in log.responses if code and addr == log.irq_line]
+        failed = [(cycle, code) for cycle, addr, code in log.responses[marker:] if code and addr == log.irq_line]
         if failed:
-            fault_cycle = failed[0]
+            fault_cycle, code = failed[0]
             break
         await ClockCycles(dut.clk, 8)
-    assert fault_cycle is not None, "the interrupt write was never answered"
-    await _after_fatal(env, log, "interrupt write SLVERR", D.FATAL_IRQ_WRITE, dest, fault_cycle, forced=False)
+    assert fault_cycle is not None, f"{name}: the interrupt write was never answered"
+    env.soft(code == resp, f"{name}: the memory answered {code}, not {int(resp)}")
+    await _after_fatal(env, log, name, D.FATAL_IRQ_WRITE, dest, fault_cycle, forced=False, irq_since=since, run_end=run_end)
+
+
+async def _ring_fault(env, log, cause, resp):
+    """Fail the next submission read or completion write with `resp`; return the cycle of the error response."""
+    if cause == D.FATAL_SQ_READ:
+        line = SQ_BASE + env.sq_tail * SQE_BYTES // D.BEAT_BYTES * D.BEAT_BYTES
+        env.mem.inject_read_error(line, line + D.BEAT_BYTES, resp)
+    else:
+        line = CQ_BASE + env.cq_head * CQE_BYTES // D.BEAT_BYTES * D.BEAT_BYTES
+        env.mem.inject_write_error(line, line + D.BEAT_BYTES, resp)
+    reads, responses = len(log.read_errors), len(log.responses)
+    await env.post(bad_handle(env))
+    await env.doorbell()
+    for _ in range(200):
+        if cause == D.FATAL_SQ_READ and len(log.read_errors) > reads:
+            return log.read_errors[reads][0]
+        failed = [cycle for cycle, addr, code in log.responses[responses:] if code and addr == line]
+        if cause != D.FATAL_SQ_READ and failed:
+            return failed[0]
+        await ClockCycles(env.dut.clk, 8)
+    raise AssertionError(f"the failing ring access for cause {cause} was never answered")
+
+
+@top_test(cycles=100_000)
+async def fatal_ring_run_end(dut):
+    """A run that ends after a ring error, on a submission read and on a completion write: no completion written."""
+    env = await start(dut, read_latency=16, write_latency=8)
+    log = PortLog(env)
+    IrqContent(env)
+    rand = rng("fatal_ring_run_end")
+    for cause, resp in ((D.FATAL_SQ_READ, AxiResp.SLVERR), (D.FATAL_CQ_WRITE, AxiResp.DECERR)):
+        dest = await _fatal_setup(env, log, rand)
+        await ClockCycles(dut.clk, 200)
+        fault_cycle = await _ring_fault(env, log, cause, resp)
+        await _after_fatal(env, log, f"cause {cause} {resp.name}", cause, dest, fault_cycle, forced=True, run_end=True)
+    env.finish()
+
+
+@top_test(cycles=100_000)
+async def irq_write_error(dut):
+    """SLVERR on the interrupt write itself: FATAL cause 3 and no further interrupt."""
+    env = await start(dut, read_latency=16, write_latency=8)
+    await _irq_write_fault(env, PortLog(env), rng("irq_write_error"), AxiResp.SLVERR)
+    env.finish()
+
+
+@top_test(cycles=100_000)
+async def irq_write_decerr(dut):
+    """DECERR on the interrupt write itself: FATAL cause 3 and no further interrupt."""
+    env = await start(dut, read_latency=16, write_latency=8)
+    await _irq_write_fault(env, PortLog(env), rng("irq_write_decerr"), AxiResp.DECERR)
+    env.finish()
+
+
+@top_test(cycles=100_000)
+async def irq_write_run_end(dut):
+    """A run that ends after an interrupt write error, SLVERR and DECERR: no completion written."""
+    env = await start(dut, read_latency=16, write_latency=8)
+    log = PortLog(env)
+    rand = rng("irq_write_run_end")
+    for resp in (AxiResp.SLVERR, AxiResp.DECERR):
+        await _irq_write_fault(env, log, rand, resp, run_end=True)
     env.finish()
 
 
@@ -760,13 +844,14 @@ async def _wait_reads(env, log, want, limit=4000):
     raise AssertionError(f"at most {log.peak_reads} reads were ever outstanding, not {want}, so the case cannot be built")
 
 
-async def _post_raw(env, command):
+async def _post_raw(env, command, ring=True):
     """Post a command outside the model, which does not cover receives."""
     await env._sq_space()
     slot = env.sq_tail % (1 << env.sq_log2)
     env.mem.write(SQ_BASE + slot * SQE_BYTES, command.encode())
     env.sq_tail = (env.sq_tail + 1) % (1 << env.sq_log2)
-    await env.doorbell()
+    if ring:
+        await env.doorbell()
     return command.cookie
 
 
@@ -831,6 +916,256 @@ async def abort_64_reads(dut):
     await settle(env, transport)
     check_reduction(env, fmt, operand, received, RESULT, "rerun after the abort")
     env.finish(transport_idle=False)
+
+
+class AbortedReduce:
+    """A 256 KiB reduce receive whose operand reads take 1,500 cycles, aborted with 64 of them outstanding."""
+
+    LENGTH = 256 * 1024
+    TAG = 21
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    async def start(self):
+        import numpy as np
+        from recv_data_bench import OPERAND, RESULT, operands, reduce_vertex, setup
+
+        self.fmt = D.FMT_BF16
+        self.operand_base = OPERAND
+        self.result_base = RESULT
+        self.env, self.transport, (self.peer,) = await setup(self.dut, read_latency=16, write_latency=8, transport_latency=(16, 32))
+        self.log = PortLog(self.env)
+        self.env.mem.set_read_latency(OPERAND, OPERAND + self.LENGTH, 1500)
+        self.generator = np.random.default_rng(65)
+        self.operands = operands
+        self.operand, _ = operands(self.generator, self.fmt, self.LENGTH)
+        self.env.write_host(OPERAND, self.operand)
+        image = ScheduleImage(buffers=[Buffer(OPERAND, self.LENGTH), Buffer(RESULT, self.LENGTH)], root=[0])
+        image.add(reduce_vertex(self.fmt, 1, self.TAG, self.LENGTH))
+        self.handle = await self.env.load(image)
+        self.sends = 0
+        # Sends posted at the peer and not yet matched, oldest first
+        self.queued = []
+        self.base = await read_counters(self.env, range(4))
+        self.expected = {index: 0 for index in range(4)}
+        return self.env
+
+    def offer_send(self):
+        """Post a send with fresh data at the peer; return the data."""
+        from recv_data_bench import REMOTE, post_send
+
+        _, received = self.operands(self.generator, self.fmt, self.LENGTH)
+        post_send(self.peer, self.TAG, received, REMOTE + self.sends * 0x10_0000)
+        self.sends += 1
+        return received
+
+    def run_reads_open(self):
+        return [addr for addr in self.log.open_reads.values() if self.operand_base <= addr < self.operand_base + self.LENGTH]
+
+    def reads_open_at(self, since, cycle):
+        """Operand reads issued from `since` that had not ended by `cycle`."""
+        ends = {}
+        for end, addr in self.log.read_ends:
+            ends.setdefault(addr, []).append(end)
+        issued = [(start, addr) for start, _, addr, _ in self.log.reads if since <= start < cycle and self.operand_base <= addr < self.operand_base + self.LENGTH]
+        return [addr for start, addr in issued if not any(start < end < cycle for end in ends.get(addr, []))]
+
+    async def fill_window(self, limit=4000):
+        """Wait until 64 operand reads of the run are outstanding."""
+        for _ in range(limit // 2):
+            if len(self.run_reads_open()) >= READ_WINDOW:
+                return
+            await ClockCycles(self.dut.clk, 2)
+        raise AssertionError(f"at most {self.log.peak_reads} reads were ever outstanding, not {READ_WINDOW} of the run, so the case cannot be built")
+
+    async def completions(self, names, what, limit=40_000):
+        """Completions of the cookies in `names`, in any order; on a time-out, say which are missing."""
+        env = self.env
+        seen = {}
+        while len(seen) < len(names):
+            try:
+                cqe = await env.next_completion(limit)
+            except AssertionError:
+                missing = [name for cookie, name in names.items() if cookie not in seen]
+                raise AssertionError(f"{what}: no completion for {missing} within {limit} cycles, seen {[str(cqe) for cqe in seen.values()]}") from None
+            await env.write_reg(D.REG_CQ_HEAD, env.cq_head)
+            if cqe.cookie not in names or cqe.cookie in seen:
+                raise AssertionError(f"{what}: unexpected completion {cqe}")
+            seen[cqe.cookie] = cqe
+            env.log.info("%s: %s", what, cqe)
+        return seen
+
+    def count(self, commands, ok=0, aborted=0):
+        self.expected[D.CNT_COMMANDS] += commands
+        self.expected[D.CNT_COMPLETIONS] += commands
+        self.expected[D.CNT_RUNS_FINISHED] += ok
+        self.expected[D.CNT_ABORTS] += aborted
+
+    async def taken(self, index, limit=6000):
+        """Poll SQ_HEAD until it reaches `index`; return the cycle by which it had and the run reads open then."""
+        env = self.env
+        start_cycle = env.cycle
+        while env.cycle - start_cycle < limit:
+            head = await env.read_reg(D.REG_SQ_HEAD)
+            if head == index:
+                return env.cycle, self.run_reads_open()
+        raise AssertionError(f"SQ_HEAD still {head}, not {index}, {limit} cycles after the doorbell ({len(self.run_reads_open())} run reads open)")
+
+    async def abort_then_run(self, delay, what, edge=False):
+        """RUN, ABORT at 64 reads outstanding, and RUN again in the same doorbell (`delay` None) or `delay` cycles after the ABORT was taken.
+
+        Returns the status of the second RUN, the cycle by which the ABORT was taken and the cycle of the aborted RUN's completion.
+        With `edge`, the second RUN may also be taken after the last read of the aborted run has ended.
+        """
+        env, log, handle = self.env, self.log, self.handle
+        if not self.queued:
+            self.queued.append(self.offer_send())
+        self.queued.pop(0)
+        since = env.cycle
+        first = await _post_raw(env, run(handle, env.next_cookie()))
+        await self.fill_window()
+        open_reads = len(self.run_reads_open())
+        rung = env.cycle
+        stop = await _post_raw(env, abort(handle, env.next_cookie()), ring=delay is not None)
+        if delay is None:
+            stop_taken = None
+        else:
+            stop_taken, _ = await self.taken(env.sq_tail)
+            await ClockCycles(self.dut.clk, delay)
+        self.queued.append(self.offer_send())
+        posted = env.cycle
+        second = await _post_raw(env, run(handle, env.next_cookie()))
+        taken_by, still_open = await self.taken(env.sq_tail)
+        env.log.info(
+            "%s: ABORT rung at cycle %d with %d run reads open and taken by %s, RUN rung at %d and taken by %d with %d run reads open",
+            what,
+            rung,
+            open_reads,
+            stop_taken,
+            posted,
+            taken_by,
+            len(still_open),
+        )
+
+        # Expect BUSY while a read of the aborted run is outstanding, because the abort is still draining
+        if not still_open and not edge:
+            raise AssertionError(f"{what}: every read of the aborted run had ended by cycle {taken_by}, when the second RUN was taken, so the case cannot be built")
+        seen = await self.completions({first: "aborted RUN", stop: "ABORT", second: "RUN behind the ABORT"}, what, limit=200_000)
+        checks = (
+            (stop, D.CMD_ABORT, D.ST_OK, 0, "ABORT of the running handle"),
+            (first, D.CMD_RUN, D.ST_ABORTED, D.ERR_HOST_ABORT, "aborted RUN"),
+        )
+        for cookie, opcode, status, error, name in checks:
+            cqe = seen[cookie]
+            env.soft(
+                (cqe.opcode, cqe.status, cqe.handle, cqe.error, cqe.detail) == (opcode, status, handle, error, 0),
+                f"{what}: {name} completed {cqe}, expected {status_name(status)} {error_name(error)} on handle {handle}",
+            )
+        first_written = (await log.cq_response_of(first))[0]
+        second_written = (await log.cq_response_of(second))[0]
+        late = self.reads_open_at(since, first_written)
+        env.soft(not late, f"{what}: the aborted RUN was written at cycle {first_written} with {len(late)} run reads outstanding, first at {late[:1]}")
+
+        # Check the second RUN against the state of the handle when it was taken
+        cqe = seen[second]
+        outcome = (cqe.opcode, cqe.status, cqe.handle, cqe.error, cqe.detail)
+        if outcome == (D.CMD_RUN, D.ST_BUSY, handle, 0, 0):
+            self.count(3, aborted=1)
+            if still_open:
+                env.soft(second_written < first_written, f"{what}: the refused RUN was written at cycle {second_written}, after the aborted one at {first_written}")
+            else:
+                # Near the end of the drain only a fetch after the aborted RUN's completion proves the handle idle
+                fetched = [cycle for cycle, _, _, _ in log.sq_reads(posted)]
+                env.soft(
+                    fetched and fetched[0] <= first_written,
+                    f"{what}: RUN fetched from cycle {fetched[:1]}, after the aborted RUN's completion was written at cycle {first_written}, completed BUSY",
+                )
+        elif outcome == (D.CMD_RUN, D.ST_OK, handle, 0, 0) and not still_open:
+            self.count(3, ok=1, aborted=1)
+            env.soft(first_written < second_written, f"{what}: the RUN started by cycle {taken_by}, before the abort completed at cycle {first_written}")
+            await self.check_result(self.queued.pop(0), f"{what}: RUN taken after the drain")
+        else:
+            expected = "BUSY" if still_open else "BUSY, or OK after the drain"
+            env.soft(False, f"{what}: RUN behind the ABORT, taken by cycle {taken_by} with {len(still_open)} run reads open, completed {cqe}, expected {expected}")
+        return status_name(cqe.status), stop_taken, first_written
+
+    async def check_result(self, received, what):
+        from recv_data_bench import check_reduction, settle
+
+        await settle(self.env, self.transport)
+        check_reduction(self.env, self.fmt, self.operand, received, self.result_base, what)
+
+    async def rerun(self, what):
+        """A further RUN, checked against the model for every byte."""
+        env = self.env
+        if not self.queued:
+            self.queued.append(self.offer_send())
+        cookie = await _post_raw(env, run(self.handle, env.next_cookie()))
+        seen = await self.completions({cookie: "further RUN"}, what, limit=200_000)
+        self.count(1, ok=1)
+        env.soft(seen[cookie].status == D.ST_OK, f"{what}: {seen[cookie]}")
+        await self.check_result(self.queued.pop(0), what)
+
+    async def finish(self):
+        env = self.env
+        await wait_cq_settled(env)
+        await expect_counters(env, {index: self.base[index] + self.expected[index] for index in range(4)}, "end")
+        env.finish(transport_idle=False)
+
+
+@top_test(cycles=100_000)
+async def abort_run_same_doorbell(dut):
+    """ABORT with 64 reads outstanding and a RUN of its handle right behind it in one doorbell."""
+    case = AbortedReduce(dut)
+    await case.start()
+    await case.abort_then_run(None, "same doorbell")
+    await case.rerun("RUN after the abort")
+    await case.finish()
+
+
+@top_test(cycles=200_000)
+async def abort_run_sweep(dut):
+    """ABORT with 64 reads outstanding and a RUN of its handle rung 1 to 320 cycles after the ABORT was taken."""
+    case = AbortedReduce(dut)
+    await case.start()
+    for delay in (1, 2, 3, 4, 6, 9, 13, 20, 32, 48, 72, 108, 160, 240, 320):
+        await case.abort_then_run(delay, f"RUN {delay} cycles behind")
+    await case.rerun("RUN after the sweep")
+    await case.finish()
+
+
+@top_test(cycles=400_000)
+async def abort_run_drain_edge(dut):
+    """A RUN rung around the end of an abort's drain: BUSY while the abort drains, a normal run once it has completed."""
+    case = AbortedReduce(dut)
+    await case.start()
+
+    # Measure the drain from the ABORT's take to the aborted RUN's completion
+    _, stop_taken, first_written = await case.abort_then_run(1, "drain measurement")
+    drain = first_written - stop_taken
+    dut._log.info("abort drain: about %d cycles from the ABORT's take to the aborted RUN's completion write", drain)
+
+    # Sweep coarsely across the end of the drain, then halve the step where the outcome changes
+    outcomes = {}
+    for delay in range(max(1, drain - 256), drain + 192, 64):
+        outcomes[delay] = (await case.abort_then_run(delay, f"RUN {delay} cycles behind", edge=True))[0]
+    ordered = sorted(outcomes)
+    change = next((index for index in range(1, len(ordered)) if outcomes[ordered[index]] != outcomes[ordered[index - 1]]), None)
+    if change is not None:
+        low, high = ordered[change - 1], ordered[change]
+        while high - low > 2:
+            middle = (low + high) // 2
+            outcomes[middle] = (await case.abort_then_run(middle, f"RUN {middle} cycles behind", edge=True))[0]
+            if outcomes[middle] == outcomes[low]:
+                low = middle
+            else:
+                high = middle
+    dut._log.info("delay after the ABORT's take and outcome of the RUN behind it: %s", sorted(outcomes.items()))
+    kinds = set(outcomes.values())
+    case.env.soft(kinds == {"BUSY", "OK"}, f"the sweep did not cross the end of the drain: outcomes {sorted(kinds)}")
+    await case.rerun("RUN after the sweep")
+    await case.finish()
 
 
 # Errors on copies

@@ -21,9 +21,15 @@ CASES = [
     "fatal_sq_read",
     "fatal_cq_write",
     "irq_write_error",
+    "irq_write_decerr",
+    "irq_write_run_end",
+    "fatal_ring_run_end",
     "abort_handle_states",
     "abort_race_sweep",
     "abort_64_reads",
+    "abort_run_same_doorbell",
+    "abort_run_sweep",
+    "abort_run_drain_edge",
     "copy_read_errors",
     "copy_write_errors",
     "counters_host_events",
@@ -35,12 +41,15 @@ CASES = [
 ]
 
 # Cases that fail on the design, each with its reason
-KNOWN = {}
+KNOWN = {
+    "irq_write_run_end": "after an error response on the interrupt write (FATAL_CAUSE 3) the completion of a run that ends later is still written and CQ_TAIL advances",
+    "fatal_ring_run_end": "after an error response on a submission ring read (FATAL_CAUSE 1) the completion of a run that ends later is still written and CQ_TAIL advances",
+}
 
 
 def _params():
     for case in CASES:
-        marks = [pytest.mark.xfail(strict=False, reason=KNOWN[case])] if case in KNOWN else []
+        marks = [pytest.mark.xfail(strict=True, reason=KNOWN[case])] if case in KNOWN else []
         yield pytest.param(case, marks=marks, id=case)
 
 
