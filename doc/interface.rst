@@ -1890,7 +1890,9 @@ handle or resource.
        before.
    * - RUN, UNLOAD or ABORT while the handle aborts
      - RUN and UNLOAD complete BUSY, ABORT completes OK and the first error
-       stays.
+       stays. A RUN taken in the cycles where the drain ends may have its
+       BUSY completion written before or after the aborted run's ABORTED
+       completion.
    * - ABORT and the end of the run meet
      - Whichever the engine sees first wins. If the run has finished, the
        RUN completes OK and the ABORT completes OK with nothing to do.
