@@ -96,6 +96,11 @@ schedule's weight and transfer limit to the dispatcher, and hands the image to
 the loader. The ring waits while a LOAD or UNLOAD is in the loader. A RUN goes
 to the resolver and the abort unit, and its completion is written when the
 resolver reports the run done or the abort unit reports the abort complete.
+A run done that arrives while the schedule's ``abt_aborting`` bit is high is
+ignored, and the abort end closes the run, which counts as aborted and not as
+finished. This happens when an error is taken in the cycle in which the
+resolver counts the last vertex. The handle stays RUNNING until the drain
+ends, so a rerun cannot start on a schedule that is still aborting.
 Completion entries and interrupt messages leave through the mover's write
 engine.
 
@@ -1145,7 +1150,8 @@ completes, and falls in the cycle of ``abt_done_valid`` for s.
      - hostq to resolver and abort unit
      - valid, ready. Done is valid-only.
      - Start a run. Done when the completed count reaches the vertex count.
-       An aborted run has no done.
+       A done can follow the first cycle of an abort, and the host queue
+       then ignores it.
    * - ``hq_abort``
      - hostq to abort unit
      - valid-only

@@ -163,6 +163,7 @@ module mdo_coe_top #(
   wire hq_cnt_completion;
   wire hq_cnt_interrupt;
   wire hq_cnt_abort;
+  wire hq_cnt_run_finished;
   wire abt_cnt_abort;
   wire snd_cnt_stale;
   wire rcv_cnt_stale;
@@ -464,13 +465,13 @@ module mdo_coe_top #(
     {snd_cnt_unmatched & rcv_cnt_unmatched, snd_cnt_unmatched ^ rcv_cnt_unmatched},
     {snd_cnt_stale & rcv_cnt_stale, snd_cnt_stale ^ rcv_cnt_stale},
     {1'b0, hq_cnt_abort},
-    {1'b0, rsv_run_done_valid},
+    {1'b0, hq_cnt_run_finished},
     {1'b0, hq_cnt_completion},
     {1'b0, hq_cnt_command}
   };
 
-  // The host queue counts ABORTS, because only it knows whether an abort or
-  // the end of the run decided the RUN completion.
+  // The host queue counts RUNS_FINISHED and ABORTS, because only it knows
+  // whether an abort or the end of the run decided the RUN completion.
   wire unused_abort_count = abt_cnt_abort;
 
   // registers
@@ -561,6 +562,7 @@ module mdo_coe_top #(
       .hq_cnt_completion(hq_cnt_completion),
       .hq_cnt_interrupt(hq_cnt_interrupt),
       .hq_cnt_abort(hq_cnt_abort),
+      .hq_cnt_run_finished(hq_cnt_run_finished),
       .hq_rd_req_valid(hq_rd_req_valid),
       .mov_hq_rd_req_ready(mov_hq_rd_req_ready),
       .hq_rd_req_addr(hq_rd_req_addr),
@@ -607,7 +609,8 @@ module mdo_coe_top #(
       .hq_abort_handle(hq_abort_handle),
       .abt_done_valid(abt_done_valid),
       .abt_done_sched(abt_done_sched),
-      .abt_done_error(abt_done_error)
+      .abt_done_error(abt_done_error),
+      .abt_aborting(abt_aborting)
   );
 
   // schedule loader

@@ -25,6 +25,7 @@ module mdo_hostq (
     hq_cnt_completion,
     hq_cnt_interrupt,
     hq_cnt_abort,
+    hq_cnt_run_finished,
     hq_rd_req_valid,
     mov_hq_rd_req_ready,
     hq_rd_req_addr,
@@ -71,7 +72,8 @@ module mdo_hostq (
     hq_abort_handle,
     abt_done_valid,
     abt_done_sched,
-    abt_done_error
+    abt_done_error,
+    abt_aborting
 );
 
   `include "mdo_limits.vh"
@@ -103,6 +105,7 @@ module mdo_hostq (
   output wire hq_cnt_completion;
   output wire hq_cnt_interrupt;
   output wire hq_cnt_abort;
+  output wire hq_cnt_run_finished;
   output wire hq_rd_req_valid;
   input wire mov_hq_rd_req_ready;
   output wire [63:0] hq_rd_req_addr;
@@ -150,6 +153,7 @@ module mdo_hostq (
   input wire abt_done_valid;
   input wire [MDO_SCHED_W-1:0] abt_done_sched;
   input wire [MDO_ERR_W-1:0] abt_done_error;
+  input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
 
   // handle states
   localparam HANDLE_FREE = 3'd0;
@@ -273,13 +277,18 @@ module mdo_hostq (
 
   // Run ends are captured per handle, so every event of one cycle is kept.
   // An end only counts for a handle whose run is live and not yet ended.
-  wire [MDO_SCHED_COUNT-1:0] run_done_hit = {{(MDO_SCHED_COUNT - 1) {1'b0}}, rsv_run_done_valid} << rsv_run_done_handle;
+  // A resolver end that arrives while the handle aborts is dropped, and the
+  // drain end closes the run. Taking it would let a rerun start before the
+  // drain ends, and the rerun would then end at that drain end.
+  wire [MDO_SCHED_COUNT-1:0] run_done_hit = ({{(MDO_SCHED_COUNT - 1) {1'b0}}, rsv_run_done_valid} << rsv_run_done_handle) &
+      ~abt_aborting;
   wire [MDO_SCHED_COUNT-1:0] abort_done_hit = {{(MDO_SCHED_COUNT - 1) {1'b0}}, abt_done_valid} << abt_done_sched;
   wire [MDO_SCHED_COUNT-1:0] run_live = handle_running & ~run_pending_q;
   wire [MDO_SCHED_COUNT-1:0] run_end_set = (run_done_hit | abort_done_hit) & run_live;
 
-  // An abort counts only when it ends the run, not when the run end won the race.
+  // count each run by the end that closed it
   assign hq_cnt_abort = |(abort_done_hit & run_live & ~run_done_hit);
+  assign hq_cnt_run_finished = |(run_done_hit & run_live);
 
   // load and unload ends, at most one of each outstanding
   reg load_pending_q;

@@ -46,6 +46,7 @@ module hostq_checker (
     input wire hq_cnt_abort,
     input wire abt_done_valid,
     input wire [5:0] abt_done_sched,
+    input wire [63:0] abt_aborting,
     input wire [63:0] run_aborted_q
 );
 
@@ -113,6 +114,10 @@ module hostq_checker (
   a_run_done_live :
   assert property (@(posedge clk) disable iff (!rst_n) rsv_run_done_valid |-> run_live[rsv_run_done_handle]);
   a_pending_running : assert property (@(posedge clk) disable iff (!rst_n) (run_pending_q & ~handle_running) == 64'd0);
+
+  // a run starts only once the abort of its handle has drained
+  a_run_start_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_run_valid && rsv_run_ready |-> !abt_aborting[hq_run_handle]);
 
   // an abort is counted exactly when it ends a run, which then completes ABORTED
   a_abort_count_ends_run :

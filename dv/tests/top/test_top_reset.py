@@ -27,12 +27,7 @@ CASES = [
 ]
 
 # Cases that fail on the design, each with its reason
-KNOWN = {
-    "abort_lost_then_rerun_a": (
-        "When the ABORT loses against its run's end (RUN and ABORT both complete OK), "
-        "a RUN of the same handle taken right behind the ABORT completes BUSY instead of starting"
-    ),
-}
+KNOWN = {}
 
 
 def _params():

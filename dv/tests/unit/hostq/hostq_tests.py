@@ -85,8 +85,14 @@ class HostqBench:
         self.load_done_queue = deque()
         self.unload_done_queue = deque()
         self.aborts = []
+        self.abort_delay = (5, 40)
+        self.running = set()
+        self.aborting = set()
+        self.run_end_behind_abort = set()
+        self.ends_while_aborting = []
         self.done_count = 0
         self.abort_count = 0
+        self.finish_count = 0
         self.cycle = 0
         self.done_cycles = []
         self.irq_cycles = []
@@ -131,6 +137,7 @@ class HostqBench:
         dut.abt_done_valid.value = 0
         dut.abt_done_sched.value = 0
         dut.abt_done_error.value = 0
+        dut.abt_aborting.value = 0
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 3)
@@ -293,6 +300,7 @@ class HostqBench:
                 self.done_count += 1
                 self.done_cycles.append(self.cycle)
             self.abort_count += int(dut.hq_cnt_abort.value)
+            self.finish_count += int(dut.hq_cnt_run_finished.value)
             if int(dut.hq_wr_req_valid.value) and int(dut.mov_hq_wr_req_ready.value):
                 if int(dut.hq_wr_req_addr.value) == IRQ_ADDR // BEAT * BEAT:
                     self.irq_cycles.append(self.cycle)
@@ -314,16 +322,27 @@ class HostqBench:
                 self.unload_done_queue.append([self.rng.randrange(5, 40), int(dut.hq_unload_handle.value)])
             if int(dut.hq_run_valid.value) and int(dut.rsv_run_ready.value):
                 handle = int(dut.hq_run_handle.value)
+                if handle in self.aborting:
+                    self.violations.append(f"run of handle {handle} started while it aborts")
                 self.runs_started.append(handle)
+                self.running.add(handle)
                 if handle not in self.held_runs:
                     self.run_done_queue.append([self.rng.randrange(5, 80), handle])
+
+            # The abort unit takes an abort only for a running handle whose
+            # end does not arrive in the same cycle
             if int(dut.hq_abort_valid.value):
                 handle = int(dut.hq_abort_handle.value)
-                self.aborts.append(handle)
-                self.abort_done_queue.append([self.rng.randrange(5, 40), handle, D.ERR_HOST_ABORT])
+                ending = int(dut.rsv_run_done_valid.value) and int(dut.rsv_run_done_handle.value) == handle
+                if handle in self.running and handle not in self.aborting and not ending:
+                    self.aborts.append(handle)
+                    self.aborting.add(handle)
+                    self.abort_done_queue.append([self.rng.randrange(*self.abort_delay), handle, D.ERR_HOST_ABORT])
+                    if handle in self.run_end_behind_abort:
+                        self.run_done_queue.append([0, handle])
 
     async def _events(self):
-        """Valid-only end events, one per port per cycle."""
+        """Valid-only end events, one per port per cycle, and the aborting flags."""
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
@@ -344,13 +363,20 @@ class HostqBench:
                 valid.value = 1
                 if queue is self.run_done_queue:
                     dut.rsv_run_done_handle.value = item[1]
+                    if item[1] in self.aborting:
+                        self.ends_while_aborting.append(item[1])
+                    else:
+                        self.running.discard(item[1])
                 elif queue is self.abort_done_queue:
                     dut.abt_done_sched.value = item[1]
                     dut.abt_done_error.value = item[2]
+                    self.aborting.discard(item[1])
+                    self.running.discard(item[1])
                 elif queue is self.load_done_queue:
                     dut.ldr_load_done_handle.value = item[1]
                     dut.ldr_load_done_error.value = item[2]
                     dut.ldr_load_done_detail.value = item[3]
+            dut.abt_aborting.value = sum(1 << handle for handle in self.aborting)
 
     def check(self, expected):
         """Compare completions with the expected ones by cookie."""
@@ -359,6 +385,8 @@ class HostqBench:
         assert not self.violations, self.violations[:5]
         aborted = [entry for entry in self.completions if entry["opcode"] == D.CMD_RUN and entry["status"] == D.ST_ABORTED]
         assert self.abort_count == len(aborted), f"abort counter {self.abort_count}, {len(aborted)} RUN completions ABORTED"
+        finished = [entry for entry in self.completions if entry["opcode"] == D.CMD_RUN and entry["status"] == D.ST_OK]
+        assert self.finish_count == len(finished), f"finished-run counter {self.finish_count}, {len(finished)} RUN completions OK"
         for cookie, fields in expected.items():
             assert cookie in got, f"no completion for cookie {cookie:#x}"
             for name, value in fields.items():
@@ -507,6 +535,51 @@ async def simultaneous_ends(dut):
     await ClockCycles(dut.clk, 50)
     bench.check(expected)
     assert bench.abort_count == 3, f"abort counter {bench.abort_count}, expected 3"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def run_end_behind_abort(dut):
+    """A run end that arrives after the abort was taken: the drain end closes the run, and the handle is busy until then."""
+    bench = HostqBench(dut, seed=8)
+    await bench.start()
+    await bench.submit([load(0x10)])
+    await bench.wait_completions(1)
+    expected = {0x10: ok(D.CMD_LOAD, 0)}
+
+    dut._log.info("ABORT taken one cycle before the run end, drain of 300 cycles")
+    bench.held_runs = {0}
+    bench.abort_delay = (300, 301)
+    bench.run_end_behind_abort = {0}
+    await bench.submit([command(D.CMD_RUN, 0, 0x20)])
+    for _ in range(200):
+        if bench.runs_started:
+            break
+        await RisingEdge(dut.clk)
+    assert bench.runs_started == [0], "the run never started"
+    await bench.submit([command(D.CMD_ABORT, 0, 0x21)])
+    await ClockCycles(dut.clk, 100)
+    assert bench.aborts == [0], f"aborts taken {bench.aborts}"
+    assert bench.ends_while_aborting == [0], "the run end did not arrive while the handle aborted"
+    assert 0 in bench.aborting, "the drain ended too early for the case"
+
+    dut._log.info("RUN while the drain goes on")
+    await bench.submit([command(D.CMD_RUN, 0, 0x22)])
+    expected[0x20] = {"opcode": D.CMD_RUN, "status": D.ST_ABORTED, "error": D.ERR_HOST_ABORT, "handle": 0}
+    expected[0x21] = ok(D.CMD_ABORT, 0)
+    expected[0x22] = status(D.CMD_RUN, D.ST_BUSY)
+    await bench.wait_completions(4)
+    assert not bench.aborting, "the RUN completed before its drain ended"
+
+    dut._log.info("rerun after the drain")
+    bench.held_runs = set()
+    await bench.submit([command(D.CMD_RUN, 0, 0x23)])
+    expected[0x23] = ok(D.CMD_RUN, 0)
+    await bench.wait_completions(5)
+    await ClockCycles(dut.clk, 50)
+    bench.check(expected)
+    assert bench.runs_started == [0, 0], f"runs started {bench.runs_started}"
+    assert bench.abort_count == 1, f"abort counter {bench.abort_count}, expected 1"
+    assert bench.finish_count == 1, f"finished-run counter {bench.finish_count}, expected 1"
 
 
 @cocotb.test(timeout_time=800, timeout_unit="us")
