@@ -1,5 +1,6 @@
 """Build and run cocotb benches on Verilator with the project's flags."""
 
+import ast
 import fcntl
 import hashlib
 import os
@@ -18,10 +19,6 @@ BUILD = Path(os.environ.get("MDO_BUILD_DIR", ROOT / "build")).resolve()
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("MDO_BUILD_JOBS", "4"))
 
 # Assertions on, unknown values randomized at start and on X assignments.
-# -CFLAGS -O0 reaches only the code that runs once (construction and
-# initialization), which is most of the C++ of a large design. The code that
-# runs every cycle keeps Verilator's own -Os, which comes later on the
-# compiler's command line.
 BUILD_ARGS = [
     "--assert",
     "--x-assign",
@@ -32,9 +29,21 @@ BUILD_ARGS = [
     "-Wno-lint",
     "-Wno-style",
     "-O2",
-    "-CFLAGS",
-    "-O0",
 ]
+
+# Compiler optimization of the model, passed to make as Verilator's own
+# variables. The code that runs once (construction and initialization) is most
+# of the C++ of a large design and is left unoptimized to keep builds short.
+# The code that runs every cycle must be optimized: unoptimized, every
+# wide-word operation is an out-of-line call and the benches run four to eight
+# times slower. -CFLAGS cannot set either, because it follows them on the
+# compiler's command line and would apply to both.
+MAKE_ARGS = ["OPT_SLOW=-O0", "OPT_FAST=-O1"]
+
+# The four-rank top keeps its per-cycle code unoptimized as well. It compiles
+# for over a quarter of an hour at -O1, longer than its collectives then save.
+UNOPTIMIZED_TOPLEVELS = {"mdo_quad_top"}
+UNOPTIMIZED_MAKE_ARGS = ["OPT_SLOW=-O0", "OPT_FAST=-O0"]
 
 PLUSARGS = ["+verilator+rand+reset+2"]
 
@@ -49,6 +58,7 @@ class VerilatorRunner(cocotb_runner.Verilator):
     """
 
     public_depth = 1
+    make_args = MAKE_ARGS
 
     def _build_command(self):
         commands = super()._build_command()
@@ -59,6 +69,7 @@ class VerilatorRunner(cocotb_runner.Verilator):
             else:
                 verilate.append(argument)
         commands[0] = verilate
+        commands[1] = commands[1] + self.make_args
         return commands
 
 
@@ -77,10 +88,10 @@ def file_list(variant="a"):
     return sources
 
 
-def _fingerprint(toplevel, sources, parameters, build_args, public_depth):
+def _fingerprint(toplevel, sources, parameters, build_args, make_args, public_depth):
     """Hash of everything a build depends on: sources, includes, options."""
     digest = hashlib.sha256()
-    digest.update(repr((toplevel, sorted(parameters.items()), build_args, public_depth)).encode())
+    digest.update(repr((toplevel, sorted(parameters.items()), build_args, make_args, public_depth)).encode())
     includes = sorted(INCLUDE.glob("*.vh")) if INCLUDE.exists() else []
     for path in [Path(s) for s in sources] + includes:
         digest.update(str(path).encode())
@@ -98,7 +109,8 @@ def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_
     parameters = dict(parameters or {})
     build_args = BUILD_ARGS + list(extra_build_args)
     stamp = build_dir / "mdo_build.stamp"
-    key = _fingerprint(toplevel, sources, parameters, build_args, public_depth)
+    make_args = UNOPTIMIZED_MAKE_ARGS if toplevel in UNOPTIMIZED_TOPLEVELS else MAKE_ARGS
+    key = _fingerprint(toplevel, sources, parameters, build_args, make_args, public_depth)
     with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if stamp.exists() and stamp.read_text() == key and (build_dir / toplevel).exists():
@@ -108,6 +120,7 @@ def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_
         stamp.unlink(missing_ok=True)
         runner = VerilatorRunner()
         runner.public_depth = public_depth
+        runner.make_args = make_args
         runner.build(
             sources=[str(s) for s in sources],
             includes=[str(INCLUDE)],
@@ -152,6 +165,33 @@ def test(build_dir, toplevel, test_module, test_dir, testcase=None, seed=1, extr
         cases = [testcase] if isinstance(testcase, str) else list(testcase)
         assert total == len(cases), f"{label}: {total} of {len(cases)} cases ran"
     assert failed == 0, f"{label}: {failed} of {total} tests failed"
+
+
+def cocotb_cases(module_path):
+    """Names of the cocotb tests of a bench module, in file order."""
+    names = []
+    for node in ast.parse(Path(module_path).read_text()).body:
+        if not isinstance(node, ast.AsyncFunctionDef):
+            continue
+        for decorator in node.decorator_list:
+            target = decorator.func if isinstance(decorator, ast.Call) else decorator
+            if isinstance(target, ast.Attribute) and target.attr == "test" and getattr(target.value, "id", "") == "cocotb":
+                names.append(node.name)
+    return names
+
+
+def ordered_cases(module_path, first=(), last=()):
+    """The bench's cocotb tests, the names in `first` leading and those in `last` trailing.
+
+    A listed name that the module does not define is an error, and the cases
+    that are not listed keep their file order in the middle.
+    """
+    cases = cocotb_cases(module_path)
+    unknown = [name for name in list(first) + list(last) if name not in cases]
+    if unknown:
+        raise ValueError(f"{Path(module_path).name} defines no test {', '.join(unknown)}")
+    middle = [name for name in cases if name not in first and name not in last]
+    return list(first) + middle + list(last)
 
 
 def top_build(variant):

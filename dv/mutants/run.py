@@ -20,7 +20,9 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.csv"
 WAIVERS = HERE / "waivers.csv"
-WORK = ROOT / "build" / "mutants"
+# MDO_BUILD_DIR moves the project's builds and this runner's work folder together
+BUILD = Path(os.environ.get("MDO_BUILD_DIR", ROOT / "build")).resolve()
+WORK = BUILD / "mutants"
 
 PRINT_LOCK = threading.Lock()
 
@@ -136,7 +138,7 @@ def baseline(test, timeout):
     directory = WORK / "baseline" / name
     shutil.rmtree(directory, ignore_errors=True)
     directory.mkdir(parents=True)
-    outcome, detail, seconds = run_pytest(test, ROOT / "rtl", ROOT / "build", directory / "log.txt", timeout)
+    outcome, detail, seconds = run_pytest(test, ROOT / "rtl", BUILD, directory / "log.txt", timeout)
     say(f"baseline {test}: {outcome} {detail} ({seconds:.0f} s)")
     return outcome, detail, seconds
 

@@ -3,6 +3,7 @@
 import json
 from pathlib import Path
 
+import cocotb
 import ml_dtypes
 import numpy as np
 
@@ -152,9 +153,16 @@ class Collective:
     async def run(self, images, limit=150_000):
         """Load one image per rank (or a list per rank) and run them all; return rank -> handles."""
         groups = {rank: image if isinstance(image, list) else [image] for rank, image in images.items()}
-        handles = {}
-        for rank, group in sorted(groups.items()):
-            handles[rank] = [await self.quad.ranks[rank].env.load(image) for image in group]
+        loaded = {}
+
+        # load every rank at once, since each has its own host queue
+        async def load(rank, group):
+            loaded[rank] = [await self.quad.ranks[rank].env.load(image) for image in group]
+
+        tasks = [cocotb.start_soon(load(rank, group)) for rank, group in sorted(groups.items())]
+        for task in tasks:
+            await task
+        handles = {rank: loaded[rank] for rank in sorted(groups)}
         await self.execute(handles, limit)
         return handles
 

@@ -240,11 +240,34 @@ COMMS = {
 # ---------------------------------------------------------------- bench
 
 
+class Pins:
+    """DUT ports looked up once, with inputs written only when their value changes."""
+
+    def __init__(self, dut):
+        self._dut = dut
+        self._driven = {}
+
+    def __getattr__(self, name):
+        handle = getattr(self._dut, name)
+        setattr(self, name, handle)
+        return handle
+
+    def put(self, name, value):
+        if self._driven.get(name) != value:
+            self._driven[name] = value
+            getattr(self, name).value = value
+
+    def forget(self):
+        """Drop the record of driven values after inputs were written directly."""
+        self._driven.clear()
+
+
 class LoaderBench:
     """Port-level models around the loader, stepped once per cycle."""
 
     def __init__(self, dut, seed):
         self.dut = dut
+        self.pins = Pins(dut)
         self.rng = random.Random(seed)
         self.cycle = 0
         self.memory = {}
@@ -332,6 +355,7 @@ class LoaderBench:
         dut.csr_rankmap_rd_peer.value = 0
         dut.csr_scratch_base.value = SCRATCH_BASE
         dut.csr_scratch_slice.value = SCRATCH_SLICE
+        self.pins.forget()
         for _ in range(5):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -364,12 +388,14 @@ class LoaderBench:
     # per-cycle models
 
     async def step_loop(self):
-        dut = self.dut
+        dut = self.pins
+        edge = RisingEdge(dut.clk)
+        settled = ReadOnly()
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             self.cycle += 1
             self.drive()
-            await ReadOnly()
+            await settled
             if int(dut.rst_n.value):
                 self.sample()
             else:
@@ -377,68 +403,68 @@ class LoaderBench:
                     assert not int(getattr(dut, name).value), f"{name} high in reset"
 
     def drive(self):
-        dut = self.dut
+        put = self.pins.put
         rng = self.rng
 
         # mover
-        dut.mov_ldr_rd_req_ready.value = self.request_ready
+        put("mov_ldr_rd_req_ready", self.request_ready)
         if self.beat is not None:
-            dut.mov_ldr_rd_valid.value = 1
-            dut.mov_ldr_rd_data.value = self.beat[0]
-            dut.mov_ldr_rd_last.value = self.beat[1]
-            dut.mov_ldr_rd_error.value = self.beat[2]
+            put("mov_ldr_rd_valid", 1)
+            put("mov_ldr_rd_data", self.beat[0])
+            put("mov_ldr_rd_last", self.beat[1])
+            put("mov_ldr_rd_error", self.beat[2])
         else:
-            dut.mov_ldr_rd_valid.value = 0
-            dut.mov_ldr_rd_data.value = rng.getrandbits(64)
+            put("mov_ldr_rd_valid", 0)
+            put("mov_ldr_rd_data", rng.getrandbits(64))
 
         # lookups answer one cycle after the request
         if self.comm_out is not None:
             entry = COMMS.get(self.comm_out, {"valid": False, "size": 0, "rank": 0, "base": 0})
-            dut.csr_comm_rd_enabled.value = int(entry["valid"])
-            dut.csr_comm_rd_size.value = entry["size"]
-            dut.csr_comm_rd_rank.value = entry["rank"]
-            dut.csr_comm_rd_base.value = entry["base"]
+            put("csr_comm_rd_enabled", int(entry["valid"]))
+            put("csr_comm_rd_size", entry["size"])
+            put("csr_comm_rd_rank", entry["rank"])
+            put("csr_comm_rd_base", entry["base"])
         else:
-            dut.csr_comm_rd_enabled.value = rng.randrange(2)
-            dut.csr_comm_rd_size.value = rng.getrandbits(16)
-            dut.csr_comm_rd_rank.value = rng.getrandbits(16)
-            dut.csr_comm_rd_base.value = rng.getrandbits(14)
+            put("csr_comm_rd_enabled", rng.randrange(2))
+            put("csr_comm_rd_size", rng.getrandbits(16))
+            put("csr_comm_rd_rank", rng.getrandbits(16))
+            put("csr_comm_rd_base", rng.getrandbits(14))
         if self.peer_out is not None:
-            dut.csr_rankmap_rd_peer.value = self.rankmap[self.peer_out]
+            put("csr_rankmap_rd_peer", self.rankmap[self.peer_out])
         else:
-            dut.csr_rankmap_rd_peer.value = rng.getrandbits(16)
+            put("csr_rankmap_rd_peer", rng.getrandbits(16))
 
         # resolver, dispatcher
-        dut.rsv_ldr_ready.value = self.rsv_ready
-        dut.dsp_op_wr_ready.value = self.dsp_ready
+        put("rsv_ldr_ready", self.rsv_ready)
+        put("dsp_op_wr_ready", self.dsp_ready)
         if self.acks and self.acks[0][0] <= self.cycle:
-            dut.rsv_indeg_ack_valid.value = 1
-            dut.rsv_indeg_ack_first.value = self.acks[0][1]
+            put("rsv_indeg_ack_valid", 1)
+            put("rsv_indeg_ack_first", self.acks[0][1])
             self.acks.popleft()
         else:
-            dut.rsv_indeg_ack_valid.value = 0
-            dut.rsv_indeg_ack_first.value = rng.randrange(2)
+            put("rsv_indeg_ack_valid", 0)
+            put("rsv_indeg_ack_first", rng.randrange(2))
 
         # host queue commands
         if self.command is not None:
             kind, handle, addr, length = self.command
-            dut.hq_load_valid.value = int(kind == "load")
-            dut.hq_unload_valid.value = int(kind == "unload")
-            dut.hq_load_handle.value = handle
-            dut.hq_unload_handle.value = handle
-            dut.hq_load_addr.value = addr
-            dut.hq_load_bytes.value = length
+            put("hq_load_valid", int(kind == "load"))
+            put("hq_unload_valid", int(kind == "unload"))
+            put("hq_load_handle", handle)
+            put("hq_unload_handle", handle)
+            put("hq_load_addr", addr)
+            put("hq_load_bytes", length)
         else:
-            dut.hq_load_valid.value = 0
-            dut.hq_unload_valid.value = 0
+            put("hq_load_valid", 0)
+            put("hq_unload_valid", 0)
         if self.rewrite_request is not None:
-            dut.rsv_rewrite_valid.value = 1
-            dut.rsv_rewrite_sched.value = self.rewrite_request
+            put("rsv_rewrite_valid", 1)
+            put("rsv_rewrite_sched", self.rewrite_request)
         else:
-            dut.rsv_rewrite_valid.value = 0
+            put("rsv_rewrite_valid", 0)
 
     def sample(self):
-        dut = self.dut
+        dut = self.pins
         rng = self.rng
 
         # read requests
@@ -612,7 +638,9 @@ class LoaderBench:
         self.log = []
         self.ops = {}
         self.command = ("load", handle, addr, length)
-        await self.wait_until(lambda: self.load_done, 400000, f"load of handle {handle}")
+        # allow about four times the slowest fetch rate seen, 0.14 cycles per byte
+        limit = min(400000, 2000 + length // 2)
+        await self.wait_until(lambda: self.load_done, limit, f"load of handle {handle}")
         done_handle, done_error, done_detail = self.load_done.popleft()
         assert done_handle == handle, f"done for handle {done_handle}, expected {handle}"
         assert (done_error, done_detail) == (error, detail), (
@@ -638,7 +666,8 @@ class LoaderBench:
         before = self.rewrite_done
         self.cnt_writes = []
         self.rewrite_request = handle
-        await self.wait_until(lambda: self.rewrite_done > before, 100000, f"rewrite of {handle}")
+        limit = 1000 + 5 * len(self.loaded[handle])
+        await self.wait_until(lambda: self.rewrite_done > before, limit, f"rewrite of {handle}")
         expected = sorted(self.loaded[handle])
         assert sorted(self.cnt_writes) == expected, f"rewrite of {handle} wrote the wrong counters"
 

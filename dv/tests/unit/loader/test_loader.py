@@ -2,7 +2,10 @@
 
 from pathlib import Path
 
-from mdo_build import ROOT, rtl_files, run
+import pytest
+
+import mdo_build
+from mdo_build import ROOT, rtl_files
 
 HERE = Path(__file__).resolve().parent
 SOURCES = rtl_files(
@@ -21,19 +24,29 @@ SOURCES = rtl_files(
 ) + [ROOT / "dv" / "sva" / "loader_checker.sv"]
 
 
-def test_loader():
-    run("loader/a", "mdo_loader", SOURCES, "loader_tests", HERE, extra_env={"LOADER_VARIANT": "0"})
+# One item per case on the shared build of each variant. The short cases that
+# reach the most of the unit come first, so that a run stopped at its first
+# failure ends early.
+CASES = mdo_build.ordered_cases(HERE / "loader_tests.py", [
+    "good_loads",
+    "rejections",
+    "reset_mid_load",
+    "uneven_capacity",
+    "uniform_capacity",
+    "rollback",
+])
+CASES_H = ["good_loads", "rejections"]
 
 
-def test_loader_variant_h():
-    run(
-        "loader/h",
-        "mdo_loader",
-        SOURCES,
-        "loader_tests",
-        HERE,
-        parameters={"VARIANT": 1},
-        seed=2,
-        testcase=["good_loads", "rejections"],
-        extra_env={"LOADER_VARIANT": "1"},
-    )
+@pytest.mark.parametrize("case", CASES)
+def test_loader(case):
+    folder = mdo_build.build("loader/a", "mdo_loader", SOURCES)
+    mdo_build.test(folder, "mdo_loader", "loader_tests", HERE, testcase=[case],
+                   extra_env={"LOADER_VARIANT": "0"}, label=f"loader_a_{case}")
+
+
+@pytest.mark.parametrize("case", CASES_H)
+def test_loader_variant_h(case):
+    folder = mdo_build.build("loader/h", "mdo_loader", SOURCES, parameters={"VARIANT": 1})
+    mdo_build.test(folder, "mdo_loader", "loader_tests", HERE, testcase=[case], seed=2,
+                   extra_env={"LOADER_VARIANT": "1"}, label=f"loader_h_{case}")

@@ -7,8 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
-from mover_env import (BEAT, FULL_STRB, AxiMemory, HqWriter, ReadClient, ReduceStandIn,
-                       RxdSource, beats_of, tail_strb)
+from mover_env import (BEAT, FULL_STRB, AxiMemory, CycleLoop, HqWriter, ReadClient,
+                       ReduceStandIn, RxdSource, beats_of, random_bytes)
 
 ERR_AXI_READ = 0x20
 ERR_AXI_WRITE = 0x21
@@ -30,7 +30,7 @@ INPUTS = [
 
 
 async def start(dut):
-    """Clock, idle inputs and reset; the engine is ready after release."""
+    """Clock, idle inputs and reset; the engine is ready after release. Return the cycle loop."""
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     dut.engine_ready.value = 0
@@ -41,11 +41,11 @@ async def start(dut):
     await ClockCycles(dut.clk, 3)
     dut.engine_ready.value = 1
     await ClockCycles(dut.clk, 2)
+    return CycleLoop(dut)
 
 
 def fill(mem, seed, lo, hi):
-    rng = random.Random(seed)
-    mem.write(lo, bytes(rng.getrandbits(8) for _ in range(hi - lo)))
+    mem.write(lo, random_bytes(seed, hi - lo))
 
 
 # Every case ends within about 11 us of simulated time, so a case that hangs
@@ -60,14 +60,6 @@ def random_read(rng, lo, hi):
     return block + first * BEAT, nbytes
 
 
-async def wait_for(dut, cond, limit, what):
-    for _ in range(limit):
-        await RisingEdge(dut.clk)
-        if cond():
-            return
-    raise AssertionError(f"timeout waiting for {what}")
-
-
 class Monitor:
     """Records mov_abort, mov_cpl and the busy vector."""
 
@@ -75,16 +67,14 @@ class Monitor:
         self.dut = dut
         self.aborts = []
         self.cpls = []
+        dut.rsv_mov_cpl_ready.value = 1
 
-    async def run(self):
+    def step(self):
         d = self.dut
-        d.rsv_mov_cpl_ready.value = 1
-        while True:
-            await RisingEdge(d.clk)
-            if int(d.mov_abort_valid.value):
-                self.aborts.append((int(d.mov_abort_sched.value), int(d.mov_abort_error.value)))
-            if int(d.mov_cpl_valid.value) and int(d.rsv_mov_cpl_ready.value):
-                self.cpls.append((int(d.mov_cpl_sched.value), int(d.mov_cpl_vertex.value)))
+        if int(d.mov_abort_valid.value):
+            self.aborts.append((int(d.mov_abort_sched.value), int(d.mov_abort_error.value)))
+        if int(d.mov_cpl_valid.value) and int(d.rsv_mov_cpl_ready.value):
+            self.cpls.append((int(d.mov_cpl_sched.value), int(d.mov_cpl_vertex.value)))
 
 
 def copy_desc(sched, vertex, length, src, dst):
@@ -92,25 +82,22 @@ def copy_desc(sched, vertex, length, src, dst):
             | (dst << 200))
 
 
-async def issue_copy(dut, sched, vertex, length, src, dst):
+async def issue_copy(loop, dut, sched, vertex, length, src, dst):
     dut.dsp_local_desc.value = copy_desc(sched, vertex, length, src, dst)
     dut.dsp_local_valid.value = 1
-    while True:
-        await RisingEdge(dut.clk)
-        if int(dut.mov_dsp_ready.value):
-            break
+    await loop.wait(lambda: int(dut.mov_dsp_ready.value), 1000, "copy descriptor taken")
     dut.dsp_local_valid.value = 0
 
 
-async def drain(dut, mem, limit=20000):
-    await wait_for(dut, lambda: int(dut.mov_busy.value) == 0 and not mem.reads
-                   and not mem.b_pending and not mem.aw_queue, limit, "idle")
+async def drain(loop, dut, mem, limit=4000):
+    await loop.wait(lambda: int(dut.mov_busy.value) == 0 and not mem.reads
+                    and not mem.b_pending and not mem.aw_queue, limit, "idle")
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stream_reads_interleaved(dut):
     """hq and ldr stream reads at once against out-of-order, interleaved R."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=30, jitter=40, ar_ready=0.8, seed=11)
     fill(mem, 1, 0, 1 << 20)
     hq = ReadClient(dut, "hq", ready_p=0.7, seed=12)
@@ -119,12 +106,12 @@ async def stream_reads_interleaved(dut):
     for _ in range(150):
         hq.request(*random_read(rng, 0, 1 << 19))
         ldr.request(*random_read(rng, 1 << 19, 1 << 20))
-    cocotb.start_soon(mem.run())
-    cocotb.start_soon(hq.run())
-    cocotb.start_soon(ldr.run())
-    await wait_for(dut, lambda: len(hq.beats) == hq.expected_beats()
-                   and len(ldr.beats) == ldr.expected_beats(), 40000, "stream beats")
-    await ClockCycles(dut.clk, 20)
+    loop.start(mem.step)
+    loop.start(hq.step)
+    loop.start(ldr.step)
+    await loop.wait(lambda: len(hq.beats) == hq.expected_beats()
+                    and len(ldr.beats) == ldr.expected_beats(), 8000, "stream beats")
+    await loop.cycles(20)
     problems = mem.errors + hq.check(mem.mem) + ldr.check(mem.mem)
     dut._log.info("hq %d beats, ldr %d beats, %d problems", len(hq.beats), len(ldr.beats),
                   len(problems))
@@ -134,7 +121,7 @@ async def stream_reads_interleaved(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def read_clients_take_turns(dut):
     """Streaming clients that always have a read waiting are granted in turn."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=20, seed=41)
     fill(mem, 4, 0, 1 << 16)
     hq = ReadClient(dut, "hq", seed=42)
@@ -146,26 +133,26 @@ async def read_clients_take_turns(dut):
     passed = {"hq": 0, "ldr": 0}
     worst = {"hq": 0, "ldr": 0}
 
-    # count the grants that go ahead of a waiting client
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk)
-            valid = {p: int(getattr(dut, f"{p}_rd_req_valid").value) for p in passed}
-            taken = {p: valid[p] and int(getattr(dut, f"mov_{p}_rd_req_ready").value)
-                     for p in passed}
-            for p in passed:
-                if taken[p]:
-                    passed[p] = 0
-                elif valid[p] and any(taken.values()):
-                    passed[p] += 1
-                    worst[p] = max(worst[p], passed[p])
+    handles = {p: (getattr(dut, f"{p}_rd_req_valid"), getattr(dut, f"mov_{p}_rd_req_ready"))
+               for p in passed}
 
-    cocotb.start_soon(mem.run())
-    cocotb.start_soon(hq.run())
-    cocotb.start_soon(ldr.run())
-    cocotb.start_soon(watch())
-    await wait_for(dut, lambda: len(hq.beats) == hq.expected_beats()
-                   and len(ldr.beats) == ldr.expected_beats(), 20000, "stream beats")
+    # count the grants that go ahead of a waiting client
+    def watch():
+        valid = {p: int(handles[p][0].value) for p in passed}
+        taken = {p: valid[p] and int(handles[p][1].value) for p in passed}
+        for p in passed:
+            if taken[p]:
+                passed[p] = 0
+            elif valid[p] and any(taken.values()):
+                passed[p] += 1
+                worst[p] = max(worst[p], passed[p])
+
+    loop.start(mem.step)
+    loop.start(hq.step)
+    loop.start(ldr.step)
+    loop.start(watch)
+    await loop.wait(lambda: len(hq.beats) == hq.expected_beats()
+                    and len(ldr.beats) == ldr.expected_beats(), 4000, "stream beats")
     problems = mem.errors + hq.check(mem.mem) + ldr.check(mem.mem)
     assert not problems, problems[:5]
     dut._log.info("most grants ahead of a waiting client: hq %d, ldr %d", worst["hq"], worst["ldr"])
@@ -176,15 +163,15 @@ async def read_clients_take_turns(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reads_in_flight_64(dut):
     """The mover keeps exactly 64 reads in flight and never reuses a busy chunk."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=300, reorder=True, interleave=True, seed=21)
     fill(mem, 2, 0, 1 << 19)
     ldr = ReadClient(dut, "ldr", seed=22)
     for i in range(160):
         ldr.request((i * 2048) % (1 << 19), 2048)
-    cocotb.start_soon(mem.run())
-    cocotb.start_soon(ldr.run())
-    await wait_for(dut, lambda: len(ldr.beats) == ldr.expected_beats(), 40000, "beats")
+    loop.start(mem.step)
+    loop.start(ldr.step)
+    await loop.wait(lambda: len(ldr.beats) == ldr.expected_beats(), 16000, "beats")
     problems = mem.errors + ldr.check(mem.mem)
     dut._log.info("most reads in flight %d", mem.max_reads)
     assert mem.max_reads == 64, mem.max_reads
@@ -194,18 +181,18 @@ async def reads_in_flight_64(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def read_rate_640(dut):
     """Streaming read rate with 640 cycles of memory latency and 2 KB reads."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=640, reorder=False, interleave=False, seed=31)
     fill(mem, 3, 0, 1 << 19)
     ldr = ReadClient(dut, "ldr", seed=32)
     count = 256
     for i in range(count):
         ldr.request((i * 2048) % (1 << 19), 2048)
-    cocotb.start_soon(mem.run())
-    cocotb.start_soon(ldr.run())
-    await wait_for(dut, lambda: len(ldr.beats) >= 1, 5000, "first beat")
+    loop.start(mem.step)
+    loop.start(ldr.step)
+    await loop.wait(lambda: len(ldr.beats) >= 1, 5000, "first beat")
     first = mem.cycle
-    await wait_for(dut, lambda: len(ldr.beats) == ldr.expected_beats(), 40000, "beats")
+    await loop.wait(lambda: len(ldr.beats) == ldr.expected_beats(), 16000, "beats")
     cycles = mem.cycle - first
     rate = (len(ldr.beats) - 1) / cycles
     dut._log.info("streaming read rate %.3f beats per cycle (%d beats in %d cycles, %d in flight)",
@@ -219,12 +206,12 @@ async def read_rate_640(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def hq_write_bursts(dut):
     """hq write bursts with strobes, B out of order, done pulses in order."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, write_latency=40, jitter=60, w_ready=0.6, aw_ready=0.7, seed=41)
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     hq = HqWriter(dut, gap_p=0.3, seed=42)
     mon = Monitor(dut)
-    cocotb.start_soon(mon.run())
+    loop.start(mon.step)
     rng = random.Random(43)
     image = bytearray(1 << 16)
     bad = (0x8000, 0x8800)
@@ -247,9 +234,9 @@ async def hq_write_bursts(dut):
                         image[addr + j * BEAT + k] = raw[k]
         expect_err.append(int(bad[0] <= addr < bad[1]))
         hq.write(addr, beats)
-    cocotb.start_soon(hq.run())
-    await wait_for(dut, lambda: len(hq.done) == len(hq.writes), 30000, "hq done")
-    await ClockCycles(dut.clk, 20)
+    loop.start(hq.step)
+    await loop.wait(lambda: len(hq.done) == len(hq.writes), 4000, "hq done")
+    await loop.cycles(20)
     assert not mem.errors, mem.errors[:5]
     assert hq.done == expect_err, (hq.done, expect_err)
     assert not mon.aborts, f"hq write errors reported as schedule aborts {mon.aborts}"
@@ -263,25 +250,25 @@ async def hq_write_bursts(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def local_copies(dut):
     """Copies of several lengths and alignments, split at 2 KB on both sides."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=40, write_latency=20, jitter=30, w_ready=0.7, seed=51)
     fill(mem, 5, 0, 1 << 18)
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     mon = Monitor(dut)
-    cocotb.start_soon(mon.run())
+    loop.start(mon.step)
     cases = [(128, 0x0000, 0x40000), (2048, 0x0800, 0x41000), (2048, 0x0880, 0x42100),
              (5000, 0x1180, 0x43700), (100, 0x2000, 0x44000), (12345, 0x3380, 0x48080),
              (4096, 0x7F80, 0x4C000), (1, 0x9000, 0x4D000), (20000, 0xA080, 0x50F80)]
     for vertex, (length, src, dst) in enumerate(cases):
         before = bytes(mem.mem[dst - 256:dst + length + 256])
-        await issue_copy(dut, 7, vertex, length, src, dst)
-        await wait_for(dut, lambda: len(mon.cpls) == vertex + 1, 20000, "copy completion")
+        await issue_copy(loop, dut, 7, vertex, length, src, dst)
+        await loop.wait(lambda: len(mon.cpls) == vertex + 1, 2000, "copy completion")
         want = before[:256] + bytes(mem.mem[src:src + length]) + before[256 + length:]
         got = bytes(mem.mem[dst - 256:dst + length + 256])
         assert got == want, f"copy {vertex} of {length} bytes 0x{src:x} -> 0x{dst:x} wrong"
         assert mon.cpls[-1] == (7, vertex), mon.cpls[-1]
         dut._log.info("copy %d: %d bytes 0x%x -> 0x%x checked", vertex, length, src, dst)
-    await drain(dut, mem)
+    await drain(loop, dut, mem)
     assert not mem.errors, mem.errors[:5]
     assert not mon.aborts, mon.aborts
 
@@ -289,29 +276,29 @@ async def local_copies(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def copy_read_slverr(dut):
     """SLVERR on a copy read aborts the schedule and ends the copy without completion."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=60, write_latency=20, jitter=20, seed=61)
     fill(mem, 6, 0, 1 << 18)
     mem.read_errors.append((0x2800, 0x2900))
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     mon = Monitor(dut)
-    cocotb.start_soon(mon.run())
-    await issue_copy(dut, 9, 3, 16384, 0x1000, 0x30000)
-    await wait_for(dut, lambda: len(mon.aborts) > 0, 10000, "abort")
+    loop.start(mon.step)
+    await issue_copy(loop, dut, 9, 3, 16384, 0x1000, 0x30000)
+    await loop.wait(lambda: len(mon.aborts) > 0, 1000, "abort")
     assert mon.aborts[0] == (9, ERR_AXI_READ), mon.aborts
     assert int(dut.mov_busy.value) >> 9 & 1, "schedule 9 not busy during its copy"
     dut.abt_aborting.value = 1 << 9
-    await wait_for(dut, lambda: int(dut.mov_busy.value) == 0 and int(dut.mov_dsp_ready.value),
-                   20000, "copy drain")
+    await loop.wait(lambda: int(dut.mov_busy.value) == 0 and int(dut.mov_dsp_ready.value),
+                    1000, "copy drain")
     dut.abt_aborting.value = 0
-    await ClockCycles(dut.clk, 10)
+    await loop.cycles(10)
     assert not mon.cpls, mon.cpls
     assert not mem.aw_queue and not mem.errors, mem.errors[:5]
     # the failing piece is never written
     assert mem.mem[0x31800:0x31900] != mem.mem[0x2800:0x2900]
     # a later copy still runs
-    await issue_copy(dut, 10, 4, 3000, 0x8000, 0x38000)
-    await wait_for(dut, lambda: len(mon.cpls) == 1, 10000, "second copy")
+    await issue_copy(loop, dut, 10, 4, 3000, 0x8000, 0x38000)
+    await loop.wait(lambda: len(mon.cpls) == 1, 1000, "second copy")
     assert mem.mem[0x38000:0x38000 + 3000] == mem.mem[0x8000:0x8000 + 3000]
     dut._log.info("aborts %s, copy after the error completed", mon.aborts)
 
@@ -319,9 +306,9 @@ async def copy_read_slverr(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def receive_plain_backpressure(dut):
     """Plain responses become one write burst each under W back-pressure."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, write_latency=30, jitter=50, w_ready=0.4, aw_ready=0.5, seed=71)
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     rxd = RxdSource(dut, gap_p=0.3, seed=72)
     rng = random.Random(73)
     image = bytearray(mem.mem[:1 << 18])
@@ -335,28 +322,25 @@ async def receive_plain_backpressure(dut):
         rxd.response(addr, data, sched=i % 64, owner=i & 1, ident=i)
         image[addr:addr + nbytes] = data
         expect.append((i & 1, i, 0))
-    cocotb.start_soon(rxd.run())
-    await wait_for(dut, lambda: len(rxd.wdone) == len(expect), 40000, "wdone")
-    await ClockCycles(dut.clk, 10)
+    loop.start(rxd.step)
+    await loop.wait(lambda: len(rxd.wdone) == len(expect), 8000, "wdone")
+    await loop.cycles(10)
     assert not mem.errors, mem.errors[:5]
     assert sorted(rxd.wdone, key=lambda x: x[1]) == expect
     assert mem.mem[:1 << 18] == image, "receive data in memory differs"
     assert mem.aw_count == len(expect), mem.aw_count
-    await drain(dut, mem)
+    await drain(loop, dut, mem)
     dut._log.info("%d plain responses written, most writes open %d", len(expect),
                   mem.max_writes)
 
 
-async def reserve(dut, sched, addr, nbytes):
+async def reserve(loop, dut, sched, addr, nbytes):
     dut.rcv_chunk_valid.value = 1
     dut.rcv_chunk_sched.value = sched
     dut.rcv_chunk_addr.value = addr
     dut.rcv_chunk_bytes.value = nbytes
-    while True:
-        await RisingEdge(dut.clk)
-        if int(dut.mov_chunk_ready.value):
-            chunk = int(dut.mov_chunk_id.value)
-            break
+    await loop.wait(lambda: int(dut.mov_chunk_ready.value), 1000, "chunk reserved")
+    chunk = int(dut.mov_chunk_id.value)
     dut.rcv_chunk_valid.value = 0
     return chunk
 
@@ -364,12 +348,12 @@ async def reserve(dut, sched, addr, nbytes):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def receive_reduce_reverse(dut):
     """Two reduce receives with responses in reverse piece order, gated by arrival."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=200, jitter=100, write_latency=20, w_ready=0.8, seed=81)
     fill(mem, 8, 0, 1 << 18)
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     red = ReduceStandIn(dut, latency=7)
-    cocotb.start_soon(red.run())
+    loop.start(red.step)
     rxd = RxdSource(dut, gap_p=0.1, seed=82)
     rng = random.Random(83)
     pieces = []
@@ -377,10 +361,10 @@ async def receive_reduce_reverse(dut):
         nbytes = rng.choice([2048, 1024, 128, 700, 2048, 1536])
         operand = 0x10000 + i * 2048
         result = 0x20000 + i * 2048
-        chunk = await reserve(dut, 5 + (i & 1), operand, nbytes)
+        chunk = await reserve(loop, dut, 5 + (i & 1), operand, nbytes)
         pieces.append((operand, result, nbytes, chunk))
     # a chunk reserved and never used is freed by the receive engine
-    spare = await reserve(dut, 5, 0x30000, 2048)
+    spare = await reserve(loop, dut, 5, 0x30000, 2048)
     dut.rcv_chunk_free_valid.value = 1
     dut.rcv_chunk_free_id.value = spare
     await RisingEdge(dut.clk)
@@ -395,9 +379,9 @@ async def receive_reduce_reverse(dut):
             s = ReduceStandIn.combine(a, b).to_bytes(BEAT, "little")
             keep = min(BEAT, nbytes - j * BEAT)
             expect[result + j * BEAT] = s[:keep]
-    cocotb.start_soon(rxd.run())
-    await wait_for(dut, lambda: len(rxd.wdone) == len(pieces), 40000, "wdone")
-    await drain(dut, mem)
+    loop.start(rxd.step)
+    await loop.wait(lambda: len(rxd.wdone) == len(pieces), 4000, "wdone")
+    await drain(loop, dut, mem)
     assert not mem.errors, mem.errors[:5]
     assert sorted(rxd.wdone, key=lambda x: x[1]) == [(0, i, 0) for i in range(len(pieces))]
     for addr, want in expect.items():
@@ -408,7 +392,7 @@ async def receive_reduce_reverse(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def axiram_stream_and_write(dut):
     """Stream reads and hq writes against the cocotbext-axi AxiRam."""
-    await start(dut)
+    loop = await start(dut)
     ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
                  size=1 << 20)
     rng = random.Random(91)
@@ -422,12 +406,12 @@ async def axiram_stream_and_write(dut):
     writer = HqWriter(dut, seed=94)
     for i in range(10):
         writer.write(0x80000 + i * 2048, [(rng.getrandbits(1024), FULL_STRB) for _ in range(4)])
-    cocotb.start_soon(hq.run())
-    cocotb.start_soon(ldr.run())
-    cocotb.start_soon(writer.run())
-    await wait_for(dut, lambda: len(hq.beats) == hq.expected_beats()
-                   and len(ldr.beats) == ldr.expected_beats()
-                   and len(writer.done) == 10, 20000, "AxiRam traffic")
+    loop.start(hq.step)
+    loop.start(ldr.step)
+    loop.start(writer.step)
+    await loop.wait(lambda: len(hq.beats) == hq.expected_beats()
+                    and len(ldr.beats) == ldr.expected_beats()
+                    and len(writer.done) == 10, 4000, "AxiRam traffic")
     problems = hq.check(image) + ldr.check(image)
     assert not problems, problems[:5]
     assert writer.done == [0] * 10
@@ -442,20 +426,20 @@ async def axiram_stream_and_write(dut):
 async def receive_abort_and_operand_error(dut):
     """An aborting schedule's response is written with no strobes, and an SLVERR on a
     reduce operand read aborts its schedule and leaves the rest of the piece unwritten."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=150, jitter=0, write_latency=20, seed=101)
     fill(mem, 10, 0, 1 << 18)
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     mon = Monitor(dut)
-    cocotb.start_soon(mon.run())
+    loop.start(mon.step)
     red = ReduceStandIn(dut, latency=5)
-    cocotb.start_soon(red.run())
+    loop.start(red.step)
     rxd = RxdSource(dut, seed=102)
     rng = random.Random(103)
     operand, result = 0x10000, 0x20000
     mem.read_errors.append((operand + 5 * BEAT, operand + 6 * BEAT))
-    chunk = await reserve(dut, 4, operand, 2048)
-    await ClockCycles(dut.clk, 2)
+    chunk = await reserve(loop, dut, 4, operand, 2048)
+    await loop.cycles(2)
     assert int(dut.mov_busy.value) >> 4 & 1, "schedule 4 not busy with a reserved chunk"
     dut.abt_aborting.value = 1 << 3
     plain = bytes(rng.getrandbits(8) for _ in range(640))
@@ -463,9 +447,9 @@ async def receive_abort_and_operand_error(dut):
     data = bytes(rng.getrandbits(8) for _ in range(2048))
     rxd.response(result, data, sched=4, owner=0, ident=5, reduce=1, chunk=chunk)
     before = bytes(mem.mem[:1 << 18])
-    cocotb.start_soon(rxd.run())
-    await wait_for(dut, lambda: len(rxd.wdone) == 2, 20000, "wdone")
-    await drain(dut, mem)
+    loop.start(rxd.step)
+    await loop.wait(lambda: len(rxd.wdone) == 2, 2000, "wdone")
+    await drain(loop, dut, mem)
     dut.abt_aborting.value = 0
     assert sorted(rxd.wdone) == [(0, 5, 1), (1, 77, 1)], rxd.wdone
     assert mon.aborts == [(4, ERR_AXI_READ)], mon.aborts
@@ -488,9 +472,9 @@ async def receive_abort_and_operand_error(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def writes_in_flight_64(dut):
     """Receive writes fill all 64 write tags and B returns in any order."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, write_latency=400, jitter=50, seed=111)
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     rxd = RxdSource(dut, seed=112)
     rng = random.Random(113)
     image = bytearray(mem.mem[:1 << 18])
@@ -499,9 +483,9 @@ async def writes_in_flight_64(dut):
         data = bytes(rng.getrandbits(8) for _ in range(256))
         rxd.response(addr, data, sched=1, ident=i)
         image[addr:addr + 256] = data
-    cocotb.start_soon(rxd.run())
-    await wait_for(dut, lambda: len(rxd.wdone) == 200, 40000, "wdone")
-    await drain(dut, mem)
+    loop.start(rxd.step)
+    await loop.wait(lambda: len(rxd.wdone) == 200, 8000, "wdone")
+    await drain(loop, dut, mem)
     assert mem.max_writes == 64, mem.max_writes
     assert mem.mem[:1 << 18] == image
     assert sorted(x[1] for x in rxd.wdone) == list(range(200))
@@ -519,27 +503,26 @@ READIES = ["mov_hq_rd_req_ready", "mov_ldr_rd_req_ready", "mov_hq_wr_req_ready",
 async def reset_mid_traffic(dut):
     """Reset with reads, copies and receive writes in flight, then a read in the first
     cycle after the engine is ready again."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=100, write_latency=50, seed=121)
     fill(mem, 12, 0, 1 << 18)
-    tasks = [cocotb.start_soon(mem.run())]
+    loop.start(mem.step)
     ldr = ReadClient(dut, "ldr", seed=122)
     for i in range(100):
         ldr.request(i * 2048, 2048)
     rxd = RxdSource(dut, seed=123)
     for i in range(50):
         rxd.response(0x30000 + i * 2048, bytes(2048), sched=2, ident=i)
-    tasks += [cocotb.start_soon(ldr.run()), cocotb.start_soon(rxd.run())]
+    loop.start(ldr.step, rxd.step)
     dut.dsp_local_desc.value = copy_desc(1, 1, 30000, 0x8000, 0x20000)
     dut.dsp_local_valid.value = 1
-    await ClockCycles(dut.clk, 150)
-    for task in tasks:
-        task.cancel()
+    await loop.cycles(150)
+    loop.stop()
     dut.rst_n.value = 0
     dut.engine_ready.value = 0
     for name in INPUTS:
         getattr(dut, name).value = 0
-    await ClockCycles(dut.clk, 1)
+    await loop.cycles(1)
     for _ in range(4):
         await RisingEdge(dut.clk)
         for name in OUTPUTS_VALID + READIES:
@@ -561,22 +544,23 @@ async def reset_mid_traffic(dut):
         for name in READIES:
             assert int(getattr(dut, name).value) == 0, f"{name} high before engine ready"
         assert int(dut.mov_busy.value) == 0
-    cocotb.start_soon(mem2.run())
-    cocotb.start_soon(ldr2.run())
+    loop.start(mem2.step)
+    loop.start(ldr2.step)
     dut.engine_ready.value = 1
 
-    async def finish_rxd():
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.mov_rxd_ready.value):
-                dut.xp_rxd_valid.value = 0
-                return
+    # drop the waiting beat once it is taken
+    taken = []
 
-    cocotb.start_soon(finish_rxd())
-    await wait_for(dut, lambda: len(ldr2.beats) == 16, 2000, "read after reset")
+    def finish_rxd():
+        if not taken and int(dut.mov_rxd_ready.value):
+            dut.xp_rxd_valid.value = 0
+            taken.append(True)
+
+    loop.start(finish_rxd)
+    await loop.wait(lambda: len(ldr2.beats) == 16, 2000, "read after reset")
     problems = mem2.errors + ldr2.check(mem2.mem)
     assert not problems, problems[:5]
-    await drain(dut, mem2)
+    await drain(loop, dut, mem2)
     assert mem2.aw_count == 1, mem2.aw_count
     dut._log.info("read and receive write after reset checked")
 
@@ -584,23 +568,23 @@ async def reset_mid_traffic(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stream_read_errors(dut):
     """SLVERR on hq and ldr reads comes back on every beat of the request only."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=40, jitter=40, seed=131)
     fill(mem, 13, 0, 1 << 18)
     bad = [(0x3000, 0x3080), (0x20800, 0x21000)]
     mem.read_errors.extend(bad)
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     mon = Monitor(dut)
-    cocotb.start_soon(mon.run())
+    loop.start(mon.step)
     hq = ReadClient(dut, "hq", ready_p=0.8, seed=132)
     ldr = ReadClient(dut, "ldr", seed=133)
     for i in range(24):
         hq.request(0x2000 + i * 256, 256 if i % 3 else 2048 - (i * 256) % 2048)
         ldr.request(0x20000 + i * 1024, 1024)
-    cocotb.start_soon(hq.run())
-    cocotb.start_soon(ldr.run())
-    await wait_for(dut, lambda: len(hq.beats) == hq.expected_beats()
-                   and len(ldr.beats) == ldr.expected_beats(), 20000, "beats")
+    loop.start(hq.step)
+    loop.start(ldr.step)
+    await loop.wait(lambda: len(hq.beats) == hq.expected_beats()
+                    and len(ldr.beats) == ldr.expected_beats(), 4000, "beats")
     problems = mem.errors + hq.check(mem.mem, bad) + ldr.check(mem.mem, bad)
     assert not problems, problems[:5]
     assert not mon.aborts, mon.aborts
@@ -613,29 +597,29 @@ async def stream_read_errors(dut):
 async def chunk_leak_after_errors(dut):
     """Reserved chunks whose operand reads fail and that are freed unused all return,
     so 64 reads still fit in the buffer afterwards."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=80, jitter=40, seed=141)
     fill(mem, 14, 0, 1 << 18)
     mem.read_errors.append((0x10000, 0x18000))
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     mon = Monitor(dut)
-    cocotb.start_soon(mon.run())
+    loop.start(mon.step)
     for round_ in range(3):
-        chunks = [await reserve(dut, 4, 0x10000 + i * 2048, 2048) for i in range(48)]
+        chunks = [await reserve(loop, dut, 4, 0x10000 + i * 2048, 2048) for i in range(48)]
         for chunk in chunks:
             dut.rcv_chunk_free_valid.value = 1
             dut.rcv_chunk_free_id.value = chunk
             await RisingEdge(dut.clk)
         dut.rcv_chunk_free_valid.value = 0
-        await wait_for(dut, lambda: int(dut.mov_busy.value) == 0, 5000, "chunks freed")
+        await loop.wait(lambda: int(dut.mov_busy.value) == 0, 5000, "chunks freed")
     assert set(mon.aborts) == {(4, ERR_AXI_READ)}, mon.aborts
     mem.max_reads = 0
     mem.read_latency = 300
     ldr = ReadClient(dut, "ldr", seed=142)
     for i in range(96):
         ldr.request(0x20000 + (i % 32) * 2048, 2048)
-    cocotb.start_soon(ldr.run())
-    await wait_for(dut, lambda: len(ldr.beats) == ldr.expected_beats(), 20000, "beats")
+    loop.start(ldr.step)
+    await loop.wait(lambda: len(ldr.beats) == ldr.expected_beats(), 12000, "beats")
     problems = mem.errors + ldr.check(mem.mem)
     assert not problems, problems[:5]
     assert mem.max_reads == 64, mem.max_reads
@@ -646,15 +630,15 @@ async def chunk_leak_after_errors(dut):
 async def reduce_rate(dut):
     """Reduce responses at one beat per cycle with their operands in place, while an ldr
     stream keeps R busy writing other chunks."""
-    await start(dut)
+    loop = await start(dut)
     mem = AxiMemory(dut, read_latency=100, write_latency=100, seed=151)
     fill(mem, 15, 0, 1 << 19)
-    cocotb.start_soon(mem.run())
+    loop.start(mem.step)
     red = ReduceStandIn(dut, latency=8)
-    cocotb.start_soon(red.run())
+    loop.start(red.step)
     rxd = RxdSource(dut, seed=152)
-    chunks = [await reserve(dut, 6, i * 2048, 2048) for i in range(32)]
-    await wait_for(dut, lambda: not mem.reads, 2000, "operand reads")
+    chunks = [await reserve(loop, dut, 6, i * 2048, 2048) for i in range(32)]
+    await loop.wait(lambda: not mem.reads, 2000, "operand reads")
     rng = random.Random(153)
     expect = {}
     for i, chunk in enumerate(chunks):
@@ -669,25 +653,23 @@ async def reduce_rate(dut):
         ldr.request(0x10000 + (i % 64) * 2048, 2048)
     w_beats = []
 
-    async def count_w():
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
-                w_beats.append(mem.cycle)
+    def count_w():
+        if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+            w_beats.append(mem.cycle)
 
-    cocotb.start_soon(count_w())
-    cocotb.start_soon(ldr.run())
-    await ClockCycles(dut.clk, 150)
+    loop.start(count_w)
+    loop.start(ldr.step)
+    await loop.cycles(150)
     r_before = mem.r_beats
-    cocotb.start_soon(rxd.run())
-    await wait_for(dut, lambda: len(w_beats) == 512, 5000, "result beats")
+    loop.start(rxd.step)
+    await loop.wait(lambda: len(w_beats) == 512, 5000, "result beats")
     cycles = w_beats[-1] - w_beats[0]
     rate = 511 / cycles
     r_rate = (mem.r_beats - r_before) / (mem.cycle - w_beats[0] + 20)
     dut._log.info("reduce write rate %.3f beats per cycle over 64 KB, R at %.2f beats per cycle "
                   "meanwhile", rate, r_rate)
-    await wait_for(dut, lambda: len(rxd.wdone) == 32, 5000, "wdone")
-    await wait_for(dut, lambda: len(ldr.beats) == ldr.expected_beats(), 20000, "ldr beats")
+    await loop.wait(lambda: len(rxd.wdone) == 32, 5000, "wdone")
+    await loop.wait(lambda: len(ldr.beats) == ldr.expected_beats(), 12000, "ldr beats")
     assert all(e == 0 for _, _, e in rxd.wdone)
     for addr, want in expect.items():
         assert int.from_bytes(mem.mem[addr:addr + BEAT], "little") == want, hex(addr)

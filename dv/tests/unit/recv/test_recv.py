@@ -2,7 +2,10 @@
 
 from pathlib import Path
 
-from mdo_build import ROOT, rtl_files, run
+import pytest
+
+import mdo_build
+from mdo_build import ROOT, rtl_files
 
 HERE = Path(__file__).resolve().parent
 
@@ -23,5 +26,11 @@ SOURCES = rtl_files([
 ]) + [ROOT / "dv" / "sva" / "recv_checker.sv"]
 
 
-def test_recv():
-    run("recv/unit", "mdo_recv", SOURCES, "recv_tests", HERE)
+# One item per case on the shared build, the long abort walk last
+CASES = mdo_build.ordered_cases(HERE / "recv_tests.py", last=["test_abort_walks_own_slots"])
+
+
+@pytest.mark.parametrize("case", CASES)
+def test_recv(case):
+    build_dir = mdo_build.build("recv/unit", "mdo_recv", SOURCES)
+    mdo_build.test(build_dir, "mdo_recv", "recv_tests", HERE, testcase=[case], label=f"recv_{case}")
