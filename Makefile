@@ -15,9 +15,18 @@ export TMPDIR ?= /tmp
 START = @mkdir -p $(BUILD) && date +%s > $(BUILD)/.start_$@
 ELAPSED = @echo "make $@: $$(( $$(date +%s) - $$(cat $(BUILD)/.start_$@) )) s"
 
-.PHONY: all lint test elab mutants synth model regs clean
+.PHONY: all ci lint test elab mutants synth model regs clean
 
 all: lint test elab
+
+# Everything CI runs. Lint and elaboration run beside the tests, which spend
+# their first minutes building the shared top-level models. The mutant runner
+# then skips the baselines that make test has just passed.
+ci:
+	$(START)
+	@$(MAKE) --no-print-directory -j3 lint test elab
+	@$(MAKE) --no-print-directory mutants MUTANT_FLAGS="--no-baseline --timeout 3600"
+	$(ELAPSED)
 
 # The variants and tools run side by side.
 lint:

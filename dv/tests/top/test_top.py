@@ -1,4 +1,4 @@
-"""Top-level benches of mdo_coe_top, one per variant."""
+"""Top-level benches of mdo_coe_top on both variants."""
 
 import os
 import sys
@@ -9,6 +9,8 @@ HERE = Path(__file__).resolve().parent
 for path in (HERE.parents[1] / "lib", HERE.parents[1], HERE):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
+
+import pytest  # noqa: E402
 
 from mdo_build import BUILD, run_top  # noqa: E402
 
@@ -50,13 +52,17 @@ def _run(name, variant, cases):
     run_top(variant, "top_bench", BUILD / "verify" / name, cases, extra_env=env, label=f"verify/{name}")
 
 
-def test_top_a():
-    _run("top_a", 0, BASIC_CASES)
+# One pytest item per case, so that the cases run side by side on the shared build
+@pytest.mark.parametrize("case", BASIC_CASES)
+def test_top_a(case):
+    _run(f"top_a/{case}", 0, [case])
 
 
-def test_top_a_capacity():
-    _run("top_a_capacity", 0, CAPACITY_CASES)
+@pytest.mark.parametrize("case", CAPACITY_CASES)
+def test_top_a_capacity(case):
+    _run(f"top_a_capacity/{case}", 0, [case])
 
 
-def test_top_h():
-    _run("top_h", 1, VARIANT_H_CASES)
+@pytest.mark.parametrize("case", VARIANT_H_CASES)
+def test_top_h(case):
+    _run(f"top_h/{case}", 1, [case])
