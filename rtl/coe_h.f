@@ -3,6 +3,7 @@ mdo_reset_sync.v
 mdo_ram_sp.v
 mdo_ram_1r1w.v
 mdo_fifo.v
+mdo_fifo_ram.v
 mdo_rr_arb.v
 mdo_hash_index.v
 mdo_csr.v

@@ -242,7 +242,7 @@ module mdo_mover_rxd (
     end
   end
 
-  mdo_fifo #(
+  mdo_fifo_ram #(
       .WIDTH (RESULT_W),
       .DEPTH (RESULT_DEPTH),
       .ADDR_W(4)

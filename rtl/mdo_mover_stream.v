@@ -29,6 +29,7 @@ module mdo_mover_stream (
 
   localparam ORDER_W = MDO_CHUNK_W + MDO_CHUNK_BEAT_W;
   localparam OUT_W = MDO_BEAT_W + 2;
+  localparam OUT_DEPTH = 3;
 
   input wire clk;
   input wire rst_n;
@@ -87,7 +88,7 @@ module mdo_mover_stream (
   // Deliver a chunk only once complete, so its error flag covers every beat.
   assign head_last = (beat_q == head_len);
   assign str_rd_valid = order_valid && str_chunk_done[head_chunk] &&
-      ({1'b0, out_count} + {3'd0, inflight_q} < 4'd4);
+      ({1'b0, out_count} + {3'd0, inflight_q} < OUT_DEPTH[3:0]);
   assign str_rd_chunk = head_chunk;
   assign str_rd_beat = beat_q;
 
@@ -111,10 +112,11 @@ module mdo_mover_stream (
     end
   end
 
-  // client beats
+  // Hold client beats in three entries, which cover the buffer's one-cycle
+  // read at one beat per cycle and keep the FIFO small enough for flops.
   mdo_fifo #(
       .WIDTH (OUT_W),
-      .DEPTH (4),
+      .DEPTH (OUT_DEPTH),
       .ADDR_W(2)
   ) u_out (
       .clk(clk),

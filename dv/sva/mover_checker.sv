@@ -360,6 +360,57 @@ module mover_fifo_checker (
 
 endmodule
 
+// Two-port RAM FIFO
+module fifo_ram_checker #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 16,
+    parameter ADDR_W = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire fifo_out_valid,
+    input wire fifo_out_ready,
+    input wire [WIDTH-1:0] fifo_out_data,
+    input wire [ADDR_W:0] count_q,
+    input wire [ADDR_W:0] ram_count_q,
+    input wire [ADDR_W-1:0] wr_ptr_q,
+    input wire [ADDR_W-1:0] rd_ptr_q,
+    input wire read_valid_q,
+    input wire head_valid_q,
+    input wire skid_valid_q,
+    input wire ram_read,
+    input wire ram_write,
+    input wire bypass
+);
+
+  // the head holds until taken
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_out_valid && !fifo_out_ready |=> fifo_out_valid && $stable(
+      fifo_out_data
+  ));
+
+  // entries in the RAM, in flight and in the stage
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, count_q} == {1'b0, ram_count_q} + {{ADDR_W{1'b0}}, read_valid_q} +
+      {{ADDR_W{1'b0}}, head_valid_q} + {{ADDR_W{1'b0}}, skid_valid_q});
+  a_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= DEPTH[ADDR_W:0]);
+  a_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (skid_valid_q |-> head_valid_q) && !(read_valid_q && head_valid_q && skid_valid_q));
+
+  // no read of the word being written, bypass only past an empty RAM
+  a_ram_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_read && ram_write |-> rd_ptr_q != wr_ptr_q);
+  a_bypass_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bypass |-> ram_count_q == {(ADDR_W + 1) {1'b0}} && !ram_write);
+
+endmodule
+
 bind mdo_mover mover_checker u_mover_checker (.*);
 
 bind mdo_mover_rob mover_rob_checker u_rob_checker (.*);
@@ -383,4 +434,12 @@ bind mdo_mover_rxd mover_fifo_checker u_result_checker (
     .rst_n(rst_n),
     .push(red_out_valid),
     .push_ready(result_ready_unused)
+);
+
+bind mdo_fifo_ram fifo_ram_checker #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_fifo_checker (
+    .*
 );
