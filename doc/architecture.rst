@@ -1049,8 +1049,10 @@ The abort unit then reports the error, and the schedule's outstanding-transfer
 count is cleared. The handle stays loaded and can be rerun. An UNLOAD waits
 for the same condition.
 
-Ring traffic belongs to no schedule. An error on it stops the host queue
-interface and raises the fatal status.
+Ring traffic belongs to no schedule. An error on it stops the ring fetch and
+the completion writes and raises the fatal status. Completion entries produced
+after it are dropped, so a run that ends still returns its handle to LOADED
+and is counted.
 
 Deadlock freedom
 ================

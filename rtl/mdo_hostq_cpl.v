@@ -151,7 +151,11 @@ module mdo_hostq_cpl (
   wire start_irq = slot_free && irq_due;
   wire start_entry = slot_free && !irq_due && cpl_valid && !ring_full && !entry_stop_q;
 
-  assign cpl_ready = start_entry;
+  // Drop every entry after a fatal error, full ring or not, so that run ends
+  // still move their handles out of RUNNING.
+  wire drop_entry = cpl_valid && entry_stop_q;
+
+  assign cpl_ready = start_entry || drop_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,7 +249,7 @@ module mdo_hostq_cpl (
       if (entry_done) begin
         done_tail_q <= (done_tail_q + 16'd1) & ring_mask;
       end
-      if (cpl_cq_error) begin
+      if (fatal_raise) begin
         entry_stop_q <= 1'b1;
       end
       if (cpl_irq_error) begin

@@ -145,12 +145,30 @@ module hostq_cpl_checker (
     input wire ring_full,
     input wire [2:0] kind_count,
     input wire mov_hq_wr_done_valid,
-    input wire kind_out_valid
+    input wire kind_out_valid,
+    input wire fatal_raise,
+    input wire cpl_valid,
+    input wire cpl_ready
 );
 
   a_no_overrun : assert property (@(posedge clk) disable iff (!rst_n) start_entry |-> !ring_full);
   a_kind_bound : assert property (@(posedge clk) disable iff (!rst_n) kind_count <= 3'd4);
   a_done_expected : assert property (@(posedge clk) disable iff (!rst_n) mov_hq_wr_done_valid |-> kind_out_valid);
+
+  // remember the first fatal error
+  reg fatal_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal_seen_q <= 1'b0;
+    end else if (fatal_raise) begin
+      fatal_seen_q <= 1'b1;
+    end
+  end
+
+  // no completion write starts after a fatal error, and entries still drain
+  a_no_entry_after_fatal : assert property (@(posedge clk) disable iff (!rst_n) fatal_seen_q |-> !start_entry);
+  a_drop_after_fatal : assert property (@(posedge clk) disable iff (!rst_n) fatal_seen_q && cpl_valid |-> cpl_ready);
 
 endmodule
 

@@ -41,10 +41,7 @@ CASES = [
 ]
 
 # Cases that fail on the design, each with its reason
-KNOWN = {
-    "irq_write_run_end": "after an error response on the interrupt write (FATAL_CAUSE 3) the completion of a run that ends later is still written and CQ_TAIL advances",
-    "fatal_ring_run_end": "after an error response on a submission ring read (FATAL_CAUSE 1) the completion of a run that ends later is still written and CQ_TAIL advances",
-}
+KNOWN = {}
 
 
 def _params():

@@ -71,6 +71,7 @@ class HostqBench:
         self.write_errors = []
         self.rd_requests = []
         self.irq_writes = []
+        self.cq_write_cycles = []
         self.violations = []
         self.ready_rate = 0.7
         self.write_stall = False
@@ -277,6 +278,7 @@ class HostqBench:
                         self.violations.append(f"completion written to slot {slot} with head {self.cq_head}")
                     if len(lanes) != 32:
                         self.violations.append("completion strobe not 32 contiguous bytes")
+                    self.cq_write_cycles.append(self.cycle)
                 else:
                     self.violations.append(f"write to {low:#x}..{high:#x}")
                 error = any(lo <= addr < hi for lo, hi in self.write_errors)
@@ -705,3 +707,87 @@ async def ring_read_error(dut):
     await ClockCycles(dut.clk, 300)
     assert len(bench.rd_requests) == reads, "fetch continued after a fatal error"
     bench.check({0x80 + index: status(0, D.ST_BAD_COMMAND) for index in range(4)})
+
+
+async def _run_ends_after_fatal(dut, cause, seed):
+    """Raise the fatal error of `cause` under three held runs, then end the runs."""
+    bench = HostqBench(dut, seed=seed)
+    await bench.start()
+    await bench.submit([load(0x10 + handle) for handle in range(3)])
+    await bench.wait_completions(3)
+    expected = {0x10 + handle: ok(D.CMD_LOAD, handle) for handle in range(3)}
+
+    dut._log.info("three runs held open")
+    bench.held_runs = {0, 1, 2}
+    await bench.submit([command(D.CMD_RUN, handle, 0x20 + handle) for handle in range(3)])
+    for _ in range(400):
+        if len(bench.runs_started) == 3:
+            break
+        await RisingEdge(dut.clk)
+    assert sorted(bench.runs_started) == [0, 1, 2], f"runs started {bench.runs_started}"
+
+    # Fail the next entry's read, the next completion's write or the interrupt write
+    dut._log.info(f"raising fatal cause {cause}")
+    if cause == D.FATAL_SQ_READ:
+        line = SQ_BASE + bench.sq_tail * 64 // BEAT * BEAT
+        bench.read_errors.append((line, line + BEAT))
+    elif cause == D.FATAL_CQ_WRITE:
+        line = CQ_BASE + bench.cq_head * 32 // BEAT * BEAT
+        bench.write_errors.append((line, line + BEAT))
+    else:
+        bench.write_errors.append((IRQ_ADDR // BEAT * BEAT, IRQ_ADDR // BEAT * BEAT + BEAT))
+        dut.csr_irq_count.value = 1
+        dut.csr_irq_enable.value = 1
+        expected[0x30] = status(0, D.ST_BAD_COMMAND)
+    await bench.submit([command(0, 0, 0x30)])
+    for _ in range(2000):
+        if int(dut.hq_fatal.value):
+            break
+        await RisingEdge(dut.clk)
+    assert int(dut.hq_fatal.value) == 1, "no fatal error"
+    assert int(dut.hq_fatal_cause.value) == cause, f"FATAL_CAUSE {int(dut.hq_fatal_cause.value)}, expected {cause}"
+
+    # Let writes already issued finish before taking the marks
+    await ClockCycles(dut.clk, 100)
+    mark = bench.cycle
+    tail = int(dut.hq_cq_tail.value)
+    written = bench.done_count
+
+    dut._log.info("ending the runs: two finish, one aborts")
+    bench.run_done_queue.extend([[5, 0], [60, 2]])
+    bench.abort_done_queue.append([30, 1, D.ERR_AXI_READ])
+    await ClockCycles(dut.clk, 600)
+
+    late = [cycle for cycle in bench.cq_write_cycles if cycle >= mark]
+    assert not late, f"completions written after fatal cause {cause} at cycles {late}"
+    assert int(dut.hq_cq_tail.value) == tail, f"CQ_TAIL moved from {tail} to {int(dut.hq_cq_tail.value)}"
+    assert bench.done_count == written, f"completion counter moved from {written} to {bench.done_count}"
+    assert bench.finish_count == 2, f"finished-run counter {bench.finish_count}, expected 2"
+    assert bench.abort_count == 1, f"abort counter {bench.abort_count}, expected 1"
+    running = int(dut.handle_running.value)
+    assert running == 0, f"handles {running:#x} still RUNNING after their runs ended"
+    assert not bench.violations, bench.violations[:5]
+    got = {entry["cookie"]: entry for entry in bench.completions}
+    assert sorted(got) == sorted(expected), f"completions {sorted(got)}, expected {sorted(expected)}"
+    for cookie, fields in expected.items():
+        for name, value in fields.items():
+            assert got[cookie][name] == value, f"cookie {cookie:#x}: {name} {got[cookie][name]}, expected {value}"
+    dut._log.info(f"cause {cause}: no completion written, counters and handle states moved")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def run_ends_after_sq_read_error(dut):
+    """Runs that end after a submission read error write no completion, and leave RUNNING."""
+    await _run_ends_after_fatal(dut, D.FATAL_SQ_READ, seed=9)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def run_ends_after_cq_write_error(dut):
+    """Runs that end after a completion write error write no completion, and leave RUNNING."""
+    await _run_ends_after_fatal(dut, D.FATAL_CQ_WRITE, seed=10)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def run_ends_after_irq_write_error(dut):
+    """Runs that end after an interrupt write error write no completion, and leave RUNNING."""
+    await _run_ends_after_fatal(dut, D.FATAL_IRQ_WRITE, seed=11)
