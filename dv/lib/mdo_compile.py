@@ -302,3 +302,45 @@ def sparse_neighbor_exchange(ranks, rank, neighbors, block_bytes, comm=0, base_a
         image.vertices[vertex].succ.append(join)
     image.root.extend(transfers or [join])
     return image
+
+
+def point_to_point(sends, receives, block_bytes, comm=0, base_addr=0x4000_0000, after=()):
+    """Sends and receives of one rank, each on a block of its own, joined by a final NOP.
+
+    Send i is a dict of rank, tag and length and reads block i of buffer 0.
+    Receive j is a dict of rank, tag, length and optionally any_source and
+    any_tag, and lands in block j of buffer 1. Each pair (j, k) of after makes
+    receive k wait for receive j. Vertex i is send i and vertex
+    len(sends) + j is receive j.
+    """
+    block = align(block_bytes)
+    buffers = [Buffer(base_addr, block * max(1, len(sends))), Buffer(base_addr + block * max(1, len(sends)), block * max(1, len(receives)))]
+    image = ScheduleImage(buffers=buffers)
+    for position, send in enumerate(sends):
+        image.add(Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=position * block, length=send["length"], comm=comm, rank=send["rank"], tag=send["tag"]))
+    first = len(sends)
+    for position, receive in enumerate(receives):
+        any_source = bool(receive.get("any_source"))
+        any_tag = bool(receive.get("any_tag"))
+        image.add(
+            Vertex(
+                opcode=D.OPC_RECV,
+                buf_b=1,
+                off_b=position * block,
+                length=receive["length"],
+                comm=comm,
+                rank=0 if any_source else receive["rank"],
+                tag=0 if any_tag else receive["tag"],
+                any_source=any_source,
+                any_tag=any_tag,
+            )
+        )
+    waiting = set()
+    for earlier, later in after:
+        image.vertices[first + earlier].succ.append(first + later)
+        waiting.add(first + later)
+    join = image.add(Vertex())
+    for vertex in range(join):
+        image.vertices[vertex].succ.append(join)
+    image.root.extend(vertex for vertex in range(join) if vertex not in waiting)
+    return image

@@ -45,6 +45,31 @@ class RankView:
         return [name[len(self._prefix) :] for name in dir(self._dut) if name.startswith(self._prefix)]
 
 
+class Gate:
+    """Stands in front of one endpoint and keeps the messages of held sources in order."""
+
+    def __init__(self, endpoint):
+        self.endpoint = endpoint
+        self.memory = endpoint.memory
+        self.held = {}
+
+    def deliver(self, src, message):
+        if src in self.held:
+            self.held[src].append(message)
+        else:
+            self.endpoint.deliver(src, message)
+
+    def hold(self, src):
+        self.held.setdefault(src, [])
+
+    def release(self, src):
+        """Deliver what was held from src, in its order, and pass later messages at once."""
+        messages = self.held.pop(src, [])
+        for message in messages:
+            self.endpoint.deliver(src, message)
+        return len(messages)
+
+
 class QuadRank:
     """One rank: its environment (registers, rings, host memory, model) and its transport."""
 
@@ -123,6 +148,32 @@ class QuadFabric:
     def cycle(self):
         return self.fabric.cycle
 
+    def hold(self, src_rank, dst_rank):
+        """Keep the control messages from one rank to another until release().
+
+        The messages leave the source as usual and wait in front of the
+        destination, in order, so the channel stays in order.
+        """
+        peer = peer_of(dst_rank)
+        gate = self.fabric.endpoints[peer]
+        if not isinstance(gate, Gate):
+            gate = Gate(gate)
+            self.fabric.endpoints[peer] = gate
+        gate.hold(peer_of(src_rank))
+
+    def release(self, src_rank, dst_rank):
+        """Deliver the held messages of a channel; return how many there were."""
+        gate = self.fabric.endpoints[peer_of(dst_rank)]
+        return gate.release(peer_of(src_rank)) if isinstance(gate, Gate) else 0
+
+    def held(self):
+        """Channels still held, with their message counts."""
+        found = {}
+        for peer, gate in self.fabric.endpoints.items():
+            if isinstance(gate, Gate):
+                found.update({(src, peer): len(messages) for src, messages in gate.held.items()})
+        return found
+
     def members(self):
         return [self.ranks[rank] for rank in sorted(self.ranks)]
 
@@ -179,10 +230,11 @@ class QuadFabric:
         for rank in handles:
             wanted = [cookie for key, cookie in cookies.items() if key[0] == rank]
             tasks[rank] = cocotb.start_soon(self._wait_cookies(self.ranks[rank], wanted, limit))
+        # Every rank numbers its cookies alike, so key them by rank too
         found = {}
-        for task in tasks.values():
-            found.update(await task)
-        completions = {key: found.get(cookie) for key, cookie in cookies.items()}
+        for rank, task in tasks.items():
+            found.update({(rank, cookie): cqe for cookie, cqe in (await task).items()})
+        completions = {key: found.get((key[0], cookie)) for key, cookie in cookies.items()}
         for (rank, handle), cqe in completions.items():
             if cqe is None:
                 self.log.error("rank %d handle %d: RUN got no completion within %d cycles; %s", rank, handle, limit, self.state(rank))
@@ -219,7 +271,7 @@ class QuadFabric:
     # End of a test
 
     def quiet(self):
-        return self.fabric.quiet() and all(quad.transport.idle() for quad in self.members())
+        return self.fabric.quiet() and not any(self.held().values()) and all(quad.transport.idle() for quad in self.members())
 
     async def settle(self, cycles=2000):
         """Let the last messages and completions pass; True once every transport is idle."""

@@ -14,11 +14,6 @@ import pytest  # noqa: E402
 import mdo_build  # noqa: E402
 from quad_build import TOPLEVEL, quad_build  # noqa: E402
 
-TRANSPORT_ERROR_IGNORED = pytest.mark.xfail(
-    strict=True,
-    reason="known issue: after an RDMA read completes with an error status, the run completion read back says RUN_TIMEOUT, not TRANSPORT",
-)
-
 
 def _run(variant, folder, cases):
     """Run `cases` of quad_bench on the shared quad build of the variant in build/quad/<folder>."""
@@ -66,7 +61,6 @@ def test_quad_a(case):
     _run(0, f"a_{case}", [case])
 
 
-@TRANSPORT_ERROR_IGNORED
 @pytest.mark.parametrize("case", ABORT_CASES_A)
 def test_quad_abort_a(case):
     _run(0, f"a_{case}", [case])
