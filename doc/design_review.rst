@@ -32,8 +32,11 @@ with ``make model``.
        send slot and generation, and let only a passing message issue a
        removing decision.
      - ``dv/tests/unit/recv``: a duplicate SND_RDY inside and after the
-       matcher latency leaves the second receive posted. Top-level
-       case planned.
+       matcher latency leaves the second receive posted.
+       ``dv/tests/top/test_top_protocol.py`` (``duplicate_ack_and_snd_rdy``)
+       and ``dv/tests/top/test_top_races.py``
+       (``duplicate_snd_rdy_gap_sweep``, gaps of 1 and 3 to 12 cycles and
+       after the start).
    * - DR-02
      - A dropped RCV_RDY lets SND_RDY match receive R1 silently. An ACK for
        R2 is then dropped as a conflict, and a later ACK naming R3 starts
@@ -43,8 +46,8 @@ with ``make model``.
      - SND_RDY and ACK from one peer reach the matcher in arrival order,
        and the receive slot in an ACK is only a hint.
      - ``dv/tests/unit/recv``: an ACK starts the earliest receive whatever
-       slot it names. ``make model`` checks the hint rule. Top-level
-       sequence planned.
+       slot it names. ``make model`` checks the hint rule.
+       ``dv/tests/top/test_top_protocol.py`` (``dr02_ack_order``).
    * - DR-03
      - Operand data was handed over in request order while beats of two
        pieces could interleave, so the datapath waited for an operand held
@@ -53,7 +56,10 @@ with ``make model``.
      - The datapath reads the operand by chunk and beat, gated by the count
        of arrived beats, and responses are contiguous per work request.
      - ``dv/tests/unit/mover``: twelve reduce pieces of two schedules
-       answered in reverse order. Top-level case planned.
+       answered in reverse order. ``dv/tests/top/test_top_recv_data.py``
+       (``reduce_fp32_reverse_pieces``) and
+       ``dv/tests/top/test_top_errors.py`` (``abort_reverse_pieces_rerun``,
+       an ABORT in mid-stream and an immediate rerun).
    * - DR-04
      - Plain receive beats went straight to the write channel. A beat of
        read B in the middle of read A's write burst stalls the receive
@@ -63,7 +69,8 @@ with ``make model``.
        contiguous responses by the transport contract, and one write burst
        per response.
      - ``dv/tests/unit/mover``: 120 plain receives with random gaps and write
-       back-pressure. Top-level case planned.
+       back-pressure. ``dv/tests/top/test_top_recv_data.py``
+       (``plain_receives_several_peers``, with write back-pressure).
    * - DR-05
      - Single-port counter banks need a read and a write per update, so
        successors that share a bank run at half rate and miss n + 8.
@@ -81,8 +88,16 @@ with ``make model``.
        descriptors, walks stop at the next edge, and every queued
        completion carries its epoch and is dropped when stale.
      - ``dv/tests/unit/resolver``: abort and immediate rerun while another
-       schedule walks a 4,096-successor vertex. Top-level case
-       planned.
+       schedule walks a 4,096-successor vertex.
+       ``dv/tests/top/test_top_errors.py``
+       (``dr06_abort_rerun_during_long_walk``): a copy chain aborted while
+       its completion waits behind two 4,096-successor walks and rerun at
+       once, with every copy run once and in order.
+       ``dv/tests/top/test_top_host.py`` (``abort_run_same_doorbell``,
+       ``abort_run_sweep``, ``abort_run_drain_edge``): a RUN posted behind
+       the ABORT of a reduce receive with 64 operand reads outstanding
+       completes BUSY while the abort drains, and a RUN taken once the
+       abort has completed runs bit-exact.
    * - DR-07
      - A work request timeout freed the tag and credit while the transport
        still owned the request. Its late beats landed in the next owner's
@@ -104,8 +119,13 @@ with ``make model``.
        read in flight are freed at once, the rest at their read's
        completion.
      - ``dv/tests/unit/mover``: 144 failed reserved chunks freed, then 64
-       reads still fit. The top-level SLVERR case with pieces waiting
-       for bulk credit is planned.
+       reads still fit. ``dv/tests/top/test_top_errors.py``
+       (``dr08_operand_error_waiting_pieces``): 19 runs aborted by SLVERR on
+       an operand read, in which 65 pieces held a chunk but no RDMA read
+       behind 2 bulk credits, then the same schedule and a 256 KiB reduce
+       with 64 reads outstanding both complete bit-exact.
+       ``abort_posted_prefetch_repeated`` does the same after 9 ABORTs of
+       an unmatched receive with 72 prefetched operand pieces in all.
    * - DR-09
      - The hashed indexes had no behaviour for a full set. Waiting
        deadlocks the receive control path because the freeing FIN_ACK sits
@@ -128,8 +148,10 @@ with ``make model``.
      - ``dv/tests/unit/matcher`` (quarter hand-back, and
        ``full_store_handed_back``, where posts into a full store go back
        within 8 cycles while decisions go on) and ``dv/tests/unit/dispatch``
-       (``hand_backs_every_cycle``). The case of another schedule running to
-       completion beside a full store at the top level is planned.
+       (``hand_backs_every_cycle``). ``dv/tests/quad/test_quad_wildcard.py``
+       posts wildcard and exact receives of running collectives through the
+       shared post path on four engines. The case of another schedule running
+       to completion beside a full store at the top level is planned.
    * - DR-11
      - 64 reads of 1 KB at 640 cycles of latency supply about 0.79 beats
        per cycle, under the 0.9 target.
@@ -167,6 +189,9 @@ with ``make model``.
        posted, 397 wildcards, one decision per 4 cycles, 5 to 8 cycles of
        latency) and ``any_source_hot_tag_rate`` (ANY_SOURCE receives on one
        tag, requests from 63 ranks, at most 8 cycles).
+       ``dv/tests/quad/test_quad_wildcard.py`` (``wildcard_before_specific``):
+       on four engines, an ANY_SOURCE receive posted before a specific receive
+       with the same tag takes the message that arrives first.
    * - DR-15
      - Two banks of 2,048 sets with 2 ways overflow about 115 exact
        envelopes into the store under churn, so store demand peaks near 600
@@ -175,7 +200,10 @@ with ``make model``.
      - Two banks of 1,024 sets with 4 ways, the same number of ways.
      - ``dv/tests/unit/matcher``: ``churn_with_wildcards``, 40,000 cycles
        at about 4,000 live receives with 10% wildcards, store high-water
-       mark 406 of 512.
+       mark 406 of 512. ``dv/tests/quad/test_quad_wildcard.py``
+       (``wildcard_exchange``): ANY_SOURCE, ANY_TAG and fully wildcard
+       receives beside exact ones in a neighbor exchange on four engines.
+       It posts a few receives and does not approach the store's capacity.
    * - DR-16
      - A root vertex plus block rounding let only 51 schedules of 256
        operations load out of 64.
@@ -191,8 +219,10 @@ with ``make model``.
      - Medium
      - A reduce receive prefetches the operands of its first 8 pieces when
        posted, with prefetch limited to half the buffer.
-     - Planned: the top-level throughput run with short and long transport
-       latency.
+     - ``dv/tests/top/test_top_recv_data.py`` (``throughput_*_long`` and
+       ``throughput_*_short``). With a long transport latency the rate is
+       met. With a short one it is 0.771 beats per cycle against 0.9, listed
+       as a known issue.
    * - R2-01
      - Pending control messages leave in no fixed order. A SND_RDY or ACK
        that leaves after its send has finished, or a RCV_RDY that leaves
@@ -202,8 +232,12 @@ with ``make model``.
        receive's pending RCV_RDY when its transfer starts. Checked in the
        message-level Murphi model.
      - ``make model`` (rule ``CANCEL_ON_FIN``) and ``dv/tests/unit/send`` (an
-       owed SND_RDY or ACK is cancelled by FIN). Top-level case
-       planned.
+       owed SND_RDY or ACK is cancelled by FIN).
+       ``dv/tests/top/test_top_wildcard.py`` (``ack_after_fin_ack_cancelled``,
+       ``rcv_rdy_held_at_start``) and ``dv/tests/top/test_top_races.py``
+       (``wildcard_posted_while_announced``, ``rcv_rdy_after_fin_cancelled``):
+       an ACK, SND_RDY or RCV_RDY still owed when its transfer starts or its
+       FIN arrives never leaves.
    * - R2-02
      - Overlapping or gapped successor spans passed validation. An overlap
        counts an edge twice and releases a vertex early, and a gap leaves a
@@ -233,7 +267,11 @@ with ``make model``.
        FIN or FIN_ACK, and its generation advances.
      - ``dv/protocol/run.sh`` with aborts (runs past five minutes and is not
        part of ``make model``), ``dv/tests/unit/recv`` and
-       ``dv/tests/unit/send`` abort cases. Top-level case planned.
+       ``dv/tests/unit/send`` abort cases. ``dv/tests/top/test_top_races.py``
+       (``receive_timeout_after_peer_send_freed``,
+       ``send_aborted_before_peer_fin``): a started receive whose send the
+       peer freed ends by its run timeout, and an aborted send is freed
+       before its FIN, which then arrives stale.
    * - R2-05
      - After a reset, traffic from before the reset is accepted as
        belonging to new transfers, because slots restart with the same
@@ -244,8 +282,12 @@ with ``make model``.
        come from the INCARNATION register, which software changes after
        every reset.
      - ``dv/tests/unit/recv`` and ``dv/tests/unit/send`` check the
-       INCARNATION bits of generations. The top-level reset case with
-       stale peer messages is planned.
+       INCARNATION bits of generations. ``dv/tests/top/test_top_reset.py``
+       (``stale_after_reset``, ``stale_with_new_traffic``): a peer's
+       SND_RDY, RCV_RDY, ACK, FIN and FIN_ACK and an RDMA read response
+       from before the reset arrive at release, and again while a new run
+       holds the same slot numbers. Each is dropped and counted, nothing
+       is written, and the new run completes with correct data.
    * - R2-06
      - Bulk reads can take every work request tag, so control messages
        cannot be sent and the protocol stalls.

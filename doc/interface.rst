@@ -829,6 +829,11 @@ an interrupt write error, one interrupt message is written at once. Loaded
 schedules keep running, but their completions are not written. Only a reset
 clears FATAL.
 
+Commands read from the ring but not yet taken when the error is raised are
+never taken, so SQ_HEAD keeps pointing at the first of them. Completion write
+responses that arrive after the error are not counted for interrupt
+coalescing, so the forced message is the last interrupt message until reset.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 90

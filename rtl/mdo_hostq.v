@@ -334,15 +334,12 @@ module mdo_hostq (
   // decide the command
   reg decide_now;
   reg [MDO_ST_W-1:0] decide_status;
-  reg decide_wait;
 
   always @(*) begin
     decide_now = 1'b1;
     decide_status = MDO_ST_OK;
-    decide_wait = 1'b0;
     case (cmd_opcode_q)
       MDO_CMD_LOAD: begin
-        decide_wait = load_busy_q;
         decide_now = !free_first[MDO_SCHED_W];
         decide_status = MDO_ST_NO_HANDLE;
       end
@@ -353,7 +350,6 @@ module mdo_hostq (
       MDO_CMD_UNLOAD: begin
         decide_now = cmd_missing || cmd_busy;
         decide_status = cmd_missing ? MDO_ST_BAD_HANDLE : MDO_ST_BUSY;
-        decide_wait = !decide_now && unload_busy_q;
       end
       MDO_CMD_ABORT: begin
         decide_status = cmd_missing ? MDO_ST_BAD_HANDLE : MDO_ST_OK;
@@ -363,13 +359,17 @@ module mdo_hostq (
   end
 
   wire in_decide = exec_state_q == EXEC_DECIDE;
-  wire decide_fire = in_decide && !decide_wait && !(decide_now && now_valid_q);
+  wire decide_fire = in_decide && !(decide_now && now_valid_q);
   wire start_load = decide_fire && cmd_opcode_q == MDO_CMD_LOAD && !decide_now;
   wire start_run = decide_fire && cmd_opcode_q == MDO_CMD_RUN && !decide_now;
   wire start_unload = decide_fire && cmd_opcode_q == MDO_CMD_UNLOAD && !decide_now;
   wire start_abort = decide_fire && cmd_opcode_q == MDO_CMD_ABORT && cmd_in_range && cmd_run_live;
 
-  assign fetch_cmd_ready = exec_state_q == EXEC_IDLE;
+  // Take no command while a LOAD or UNLOAD is in the loader, so that the next
+  // command sees the handle state it leaves. Take none from the cycle of a
+  // fatal error on, so that commands already in the fetch buffer never run
+  // after it and SQ_HEAD stays put.
+  assign fetch_cmd_ready = exec_state_q == EXEC_IDLE && !load_busy_q && !unload_busy_q && !fatal_q && !fatal_raise;
   wire take_cmd = fetch_cmd_valid && fetch_cmd_ready;
   wire [15:0] sq_mask = ~(16'hFFFF << csr_sq_size);
 

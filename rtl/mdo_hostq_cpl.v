@@ -272,7 +272,9 @@ module mdo_hostq_cpl (
       timer_q <= {MDO_IRQ_TIMER_W{1'b0}};
       fatal_pending_q <= 1'b0;
     end else begin
-      if (!csr_irq_enable) begin
+      // Count nothing after a fatal error, because the forced message must be
+      // the last one. Entries written before the error can still be answered.
+      if (!csr_irq_enable || entry_stop_q) begin
         unreported_q <= {UNREPORTED_W{1'b0}};
       end else if (start_irq) begin
         unreported_q <= {{(UNREPORTED_W - 1) {1'b0}}, cpl_cnt_completion};

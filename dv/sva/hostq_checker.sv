@@ -33,6 +33,8 @@ module hostq_checker (
     input wire [5:0] hq_sched_cfg_handle,
     input wire hq_fatal,
     input wire [7:0] hq_fatal_cause,
+    input wire fatal_raise,
+    input wire hq_cnt_command,
     input wire [15:0] csr_cq_head,
     input wire [3:0] csr_cq_size,
     input wire rsv_run_done_valid,
@@ -133,6 +135,10 @@ module hostq_checker (
   a_fatal_cause :
   assert property (@(posedge clk) disable iff (!rst_n) hq_fatal |-> hq_fatal_cause >= 8'd1 && hq_fatal_cause <= 8'd3);
 
+  // no command is taken from the cycle of a fatal error on
+  a_no_take_after_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_fatal || fatal_raise |-> !hq_cnt_command);
+
 endmodule
 
 bind mdo_hostq hostq_checker u_hostq_checker (.*);
@@ -148,7 +154,9 @@ module hostq_cpl_checker (
     input wire kind_out_valid,
     input wire fatal_raise,
     input wire cpl_valid,
-    input wire cpl_ready
+    input wire cpl_ready,
+    input wire start_irq,
+    input wire fatal_pending_q
 );
 
   a_no_overrun : assert property (@(posedge clk) disable iff (!rst_n) start_entry |-> !ring_full);
@@ -169,6 +177,10 @@ module hostq_cpl_checker (
   // no completion write starts after a fatal error, and entries still drain
   a_no_entry_after_fatal : assert property (@(posedge clk) disable iff (!rst_n) fatal_seen_q |-> !start_entry);
   a_drop_after_fatal : assert property (@(posedge clk) disable iff (!rst_n) fatal_seen_q && cpl_valid |-> cpl_ready);
+
+  // the forced message is the last interrupt after a fatal error
+  a_no_irq_after_forced :
+  assert property (@(posedge clk) disable iff (!rst_n) fatal_seen_q && !fatal_pending_q |-> !start_irq);
 
 endmodule
 

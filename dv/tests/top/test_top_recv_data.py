@@ -30,18 +30,18 @@ def _sweep_cases():
     return [pytest.param(variant, fmt, id=f"{'ah'[variant]}-{fmt}") for variant in (0, 1) for fmt in FORMATS[variant]]
 
 
-def test_recv_data_a():
-    _run(
-        0,
-        "data_a",
-        [
-            "reduce_bf16_8k",
-            "reduce_fp32_reverse_pieces",
-            "reduce_fp32_unaligned_operand",
-            "plain_receives_several_peers",
-            "reduce_operand_slverr_first_piece",
-        ],
-    )
+DATA_CASES_A = [
+    "reduce_bf16_8k",
+    "reduce_fp32_reverse_pieces",
+    "reduce_fp32_unaligned_operand",
+    "plain_receives_several_peers",
+    "reduce_operand_slverr_first_piece",
+]
+
+
+@pytest.mark.parametrize("case", DATA_CASES_A)
+def test_recv_data_a(case):
+    _run(0, f"data_a/{case}", [case])
 
 
 @pytest.mark.parametrize("variant, fmt", _sweep_cases())

@@ -75,6 +75,9 @@ class HostqBench:
         self.violations = []
         self.ready_rate = 0.7
         self.write_stall = False
+        self.write_done_delay = (2, 20)
+        self.run_accept = True
+        self.command_count = 0
         # loader, resolver and abort models
         self.load_failures = {}
         self.loads = []
@@ -281,11 +284,11 @@ class HostqBench:
                     self.cq_write_cycles.append(self.cycle)
                 else:
                     self.violations.append(f"write to {low:#x}..{high:#x}")
-                error = any(lo <= addr < hi for lo, hi in self.write_errors)
+                error = any(lo <= low < hi for lo, hi in self.write_errors)
                 if not error:
                     for lane in lanes:
                         self.mem.data[addr + lane] = data[lane]
-                dones.append([self.rng.randrange(2, 20), error])
+                dones.append([self.rng.randrange(*self.write_done_delay), error])
 
     # loader, resolver, abort
 
@@ -295,9 +298,10 @@ class HostqBench:
             await FallingEdge(dut.clk)
             dut.ldr_load_ready.value = int(self.rng.random() < 0.5)
             dut.ldr_unload_ready.value = int(self.rng.random() < 0.5)
-            dut.rsv_run_ready.value = int(self.rng.random() < 0.5)
+            dut.rsv_run_ready.value = int(self.run_accept and self.rng.random() < 0.5)
             await ReadOnly()
             self.cycle += 1
+            self.command_count += int(dut.hq_cnt_command.value)
             if int(dut.hq_cnt_completion.value):
                 self.done_count += 1
                 self.done_cycles.append(self.cycle)
@@ -791,3 +795,121 @@ async def run_ends_after_cq_write_error(dut):
 async def run_ends_after_irq_write_error(dut):
     """Runs that end after an interrupt write error write no completion, and leave RUNNING."""
     await _run_ends_after_fatal(dut, D.FATAL_IRQ_WRITE, seed=11)
+
+
+async def _wait_fatal(bench, limit=2000):
+    """Cycle at which FATAL is first seen."""
+    for _ in range(limit):
+        if int(bench.dut.hq_fatal.value):
+            return bench.cycle
+        await RisingEdge(bench.dut.clk)
+    raise AssertionError("no fatal error")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def fetched_commands_after_fatal(dut):
+    """Commands read from the ring but not yet taken at a fatal error are never taken, and SQ_HEAD stays."""
+    bench = HostqBench(dut, seed=12)
+    await bench.start()
+    await bench.submit([load(0x10), load(0x11)])
+    await bench.wait_completions(2)
+
+    dut._log.info("RUN 0 held at the resolver, RUN 1 and a bad command fetched behind it")
+    bench.held_runs = {0, 1}
+    bench.run_accept = False
+    await bench.submit([command(D.CMD_RUN, 0, 0x20), command(D.CMD_RUN, 1, 0x21), command(7, 0, 0x22)])
+    await ClockCycles(dut.clk, 300)
+    head = int(dut.hq_sq_head.value)
+    assert head == 3, f"SQ_HEAD {head} with RUN 0 held, expected 3"
+    assert bench.command_count == 3, f"command counter {bench.command_count}, expected 3"
+    last = SQ_BASE + (bench.sq_tail - 1) * 64
+    assert any(addr <= last < addr + length for addr, length in bench.rd_requests), "the commands behind RUN 0 were not read"
+
+    dut._log.info("submission read error on the next entry")
+    line = SQ_BASE + bench.sq_tail * 64 // BEAT * BEAT
+    bench.read_errors.append((line, line + BEAT))
+    await bench.submit([command(7, 0, 0x23)])
+    await _wait_fatal(bench)
+    assert int(dut.hq_fatal_cause.value) == D.FATAL_SQ_READ
+
+    dut._log.info("resolver takes the held RUN")
+    bench.run_accept = True
+    await ClockCycles(dut.clk, 400)
+    assert bench.runs_started == [0], f"runs started {bench.runs_started}, expected only RUN 0, taken before the error"
+    head = int(dut.hq_sq_head.value)
+    assert head == 3, f"SQ_HEAD {head} after the error, expected 3, past the last command taken"
+    assert bench.command_count == 3, f"command counter {bench.command_count}, expected 3"
+    bench.check({0x10: ok(D.CMD_LOAD, 0), 0x11: ok(D.CMD_LOAD, 1)})
+
+
+async def _late_response_after_fatal(bench, cause):
+    """Raise `cause` while a good completion write waits for its response; return the fatal cycle."""
+    dut = bench.dut
+    if cause == D.FATAL_SQ_READ:
+        bench.write_done_delay = (300, 301)
+        await bench.submit([command(7, 0, 0x41)])
+        while len(bench.cq_write_cycles) < 2:
+            await RisingEdge(dut.clk)
+        line = SQ_BASE + bench.sq_tail * 64 // BEAT * BEAT
+        bench.read_errors.append((line, line + BEAT))
+        await bench.submit([command(7, 0, 0x42)])
+    else:
+        bench.write_done_delay = (100, 101)
+        slot = CQ_BASE + bench.cq_head * 32
+        bench.write_errors.append((slot, slot + 32))
+        await bench.submit([command(7, 0, 0x51), command(7, 0, 0x52)])
+    fatal_cycle = await _wait_fatal(bench)
+    assert int(dut.hq_fatal_cause.value) == cause
+    return fatal_cycle
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def late_response_after_sq_error(dut):
+    """A completion answered after a submission read error adds no interrupt by count to the forced one."""
+    bench = HostqBench(dut, seed=13)
+    await bench.start()
+    dut.csr_irq_count.value = 1
+    dut.csr_irq_enable.value = 1
+    await bench.submit([command(7, 0, 0x40)])
+    await bench.wait_completions(1)
+    await ClockCycles(dut.clk, 100)
+    assert len(bench.irq_cycles) == 1, f"interrupts at {bench.irq_cycles}, expected one for the first completion"
+
+    dut._log.info("completion response held 300 cycles, then a submission read error")
+    fatal_cycle = await _late_response_after_fatal(bench, D.FATAL_SQ_READ)
+    await ClockCycles(dut.clk, 1200)
+    assert bench.done_count == 2 and bench.done_cycles[-1] > fatal_cycle, f"responses at {bench.done_cycles}, error at {fatal_cycle}"
+    after = [cycle for cycle in bench.irq_cycles if cycle >= fatal_cycle - 1]
+    assert len(after) == 1, f"interrupt requests at {after} after the error at {fatal_cycle}, expected only the forced one"
+    assert not bench.violations, bench.violations[:5]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def late_response_after_cq_error(dut):
+    """A completion answered after a completion write error adds no interrupt by timer to the forced one."""
+    bench = HostqBench(dut, seed=14)
+    await bench.start()
+    dut.csr_irq_count.value = 100
+    dut.csr_irq_timer.value = 50
+    dut.csr_irq_enable.value = 1
+
+    dut._log.info("first of two completion writes fails, the second is answered after it")
+    fatal_cycle = await _late_response_after_fatal(bench, D.FATAL_CQ_WRITE)
+    await ClockCycles(dut.clk, 1000)
+    assert bench.done_count == 1 and bench.done_cycles[0] > fatal_cycle, f"responses at {bench.done_cycles}, error at {fatal_cycle}"
+    after = [cycle for cycle in bench.irq_cycles if cycle >= fatal_cycle - 1]
+    assert len(after) == 1, f"interrupt requests at {after} after the error at {fatal_cycle}, expected only the forced one"
+    assert not bench.violations, bench.violations[:5]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def run_behind_load(dut):
+    """A RUN right behind the LOAD of its handle waits for the LOAD to complete, then runs."""
+    bench = HostqBench(dut, seed=15)
+    await bench.start()
+    await bench.submit([load(0x10), command(D.CMD_RUN, 0, 0x11)])
+    await bench.wait_completions(2)
+    await ClockCycles(dut.clk, 50)
+    bench.check({0x10: ok(D.CMD_LOAD, 0), 0x11: ok(D.CMD_RUN, 0)})
+    cookies = [entry["cookie"] for entry in bench.completions]
+    assert cookies == [0x10, 0x11], f"completions in order {[hex(cookie) for cookie in cookies]}"
