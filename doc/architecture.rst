@@ -681,9 +681,9 @@ RAMs
 
 Every RAM sits behind ``mdo_ram_sp``, which has one port, a registered read of
 one cycle and whole-word writes, because the ASAP7 macros are single-port
-without a write mask. The dispatcher's head, tail and ready link tables sit
-behind ``mdo_ram_1r1w``, which has one read and one write port and maps to the
-platform's register files. A read of the word written in the same cycle
+without a write mask. The dispatcher's head, tail and ready link tables and
+the mover's result FIFO sit behind ``mdo_ram_1r1w``, which has one read and
+one write port and maps to the platform's register files. A read of the word written in the same cycle
 returns an undefined value, and the simulation model returns X for it. A table that needs a read and a write in one cycle is
 built from single-port RAMs, either as two copies with a live-value table or
 by banking or doubling the word. Small tables are flops. No RAM content is
@@ -755,7 +755,7 @@ width, where every macro is charged 1,000 um2 on top of its own area for its
 halo and pin access. Deep RAMs are split by the upper address bits, and the
 row of the last read selects the read data, so the views rely on a macro
 holding its read data until its next read. The table lists every RAM
-instance of the engine, 120 in all, which map to 652 macros.
+instance of the engine, 125 in all, which map to 681 macros.
 
 .. list-table::
    :header-rows: 1
@@ -771,14 +771,14 @@ instance of the engine, 120 in all, which map to 652 macros.
      - 16,384 x 16
      - 1RW
      - 8 ``fakeram7_2048x39``
-   * - ``u_loader.u_sched``
+   * - ``u_loader.u_edge.u_span``
      - 1
-     - 64 x 81
+     - 16,384 x 31
      - 1RW
-     - 1 ``fakeram7_64x256``
-   * - ``u_loader.u_vmap``
+     - 8 ``fakeram7_2048x39``
+   * - ``u_loader.u_edge_blocks.u_next``
      - 1
-     - 1,024 x 11
+     - 1,088 x 11
      - 1RW
      - 1 ``fakeram7_2048x39``
    * - ``u_loader.u_emap``
@@ -786,19 +786,49 @@ instance of the engine, 120 in all, which map to 652 macros.
      - 1,024 x 11
      - 1RW
      - 1 ``fakeram7_2048x39``
+   * - ``u_loader.u_sched.u_sched``
+     - 1
+     - 64 x 81
+     - 1RW
+     - 1 ``fakeram7_64x256``
+   * - ``u_loader.u_vertex_blocks.u_next``
+     - 1
+     - 1,088 x 11
+     - 1RW
+     - 1 ``fakeram7_2048x39``
+   * - ``u_loader.u_vmap``
+     - 1
+     - 1,024 x 11
+     - 1RW
+     - 1 ``fakeram7_2048x39``
+   * - ``u_resolver.u_count.g_bank[*].u_bank.u_copy*``
+     - 16
+     - 2,176 x 42
+     - 1RW
+     - 4 ``fakeram7_2048x39``
+   * - ``u_resolver.u_cplq.g_queue[*].u_link_ram``
+     - 2
+     - 8,704 x 29
+     - 1RW
+     - 5 ``fakeram7_2048x39``
    * - ``u_resolver.u_vtx_ram``
      - 1
      - 17,408 x 40
      - 1RW
      - 18 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_kind_a``
+   * - ``u_resolver.u_walk.u_edge_ram``
      - 1
-     - 17,408 x 3
+     - 69,632 x 15
      - 1RW
-     - 9 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_kind_b``
+     - 34 ``fakeram7_2048x39``
+   * - ``u_resolver.u_walk.u_link_ram``
      - 1
-     - 17,408 x 3
+     - 1,088 x 11
+     - 1RW
+     - 1 ``fakeram7_2048x39``
+   * - ``u_dispatch.u_back_link``
+     - 1
+     - 17,408 x 16
      - 1RW
      - 9 ``fakeram7_2048x39``
    * - ``u_dispatch.u_head_a``
@@ -811,104 +841,49 @@ instance of the engine, 120 in all, which map to 652 macros.
      - 320 x 15
      - 1R1W
      - 3 ``fakeregfile_128x64``
-   * - ``u_dispatch.u_tail_pick``
+   * - ``u_dispatch.u_kind_a``
      - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
-   * - ``u_dispatch.u_tail_append``
+     - 17,408 x 3
+     - 1RW
+     - 9 ``fakeram7_2048x39``
+   * - ``u_dispatch.u_kind_b``
      - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
+     - 17,408 x 3
+     - 1RW
+     - 9 ``fakeram7_2048x39``
    * - ``u_dispatch.u_link``
      - 1
      - 17,408 x 15
      - 1R1W
      - 136 ``fakeregfile_128x64``
-   * - ``u_dispatch.u_back_link``
-     - 1
-     - 17,408 x 16
-     - 1RW
-     - 9 ``fakeram7_2048x39``
    * - ``u_dispatch.u_op_ram``
      - 1
      - 17,408 x 245
      - 1RW
      - 68 ``fakeram7_256x256``
-   * - ``u_matcher.u_comm``
+   * - ``u_dispatch.u_tail_append``
      - 1
-     - 64 x 76
-     - 1RW
-     - 1 ``fakeram7_64x256``
-   * - ``u_send.u_state``
+     - 320 x 15
+     - 1R1W
+     - 3 ``fakeregfile_128x64``
+   * - ``u_dispatch.u_tail_pick``
      - 1
-     - 4,096 x 47
-     - 1RW
-     - 4 ``fakeram7_2048x39``
-   * - ``u_send.u_descriptor``
-     - 1
-     - 4,096 x 203
-     - 1RW
-     - 12 ``fakeram7_2048x39``
-   * - ``u_send.u_free_stack``
-     - 1
-     - 4,096 x 12
-     - 1RW
-     - 2 ``fakeram7_2048x39``
-   * - ``u_send.u_pending``
-     - 1
-     - 4,096 x 12
-     - 1RW
-     - 2 ``fakeram7_2048x39``
-   * - ``u_recv.u_desc``
-     - 1
-     - 4,096 x 142
-     - 1RW
-     - 8 ``fakeram7_2048x39``
-   * - ``u_recv.u_xfer``
-     - 1
-     - 4,096 x 112
-     - 1RW
-     - 6 ``fakeram7_2048x39``
-   * - ``u_loader.u_vertex_blocks.u_next``
-     - 1
-     - 1,088 x 11
-     - 1RW
-     - 1 ``fakeram7_2048x39``
-   * - ``u_loader.u_edge_blocks.u_next``
-     - 1
-     - 1,088 x 11
-     - 1RW
-     - 1 ``fakeram7_2048x39``
-   * - ``u_loader.u_edge.u_span``
-     - 1
-     - 16,384 x 31
-     - 1RW
-     - 8 ``fakeram7_2048x39``
-   * - ``u_resolver.u_cplq.g_queue[*].u_link_ram``
-     - 2
-     - 8,704 x 29
-     - 1RW
-     - 5 ``fakeram7_2048x39``
-   * - ``u_resolver.u_walk.u_edge_ram``
-     - 1
-     - 69,632 x 15
-     - 1RW
-     - 34 ``fakeram7_2048x39``
-   * - ``u_resolver.u_walk.u_link_ram``
-     - 1
-     - 1,088 x 11
-     - 1RW
-     - 1 ``fakeram7_2048x39``
+     - 320 x 15
+     - 1R1W
+     - 3 ``fakeregfile_128x64``
    * - ``u_matcher.u_bins.g_cell[*].u_way``
      - 8
      - 1,024 x 79
      - 1RW
      - 3 ``fakeram7_2048x39``
+   * - ``u_matcher.u_comm``
+     - 1
+     - 64 x 76
+     - 1RW
+     - 1 ``fakeram7_64x256``
    * - ``u_matcher.u_slots.g_bank[*].u_record``
      - 4
-     - 1,024 x 44
+     - 1,024 x 45
      - 1RW
      - 2 ``fakeram7_2048x39``
    * - ``u_matcher.u_slots.u_next``
@@ -921,22 +896,42 @@ instance of the engine, 120 in all, which map to 652 macros.
      - 4,096 x 12
      - 1RW
      - 2 ``fakeram7_2048x39``
-   * - ``u_send.u_env_list.u_prev``
+   * - ``u_send.u_descriptor``
      - 1
-     - 4,096 x 13
+     - 4,096 x 203
+     - 1RW
+     - 12 ``fakeram7_2048x39``
+   * - ``u_send.u_drain.u_queue``
+     - 1
+     - 4,096 x 12
      - 1RW
      - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_env_list.g_hashed.u_index.g_slot[*].u_way``
+     - 8
+     - 1,024 x 80
+     - 1RW
+     - 3 ``fakeram7_2048x39``
    * - ``u_send.u_env_list.u_next``
      - 1
      - 4,096 x 13
      - 1RW
      - 2 ``fakeram7_2048x39``
-   * - ``u_send.u_peer_list.u_prev``
+   * - ``u_send.u_env_list.u_prev``
      - 1
      - 4,096 x 13
      - 1RW
      - 2 ``fakeram7_2048x39``
-   * - ``u_send.u_peer_list.u_next``
+   * - ``u_send.u_free_stack``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_match_list.g_hashed.u_index.g_slot[*].u_way``
+     - 8
+     - 1,024 x 54
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_match_list.u_next``
      - 1
      - 4,096 x 13
      - 1RW
@@ -946,12 +941,17 @@ instance of the engine, 120 in all, which map to 652 macros.
      - 4,096 x 13
      - 1RW
      - 2 ``fakeram7_2048x39``
-   * - ``u_send.u_match_list.u_next``
+   * - ``u_send.u_peer_list.g_hashed.u_index.g_slot[*].u_way``
+     - 8
+     - 1,024 x 48
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_peer_list.u_next``
      - 1
      - 4,096 x 13
      - 1RW
      - 2 ``fakeram7_2048x39``
-   * - ``u_send.u_sched_list.u_prev``
+   * - ``u_send.u_peer_list.u_prev``
      - 1
      - 4,096 x 13
      - 1RW
@@ -961,51 +961,66 @@ instance of the engine, 120 in all, which map to 652 macros.
      - 4,096 x 13
      - 1RW
      - 2 ``fakeram7_2048x39``
-   * - ``u_recv.u_slots.u_copy*``
-     - 2
-     - 4,096 x 249
+   * - ``u_send.u_sched_list.u_prev``
+     - 1
+     - 4,096 x 13
      - 1RW
-     - 16 ``fakeram7_256x256``
-   * - ``u_mover.u_rob.g_bank[*].u_bank``
-     - 16
-     - 64 x 1024
-     - 1RW
-     - 4 ``fakeram7_64x256``
-   * - ``u_resolver.u_count.g_bank[*].u_bank.u_copy*``
-     - 16
-     - 2,176 x 42
+     - 2 ``fakeram7_2048x39``
+   * - ``u_send.u_state``
+     - 1
+     - 4,096 x 69
      - 1RW
      - 4 ``fakeram7_2048x39``
-   * - ``u_send.u_env_list.g_hashed.u_index.g_slot[*].u_way``
-     - 8
-     - 1,024 x 79
-     - 1RW
-     - 3 ``fakeram7_2048x39``
-   * - ``u_send.u_peer_list.g_hashed.u_index.g_slot[*].u_way``
-     - 8
-     - 1,024 x 47
-     - 1RW
-     - 2 ``fakeram7_2048x39``
-   * - ``u_send.u_match_list.g_hashed.u_index.g_slot[*].u_way``
-     - 8
-     - 1,024 x 53
-     - 1RW
-     - 2 ``fakeram7_2048x39``
    * - ``u_recv.u_front.u_started.g_slot[*].u_way``
      - 8
      - 1,024 x 53
      - 1RW
      - 2 ``fakeram7_2048x39``
-   * - ``u_xport.u_table.u_stamp.u_copy*``
+   * - ``u_recv.u_list.u_next.u_copy*``
      - 2
-     - 256 x 52
+     - 4,096 x 13
      - 1RW
-     - 2 ``fakeram7_128x64``
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_list.u_prev.u_copy*``
+     - 2
+     - 4,096 x 13
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_slots.u_copy*``
+     - 2
+     - 4,096 x 330
+     - 1RW
+     - 18 ``fakeram7_2048x39``
+   * - ``u_recv.u_xfer.u_desc``
+     - 1
+     - 4,096 x 142
+     - 1RW
+     - 8 ``fakeram7_2048x39``
+   * - ``u_recv.u_xfer.u_xfer``
+     - 1
+     - 4,096 x 112
+     - 1RW
+     - 6 ``fakeram7_2048x39``
    * - ``u_xport.u_rxd.u_context.u_copy*``
      - 2
      - 256 x 111
      - 1RW
      - 1 ``fakeram7_256x256``
+   * - ``u_xport.u_table.u_stamp.u_copy*``
+     - 2
+     - 256 x 52
+     - 1RW
+     - 2 ``fakeram7_128x64``
+   * - ``u_mover.u_rob.g_bank[*].u_bank``
+     - 16
+     - 64 x 1,024
+     - 1RW
+     - 4 ``fakeram7_64x256``
+   * - ``u_mover.u_rxd.u_result.u_ram``
+     - 1
+     - 16 x 1,026
+     - 1R1W
+     - 17 ``fakeregfile_64x64``
 
 Flow control
 ============

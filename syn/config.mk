@@ -54,6 +54,24 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 export SYNTH_MEMORY_MAX_BITS = 4096
 
+# The whole engine is mapped module by module. Flattened, it reaches abc as
+# about 1.2 million generic gates in one piece and was still being mapped
+# after three hours. Modules above 1,000 NAND2 equivalents keep their
+# boundaries, so abc sees one unit, one RAM view or one reduce adder at a
+# time, and smaller modules are merged into the one above them. The generic
+# abc pass of the synth script is skipped (-noabc), because the library
+# mapping that follows does the same work again, and the area script is used,
+# because the speed script repeats its mapping five times over and spent
+# several minutes on the dispatcher alone. A run still takes about 80
+# minutes and 7 GB, about half of it in abc. Single blocks keep the flat flow
+# and the speed script.
+ifeq ($(BLOCK),mdo_coe_top)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+export SYNTH_ARGS = -noabc
+export ABC_AREA = 1
+endif
+
 # floorplan, used only by later stages
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1

@@ -18,6 +18,15 @@ read_sdc $::env(MDO_SDC)
 # are timed and the recovery checks of the unbuffered reset are left out.
 set sta_recovery_removal_checks_enabled 0
 
+# The synchronized reset of the whole engine leaves its synchronizer on one
+# net to every flop, which is buffered only at placement. Its flops are taken
+# out of timing until then, because that net's slew would otherwise swamp
+# every data path that the reset gates.
+set reset_flops [get_cells -quiet {u_reset_sync.*}]
+if {[llength $reset_flops] > 0} {
+  set_disable_timing $reset_flops
+}
+
 # group paths by kind, the RAM macros counting as registers
 set data_inputs [all_inputs -no_clocks]
 group_path -name in2reg -from $data_inputs -to [all_registers]
@@ -25,8 +34,11 @@ group_path -name reg2out -from [all_registers] -to [all_outputs]
 group_path -name in2out -from $data_inputs -to [all_outputs]
 group_path -name reg2reg -from [all_registers] -to [all_registers]
 
+# Count leaf cells only, because the whole engine keeps its hierarchy.
+set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+
 # summary
-puts "sta: $block, [llength [get_cells *]] cells, [llength [all_registers]] registers"
+puts "sta: $block, [llength $leaf_cells] cells, [llength [all_registers]] registers"
 report_units
 report_wns
 report_tns
@@ -37,6 +49,69 @@ foreach group {reg2reg in2reg reg2out in2out} {
   } else {
     puts "sta: group $group worst slack [format %.1f [get_property [lindex $paths 0] slack]] ps"
   }
+}
+
+# Name the unit of a pin by its first hierarchy level, which is the unit
+# instance in the whole engine.
+proc unit_of {name} {
+  set first [lindex [split $name "/"] 0]
+  if {$first == $name} {
+    return "(port)"
+  }
+  return [lindex [split $first "."] 0]
+}
+
+# Count the cells that a path passes through after its start point.
+proc path_depth {path} {
+  set depth 0
+  set points [get_property $path points]
+  foreach point [lrange $points 1 end] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] == "output" && [string first "/" [get_full_name $pin]] >= 0} {
+      incr depth
+    }
+  }
+  return $depth
+}
+
+# List the worst end points over every group with their units and depths.
+# Paths are read out at once, because the next search frees them.
+set worst {}
+foreach group {reg2reg in2reg reg2out in2out} {
+  foreach path [find_timing_paths -path_delay max -path_group $group \
+    -group_path_count $report_limit -endpoint_path_count 1] {
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    lappend worst [list [get_property $path slack] [path_depth $path] $start $end]
+  }
+}
+set rank 0
+foreach entry [lsort -real -index 0 $worst] {
+  if {[incr rank] > $report_limit} {
+    break
+  }
+  lassign $entry slack depth start end
+  puts [format "sta: worst %2d %8.1f ps depth %2d %s -> %s (%s to %s)" $rank $slack $depth \
+    [unit_of $start] [unit_of $end] $start $end]
+}
+
+# Summarize failing end points by unit, with the worst path of each.
+set unit_count [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1 -sort_by_slack -slack_max 0] {
+  set end [get_full_name [get_property $path endpoint]]
+  set unit [unit_of $end]
+  if {[dict exists $unit_count $unit]} {
+    dict incr unit_count $unit
+    continue
+  }
+  dict set unit_count $unit 1
+  set start [get_full_name [get_property $path startpoint]]
+  puts [format "sta: unit %s worst %.1f ps depth %d (%s to %s)" $unit [get_property $path slack] \
+    [path_depth $path] $start $end]
+}
+dict for {unit count} $unit_count {
+  puts "sta: unit $unit has $count failing end points"
 }
 
 # worst path of each group, then the worst end points
