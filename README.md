@@ -47,11 +47,17 @@ The test command, which `.ci/run` calls after installing the pinned Python
 packages of `dv/requirements.txt` into `build/venv`:
 
 ```
-make lint test elab mutants
+make ci
 ```
+
+It runs `make lint`, `make test` and `make elab` side by side, then
+`make mutants`, whose runner skips the baseline runs of the unit benches that
+`make test` has just passed. `make lint test elab mutants` runs the same
+targets one after another.
 
 | Target | What it runs |
 | --- | --- |
+| `make ci` | `lint`, `test` and `elab` side by side, then `mutants` without baselines |
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on both variants; waivers and their reasons are in `rtl/lint.vlt` and the `Makefile` |
 | `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel (`JOBS`, default all cores) |
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
@@ -64,7 +70,12 @@ Every bench builds through `dv/lib/mdo_build.py`, which keeps one build per
 design, variant and option set, keyed by a hash of its sources, and lets
 benches that run at once share it. All single-engine top-level benches of a
 variant run on one build of `mdo_coe_top`, and the collectives on one build of
-the four-rank top. Each make target prints its wall-clock time, and `.ci/run`
+the four-rank top. The code that a model runs every cycle is compiled at
+`-O1` and the code that runs once at `-O0`; the four-rank top is compiled at
+`-O0` throughout, because at `-O1` its build takes longer than its collectives
+then save. The long benches run one pytest item per cocotb case, so that
+`make test` spreads their cases over its workers and a mutant run stops at the
+first failing case. Each make target prints its wall-clock time, and `.ci/run`
 prints the time and processor time of the whole run.
 
 The tools (Verilator 5.052, slang, Yosys with `read_slang`, eqy, the OpenROAD
@@ -130,7 +141,29 @@ Through the top level (`dv/tests/top`, against the reference model in
   racing its run's end, every counter read while it changes, SLVERR and DECERR
   on R and B of copies with another schedule running on, reset during a fetch
   and during copies, accesses in the first cycle after reset, and an abort
-  with 64 reads outstanding followed by a rerun.
+  with 64 reads outstanding followed by a rerun. Also SLVERR and DECERR on the
+  interrupt write, runs that end after a fatal error of each cause (no
+  completion is written and the handle still returns), and a RUN right behind
+  an ABORT of the same handle, in the same doorbell and swept across the
+  drain's end.
+- Every counterexample of the protocol model (`test_top_races.py`, listed in
+  `dv/protocol/rules.rst`), and same-cycle sweeps of a peer's SND_RDY against
+  the local post of the matching receive, exact and wildcard, and of a peer's
+  RCV_RDY against the local post of a send.
+- Receive errors (`test_top_errors.py`): the DR-08 case, with pieces waiting
+  for bulk credit over more than 64 chunks, SLVERR and DECERR on R and B of
+  plain and reduce receives, and TRANSPORT completions, each aborting only its
+  own schedule while another runs on; the first error kept past the run
+  timeout; an ABORT during reverse-order responses with an immediate rerun;
+  repeated aborts of a posted receive with prefetched operands; and an abort
+  and rerun during another schedule's 4,096-successor walk.
+- Resets (`test_top_reset.py`): stale control messages and a stale RDMA read
+  response arriving after a reset, with and without new traffic on the same
+  slots (R2-05), reset in the middle of a reduction on both variants, reset
+  with control messages held both ways, reset during the table clear, STATUS
+  during the clear, accesses held from the release, and an ABORT that loses
+  against its run's end followed at once by a RUN. Every reset case checks that
+  no port takes a transfer while in reset.
 
 The four-rank top (`dv/tb/mdo_quad_top.v`, `dv/lib/mdo_fabric.py`,
 `dv/tests/quad`) joins four engines through a Python fabric. Ring allreduce
@@ -139,7 +172,12 @@ recursive-doubling allreduce, binomial broadcast, ring allgather, sparse
 neighbor exchange, a rerun without reload, tight credits and two collectives
 on two communicators at once run end to end and match the collective model
 (`dv/model/collective.py`) and NumPy bit for bit, with the protocol scoreboard
-on every engine.
+on every engine. An RDMA read that completes with an error aborts its rank's
+run with TRANSPORT while the other ranks end by their run timeout. Wildcard
+receives run inside a neighbor exchange and a gather on both variants (two
+ANY_SOURCE receives raced by two senders, ANY_TAG from one peer with two tags,
+both wildcards, and an ANY_SOURCE receive posted before a specific one), under
+random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 
 ## Measured results
 
@@ -158,8 +196,11 @@ on every engine.
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.771 on all four (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
 | Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
-| `.ci/run` on 8 cores, one run, before lint and elaboration ran their variants side by side | under 30 minutes | 3,337 s (56 minutes): lint 147 s, test 1,290 s, elab 170 s, mutants 1,730 s; 202 minutes of processor time (missed, see Known issues) | `.ci/run` |
+| `.ci/run` on 8 cores, one run | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
+| Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
+| Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
+| Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
 
 ## Known issues
 
@@ -169,21 +210,24 @@ found by a test, a probe or by reading. None of them fails CI.
 | Area | Issue | Reason |
 | --- | --- | --- |
 | Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
-| Errors | After an RDMA read completes with an error status, every rank's run completion reads back ABORTED RUN_TIMEOUT, not TRANSPORT (`test_quad_abort_a`, marked xfail). A trace shows the engine aborting the schedule with TRANSPORT about 100 cycles after the completion | The error is lost between the host queue's run end and the completion that the bench reads; not yet traced further |
-| Host queue | When an ABORT loses the race against its run's end, the abort unit still finishes its drain later. A RUN of the same handle started before that would take the late drain end as its own end and complete ABORTED | Found by reading; not tested |
 | Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
 | Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
-| Matching | A wildcard receive inside the sparse neighbor exchange on the four-rank top is not tested; wildcard receives are tested with emulated peers only | Not written yet |
 | Resolver | While another schedule loads, runs go at half rate; up to about 4 edges past the walker can still release vertices after an abort starts | Loader writes share the counter banks |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | `make synth` of the whole engine has not completed in either variant. It stops on the flow's 4,096-bit memory limit at the mover's flop FIFOs of 1,026-bit beats (16 and 4 entries); with the limit raised in a local run, variant 0 was still in cell mapping (about 1.2 million generic gates) when it was stopped after nearly three hours. `mdo_reduce` and `mdo_dispatch` are not synthesized whole, and no block is placed or routed, and hold is not checked | Size of the design; the FIFOs must move behind the RAM wrappers |
+| Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement, and these paths are not pipelined yet |
+| Timing | `make synth` of the whole engine takes 82 minutes for COE-A, mapped module by module; COE-H has not completed a run. `mdo_reduce` and `mdo_dispatch` are not synthesized as blocks of their own, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes |
+| Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
+| Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
-| RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 652 | It needs one read and one write per cycle; banking over single-port macros is later work |
+| RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 681 | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
-| CI | One run of `.ci/run` took 56 minutes on 8 cores against 30, and used 202 minutes of processor time, so a 2-core machine would need about 100 minutes. Mutant row 1 alone ran 1,729 s, because under that fault every wait of the mover bench runs to its limit | The benches drive and sample the ports from Python every cycle, so the mover and loader benches simulate a few hundred cycles per second. First attempt at the time target |
+| CI | `.ci/run` took 40 minutes on 8 cores against 30, and used 219 minutes of processor time, so a 2-core machine would need at least 110 minutes against the 100-minute aim and close to CI's 120-minute limit (not run on 2 cores). The long pole of `make test` is the verilation of the four-rank top, about 15 minutes per variant on a loaded machine, before its collectives can start; Verilator's hierarchical mode was tried for it and its top-level pass still ran past 8 minutes | Second attempt at the time target. The four-rank top elaborates the engine four times, and the benches drive and sample the ports from Python every cycle (the loader bench is Python-bound at about 2,000 to 5,000 cycles per second) |
+| Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
+| Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
+| Verification | No top-level case yet for an index insert that finds no room (DR-09), for a receive handed back from a full ordered store while another schedule runs to completion (DR-10), for an error charged to a schedule that is not running, or for a TRANSPORT error on SEND_INLINE or PUT. The receive error cases run on COE-A only | Not written yet |
+| Host queue | CQ_TAIL advances over a completion write that failed and over responses that arrive after a fatal error; commands already in the fetch buffer are still taken after CONTROL.ENABLE is cleared | Found by reading; not tested |
 | Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
-| Mutants | The send and receive engines have no rows in the table, because the draw's unit list predates their unit benches | The next draw adds them |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
