@@ -136,8 +136,12 @@ with ``make model``.
        stash, and an insert that still finds no room aborts the owning
        schedule. Never wait, never skip.
      - ``dv/tests/unit/hash_index``: 4,096 live keys under churn and
-       adversarial colliding keys. The abort path at the top level is
-       planned.
+       adversarial colliding keys. There is no top-level test, because
+       no stimulus at the ports is sure to fill a set. The interface
+       specification gives neither the hash functions nor the key
+       layout, and the slot counts keep every index at 4,096 live keys
+       or fewer, where it is at most half full. No test yet drives a
+       full insert in a protocol engine through to an INDEX_FULL abort.
    * - DR-10
      - A post waiting for a sequence quarter or a store entry blocked the
        single post path for every schedule, and could deadlock schedules

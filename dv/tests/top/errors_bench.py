@@ -1,5 +1,6 @@
 """Receive errors and aborts at the top level."""
 
+import heapq
 import random
 
 import numpy as np
@@ -9,10 +10,12 @@ from cocotbext.axi import AxiResp
 from host_bench import PortLog
 from mdo_compile import copy_chain
 from mdo_defs import D, error_name, status_name
-from mdo_env import DATA_BASE, start, top_test
+from mdo_env import CQ_BASE, DATA_BASE, start, top_test
 from mdo_image import Buffer, ScheduleImage, Vertex
-from mdo_ring import abort, load, run
+from mdo_ring import CQE_BYTES, Completion, abort, load, run
 from mdo_transport import pauses
+from model.protocol import FIN, FIN_ACK
+from protocol_bench import BACKGROUND, RECV_BASE, ProtocolBench
 from recv_data_bench import (
     OPERAND,
     PEERS,
@@ -788,3 +791,147 @@ async def dr06_abort_rerun_during_long_walk(dut):
     env.soft(finished == finished_before + 2, f"runs-finished counter moved from {finished_before} to {finished}, expected 2 more")
     dut._log.info("rerun %s, walker %s", outcome(rerun), outcome(walked))
     env.finish()
+
+
+# Errors charged to a schedule after its run has ended
+
+# Long enough that a held completion is never due until it is released
+HELD = 10_000_000
+LATE_STATUS = 1
+
+
+class LateControlErrors:
+    """Completion faults: the chosen control messages go out, their completions wait, then fail.
+
+    It watches the transport to learn which message each SEND_INLINE work
+    request carried, and passes every other completion to the fault plan.
+    """
+
+    def __init__(self, transport, kinds, tags):
+        self.transport = transport
+        self.plan = transport.faults
+        self.kinds = kinds
+        self.tags = tags
+        self.armed = False
+        self.held = {}
+        self.message = None
+        transport.watch(self)
+        transport.faults = self
+
+    def inbound(self, src, message):
+        pass
+
+    def outbound(self, peer, message, wr=None):
+        self.message = message
+
+    def read_request(self, wr):
+        pass
+
+    def read_completed(self, tag, status):
+        pass
+
+    def completion(self, wr):
+        message = self.message
+        if self.armed and wr.opcode == D.WR_SEND_INLINE and message is not None and message.kind in self.kinds and message.tag in self.tags:
+            self.held[wr.tag] = (self.transport.cycle, message)
+            return HELD, LATE_STATUS, True
+        return self.plan.completion(wr)
+
+    def outstanding(self):
+        return [tag for tag in self.held if tag in self.transport.ledger.outstanding]
+
+    def release(self):
+        """Make every held completion due now."""
+        queue = self.transport.completions
+        for index, (due, sequence, cpl) in enumerate(queue):
+            if cpl.tag in self.held and due >= HELD:
+                queue[index] = (self.transport.cycle, sequence, cpl)
+        heapq.heapify(queue)
+
+
+def stray_completion(env):
+    """The entry waiting at the CQ head, or None."""
+    slot = env.cq_head
+    cqe = Completion.decode(env.mem.read(CQ_BASE + slot * CQE_BYTES, CQE_BYTES), slot)
+    return cqe if cqe.phase == env.cq_phase else None
+
+
+def exchange(bench, label, send_tag, recv_tag, engine_offset, peer_offset, send_data):
+    """Post the peer side of one SEND and one RECV of the engine, and expect their data."""
+    bench.peer_recv(f"{label}-R", send_tag, 4096, offset=peer_offset)
+    bench.expect_peer_recv(peer_offset, 4096, send_data)
+    bench.env.write_host(RECV_BASE + engine_offset, bytes([BACKGROUND]) * (4096 + 256))
+    _, data = bench.peer_send(f"{label}-S", recv_tag, 3500, data_seed=label, offset=peer_offset)
+    bench.expect_engine_recv(engine_offset, 4096, data)
+
+
+@top_test(cycles=200_000)
+async def late_errors_after_run_end(dut):
+    """Failing completions of a finished run's FIN and FIN_ACK are dropped, once before and once after WR_TIMEOUT.
+
+    A SEND completes when its FIN arrives and a RECV when its FIN_ACK arrives,
+    so the run ends while the completions of the engine's own FIN_ACK and FIN
+    work requests are still held by the transport. They are then returned
+    with a transport error while another schedule runs. An error charged to
+    a schedule that is not running is dropped, so neither schedule aborts,
+    and the next run of the first one completes with correct data.
+    """
+    bench = ProtocolBench(dut, "late_errors_after_run_end")
+    await bench.start()
+    env = bench.env
+    late = LateControlErrors(bench.transport, (FIN, FIN_ACK), (1, 2))
+
+    # Load two schedules, each one SEND and one RECV
+    send_a, op_a, data_a = bench.engine_send(tag=1, length=3000, offset=0x100, data_seed="late-a")
+    send_b, op_b, data_b = bench.engine_send(tag=3, length=2000, offset=0x2000, data_seed="late-b")
+    handle_a = await bench.load([send_a, bench.engine_recv(tag=2, length=4096, offset=0)], [op_a])
+    handle_b = await bench.load([send_b, bench.engine_recv(tag=4, length=4096, offset=0x4000)], [op_b])
+    peer_offset = 0
+
+    for timeout in (0, 4000):
+        await env.write_reg(D.REG_WR_TIMEOUT, timeout)
+        what = f"WR_TIMEOUT {timeout}"
+
+        # Run A with the completions of its FIN_ACK and FIN held
+        late.held.clear()
+        late.armed = True
+        exchange(bench, f"A{timeout}", 1, 2, 0, peer_offset, data_a)
+        await bench.run_ok(handle_a)
+        late.armed = False
+        env.soft(
+            len(late.held) == 2 and len(late.outstanding()) == 2,
+            f"{what}: {len(late.held)} FIN or FIN_ACK completions held and {len(late.outstanding())} outstanding at the end of run A, expected 2 of each",
+        )
+        dut._log.info("%s: run A ended at cycle %d with completions of tags %s held", what, env.cycle, sorted(late.held))
+
+        # Let the work request timeout pass while no run of A is going
+        if timeout and late.held:
+            last = max(cycle for cycle, _ in late.held.values())
+            await ClockCycles(dut.clk, max(1, last + timeout + 512 + 100 - bench.transport.cycle))
+            timeouts = await bench.counter(D.CNT_WR_TIMEOUTS)
+            env.soft(timeouts == 2, f"{what}: counter 6 is {timeouts}, so the held work requests did not both time out")
+            dut._log.info("%s: %d cycles after the last held request, counter 6 is %d", what, bench.transport.cycle - last, timeouts)
+
+        # Return the held completions as transport errors while B runs
+        peer_offset += 0x2000
+        exchange(bench, f"B{timeout}", 3, 4, 0x4000, peer_offset, data_b)
+        cookie_b = await bench.start_run(handle_b)
+        late.release()
+        await bench.wait_runs({cookie_b: (D.ST_OK, 0)})
+        await bench.settle()
+        env.soft(not late.outstanding(), f"{what}: tags {late.outstanding()} still outstanding after their completions")
+        stray = stray_completion(env)
+        env.soft(stray is None, f"{what}: completion entry {stray} written for a late error")
+        bench.check_data()
+        peer_offset += 0x2000
+
+    # Rerun A without faults
+    exchange(bench, "A-rerun", 1, 2, 0, peer_offset, data_a)
+    await bench.run_ok(handle_a)
+    await bench.settle()
+    aborts = await bench.counter(D.CNT_ABORTS)
+    env.soft(aborts == 0, f"abort counter is {aborts} after late errors only, expected 0")
+    stray = stray_completion(env)
+    env.soft(stray is None, f"completion entry {stray} written for a late error")
+    dut._log.info("late errors dropped: abort counter %d, rerun of A correct", aborts)
+    await bench.finish()

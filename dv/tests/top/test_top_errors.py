@@ -26,6 +26,7 @@ CASES = [
     "abort_reverse_pieces_rerun",
     "dr06_abort_rerun_during_long_walk",
     "abort_posted_prefetch_repeated",
+    "late_errors_after_run_end",
 ]
 
 # Cases that fail on the design, each with its reason
