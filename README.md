@@ -155,8 +155,10 @@ Through the top level (`dv/tests/top`, against the reference model in
   plain and reduce receives, and TRANSPORT completions, each aborting only its
   own schedule while another runs on; the first error kept past the run
   timeout; an ABORT during reverse-order responses with an immediate rerun;
-  repeated aborts of a posted receive with prefetched operands; and an abort
-  and rerun during another schedule's 4,096-successor walk.
+  repeated aborts of a posted receive with prefetched operands; an abort and
+  rerun during another schedule's 4,096-successor walk; and transport errors
+  and timeouts that arrive after their schedule's run has ended, which are
+  dropped.
 - Resets (`test_top_reset.py`): stale control messages and a stale RDMA read
   response arriving after a reset, with and without new traffic on the same
   slots (R2-05), reset in the middle of a reduction on both variants, reset
