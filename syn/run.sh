@@ -26,23 +26,31 @@ results=$(flow_make print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 reports=$(flow_make print-REPORTS_DIR | sed -n 's/^REPORTS_DIR: //p')
 logs=$(flow_make print-LOG_DIR | sed -n 's/^LOG_DIR: //p')
 libs=$(flow_make print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+lefs="$(flow_make print-TECH_LEF | sed -n 's/^TECH_LEF: //p') $(flow_make print-SC_LEF | sed -n 's/^SC_LEF: //p')"
+lefs="$lefs $(flow_make print-ADDITIONAL_LEFS | sed -n 's/^ADDITIONAL_LEFS: //p')"
 
 mkdir -p "$work"
 
-# synthesize from scratch to the flow's netlist
-echo "syn: synthesizing $block, variant $variant, $cores cores"
-flow_make clean_synth > /dev/null
-start=$(date +%s)
-if ! /usr/bin/time -v -o "$work/${name}_time.txt" \
-  make --no-print-directory -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  BLOCK="$block" VARIANT="$variant" NUM_CORES="$cores" ${overrides[@]+"${overrides[@]}"} \
-  "$results/1_2_yosys.v" > "$work/${name}_flow.log" 2>&1; then
-  tail -30 "$work/${name}_flow.log"
-  echo "syn: synthesis of $block failed, logs in $logs"
-  exit 1
+# synthesize from scratch to the flow's netlist, unless MDO_RETIME=1 asks
+# only to time the netlist of the last run again
+if [ "${MDO_RETIME:-0}" = 1 ]; then
+  echo "syn: timing the existing netlist of $block, variant $variant"
+  [ -f "$results/1_2_yosys.v" ] || { echo "syn: no netlist in $results"; exit 1; }
+else
+  echo "syn: synthesizing $block, variant $variant, $cores cores"
+  flow_make clean_synth > /dev/null
+  start=$(date +%s)
+  if ! /usr/bin/time -v -o "$work/${name}_time.txt" \
+    make --no-print-directory -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+    BLOCK="$block" VARIANT="$variant" NUM_CORES="$cores" ${overrides[@]+"${overrides[@]}"} \
+    "$results/1_2_yosys.v" > "$work/${name}_flow.log" 2>&1; then
+    tail -30 "$work/${name}_flow.log"
+    echo "syn: synthesis of $block failed, logs in $logs"
+    exit 1
+  fi
+  memory=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$work/${name}_time.txt")
+  echo "syn: synthesis took $(($(date +%s) - start)) s, peak memory $((memory / 1024)) MB"
 fi
-memory=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$work/${name}_time.txt")
-echo "syn: synthesis took $(($(date +%s) - start)) s, peak memory $((memory / 1024)) MB"
 
 # report cells, area and macros
 netlist=$results/1_2_yosys.v
@@ -52,8 +60,10 @@ macros=$(grep -cE '^ *(fakeram7|fakeregfile)_[0-9x]+ ' "$netlist" || true)
 echo "syn: $block variant $variant: $cells cells, $area um2, $macros RAM macros"
 grep -oE '^ *(fakeram7|fakeregfile)_[0-9x]+ ' "$netlist" | sort | uniq -c | sed 's/^/syn:   /' || true
 
-# Time the netlist in OpenSTA with the slow-corner libraries. Nothing is
-# placed yet, so wires carry no load and the slack is optimistic.
+# Buffer and time the netlist in OpenROAD with the slow-corner libraries.
+# Nothing is placed yet, so wires take the wire load model and the slack is
+# optimistic.
 echo "syn: timing $block at the slow corner"
-MDO_BLOCK=$block MDO_NETLIST=$netlist MDO_LIBS=$libs MDO_SDC=$root/syn/constraints.sdc \
-  sta -no_splash -exit "$root/syn/sta.tcl" | tee "$work/${name}_sta.txt"
+MDO_BLOCK=$block MDO_NETLIST=$netlist MDO_LIBS=$libs MDO_LEFS=$lefs MDO_SDC=$root/syn/constraints.sdc \
+  MDO_MAX_FANOUT=${MDO_MAX_FANOUT:-16} \
+  openroad -no_splash -exit "$root/syn/sta.tcl" | tee "$work/${name}_sta.txt"

@@ -4,9 +4,12 @@ set block $::env(MDO_BLOCK)
 set netlist $::env(MDO_NETLIST)
 set report_limit 20
 
-# read libraries, netlist and constraints
-# Message 1212 flags timing groups on output pins of the platform libraries.
-suppress_msg 1212
+# read cell views, libraries, netlist and constraints
+suppress_message STA 1212
+suppress_message ORD 2056
+foreach lef $::env(MDO_LEFS) {
+  read_lef $lef
+}
 foreach lib $::env(MDO_LIBS) {
   read_liberty $lib
 }
@@ -26,6 +29,16 @@ set reset_flops [get_cells -quiet {u_reset_sync.*}]
 if {[llength $reset_flops] > 0} {
   set_disable_timing $reset_flops
 }
+
+# Buffer high-fan-out nets with the flow's own repair step before timing,
+# so that the report shows logic depth rather than unbuffered nets. Nothing
+# is placed, so wires take the platform's wire load model.
+set max_fanout $::env(MDO_MAX_FANOUT)
+set_max_fanout $max_fanout [current_design]
+set cells_before [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
+repair_design
+set cells_after [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
+puts "sta: repair_design with a fan-out limit of $max_fanout added [expr {$cells_after - $cells_before}] cells"
 
 # group paths by kind, the RAM macros counting as registers
 set data_inputs [all_inputs -no_clocks]
@@ -112,6 +125,38 @@ foreach path [find_timing_paths -path_delay max -group_path_count 1000000 \
 }
 dict for {unit count} $unit_count {
   puts "sta: unit $unit has $count failing end points"
+}
+
+# Count cells, flops, RAM macros and RAM bits by unit.
+proc unit_of_cell {name} {
+  set first [lindex [split $name "/"] 0]
+  if {$first == $name} {
+    return "(top)"
+  }
+  return $first
+}
+set unit_cells [dict create]
+set unit_flops [dict create]
+set unit_macros [dict create]
+set unit_bits [dict create]
+foreach cell $leaf_cells {
+  set unit [unit_of_cell [get_full_name $cell]]
+  dict incr unit_cells $unit
+  set ref [get_property $cell ref_name]
+  if {[regexp {^fake(?:ram7|regfile)_([0-9]+)x([0-9]+)$} $ref -> words bits]} {
+    dict incr unit_macros $unit
+    dict incr unit_bits $unit [expr {$words * $bits}]
+  }
+}
+foreach cell [all_registers -cells] {
+  dict incr unit_flops [unit_of_cell [get_full_name $cell]]
+}
+puts [format "sta: %-16s %9s %8s %7s %10s" unit cells flops macros ram_bits]
+foreach unit [lsort [dict keys $unit_cells]] {
+  set flops [expr {[dict exists $unit_flops $unit] ? [dict get $unit_flops $unit] : 0}]
+  set macros [expr {[dict exists $unit_macros $unit] ? [dict get $unit_macros $unit] : 0}]
+  set bits [expr {[dict exists $unit_bits $unit] ? [dict get $unit_bits $unit] : 0}]
+  puts [format "sta: %-16s %9d %8d %7d %10d" $unit [dict get $unit_cells $unit] $flops $macros $bits]
 }
 
 # worst path of each group, then the worst end points
