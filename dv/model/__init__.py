@@ -6,9 +6,11 @@ from .loader import ImageLoader, LoadContext, LoadError, Schedule
 from .operations import NotModelled, OperationEngines, OperationError
 from .reduce import Reducer
 from .resolver import execute_run
+from .ring import CompletionRing
 
 __all__ = [
     "CoeModel",
+    "CompletionRing",
     "Expect",
     "ImageLoader",
     "InterruptCoalescing",
