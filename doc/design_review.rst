@@ -7,7 +7,8 @@ it and worked only from the requirements and the plan. Each finding below is
 a concrete case that broke the plan, with its severity, the fix that the
 design now carries and the test or run that covers it. Rows DR-01 to DR-17
 come from the first review and rows R2-01 to R2-06 from a second review of
-the fixed plan. A covering test marked planned is not written yet. Test files
+the fixed plan. Rows starting with T come from a review of the timing changes
+to the plan. A covering test marked planned is not written yet. Test files
 are under ``dv/tests`` and run with ``make test``. The protocol model runs
 with ``make model``.
 
@@ -301,3 +302,32 @@ with ``make model``.
      - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
        never complete hold the 192 bulk tags, and credits clamped to
        the pools.
+   * - T-03
+     - A gate on the first beat of each response does not keep 0.9 beats
+       per cycle when a receive is posted well before its send. Its
+       prefetched pieces flow at once, and the first piece whose operand
+       read was issued at the match stalls the stream for most of a memory
+       latency inside the measured window (about 0.80).
+     - Medium
+     - Once a receive's stream has started, no response of it waits for an
+       operand, for example by holding the first response until the
+       operands cover a memory latency of beats.
+     - ``dv/tests/top/test_top_rate.py`` (``ahead_1000_long``,
+       ``ahead_1000_short``, ``ahead_0_long``, ``ahead_0_short`` on both
+       variants): the send is posted 1,000 cycles after the receive and as
+       its RCV_RDY leaves. With a short transport latency the rate is 0.784
+       and 0.767 beats per cycle against 0.9, listed as a known issue.
+   * - T-04
+     - A response held by the gate whose operand read ends in SLVERR waits
+       forever. Responses of other schedules queue behind it on the one
+       receive stream, time out and abort, and the owning schedule's abort
+       never completes.
+     - High
+     - The gate also opens when the operand read failed, when the tag is an
+       orphan or when the schedule is aborting, and the beats are then
+       discarded.
+     - ``dv/tests/top/test_top_gate.py`` (``held_operand_slverr``,
+       ``held_wr_timeout``, ``held_host_abort``): a held reduce response
+       with another schedule's response queued behind it. The timeout case
+       fails (the other schedule times out as well) and is listed as a
+       known issue.

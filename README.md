@@ -159,6 +159,23 @@ Through the top level (`dv/tests/top`, against the reference model in
   rerun during another schedule's 4,096-successor walk; and transport errors
   and timeouts that arrive after their schedule's run has ended, which are
   dropped.
+- Receive data rates (`test_top_rate.py`): a 256 KiB reduce receive whose
+  send is posted 1,000 cycles after the receive and right as its RCV_RDY
+  leaves, at transport latencies of 16 to 32 and 640 to 700 cycles, BF16 SUM
+  on COE-A and FP64 SUM on COE-H, and an allreduce step of eight 64 KiB
+  reduce receives in two schedules at once, one of them in place. Every
+  result is checked bit-exact against the model.
+- The receive data gate (`test_top_gate.py`): a reduce response that waits
+  for its operand while a response of another schedule queues behind it on
+  `s_axis_rxd`, with SLVERR on the operand read, a work request timeout of
+  the held read, and a host ABORT of the held schedule. The other schedule
+  must complete, the held one must abort with its own error, and both then
+  run again normally.
+- The completion ring (`test_top_ring.py`, checked by `dv/model/ring.py`):
+  SLVERR and DECERR on the second of four completion writes in flight,
+  completion write responses (one of them DECERR) that arrive after a
+  submission read error, and CONTROL.ENABLE cleared while commands fetched
+  behind a slow LOAD wait to be taken.
 - Resets (`test_top_reset.py`): stale control messages and a stale RDMA read
   response arriving after a reset, with and without new traffic on the same
   slots (R2-05), reset in the middle of a reduction on both variants, reset
@@ -196,6 +213,9 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.959 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.959; first beat accepted 0 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.771 on all four (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
+| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.980 with the 1,000-cycle lead and 0.954 without, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
+| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.784 with the 1,000-cycle lead (write channel 0.784) and 0.767 without (write channel 0.977), on both variants (missed, see Known issues) | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
+| Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.737 beats per cycle on `s_axis_rxd`, write channel 0.795, on both variants | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
 | Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
 | `.ci/run` on 8 cores, one run | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
@@ -214,6 +234,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | Area | Issue | Reason |
 | --- | --- | --- |
 | Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
+| Reduction | A receive posted ahead of its send reaches 0.784 beats per cycle with a 1,000-cycle lead and 0.767 with none when the transport answers in 16 to 32 cycles (`test_top_rate.py`, `ahead_1000_short_a`, `_h` and `ahead_0_short_a`, `_h`, marked xfail). With the lead, the 8 prefetched pieces flow and `s_axis_rxd_tready` is then low for 516 cycles until the operand read issued at the match returns (review finding T-03) | The fix of T-03 is not built |
+| Receive data | A reduce response held for its operand is not discarded when its RDMA read times out. It waits for the operand read (6,000 cycles), so the response of another schedule queued behind it times out as well and that schedule aborts with WR_TIMEOUT (`test_top_gate.py`, `held_wr_timeout`, marked xfail, review finding T-04) | The fix of T-04 is not built |
+| Receive data | The held response of a schedule aborted by the host also waits for its operand read, about 2,400 cycles in `held_host_abort`, before its beats are discarded. The case checks the outcomes only | The specification gives no bound on how soon beats of an aborting schedule are discarded |
 | Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
 | Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
@@ -234,6 +257,6 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification gives no hash functions or key layout, so no stimulus at the ports must fill a set |
 | Verification | No top-level case yet for a receive handed back from a full ordered store while another schedule runs to completion (DR-10), or for a TRANSPORT error on SEND_INLINE or PUT. The receive error cases run on COE-A only | Not written yet |
 | Errors | An error that arrives for a schedule after its run has ended is dropped and tested, but one that arrives during the next run of the same schedule would be charged to that run | Errors carry the schedule, not the run; the specification does not say which run such an error belongs to |
-| Host queue | CQ_TAIL advances over a completion write that failed and over responses that arrive after a fatal error; commands already in the fetch buffer are still taken after CONTROL.ENABLE is cleared | Found by reading; not tested |
+| Host queue | CQ_TAIL advances over a completion entry whose write failed and over the OKAY entries behind it (`cq_write_error_in_flight`). CQ_TAIL and counter 1 advance over completion responses that arrive after a submission read error (`cq_responses_after_sq_fatal`). Commands fetched behind a LOAD are taken after CONTROL.ENABLE is cleared (`enable_cleared_with_fetched_commands`). All three are in `test_top_ring.py`, marked xfail | The host queue does not follow the specification's rules for these cases yet |
 | Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
