@@ -3,6 +3,7 @@
 import numpy as np
 from cocotb.triggers import ClockCycles
 
+from host_bench import PortLog
 from mdo_defs import D, error_name, status_name
 from mdo_env import top_test, variant
 from mdo_image import Buffer, ScheduleImage
@@ -228,6 +229,7 @@ async def allreduce_step(dut):
 
     # Run both at once
     meter = PortMeter(dut)
+    log = PortLog(env)
     stash = {}
     cookies = []
     for handle in handles:
@@ -248,6 +250,7 @@ async def allreduce_step(dut):
     beats, rate, w_rate = stream_report(dut, meter, total, "allreduce step, 8 receives of 64 KiB in two schedules")
     env.soft(beats == total // D.BEAT_BYTES, f"{beats} receive beats, expected {total // D.BEAT_BYTES}")
     env.soft(len(times.reads) >= total // D.PIECE_BYTES, f"{len(times.reads)} RDMA reads, expected at least {total // D.PIECE_BYTES}")
+    dut._log.info("allreduce step: %d RDMA reads, at most %d reads outstanding on m_axi", len(times.reads), log.peak_reads)
     completed = sum(len(peer.rank.completed()) for peer in peers)
     env.soft(completed == len(expected), f"{completed} of {len(expected)} peer sends completed")
     env.finish(transport_idle=False)

@@ -96,8 +96,10 @@ async def cq_write_error_in_flight(dut):
     count = 4
     for resp in (AxiResp.SLVERR, AxiResp.DECERR):
         name = f"completion write {resp.name}"
-        await set_irq(env, True, 255, 0)
+        # Start the interrupt count from zero, so that a late response counted by mistake raises a message
+        await set_irq(env, False, 2, 0)
         await env.command(bad_handle(env))
+        await set_irq(env, True, 2, 0)
         before = await ring_state(env)
         failing = (env.cq_head + 1) % (1 << env.cq_log2)
         FailCompletionWrite(env.mem, 2, resp)
@@ -138,7 +140,7 @@ async def cq_responses_after_sq_fatal(dut):
     log = PortLog(env)
     IrqContent(env)
     name = "responses after a submission read error"
-    await set_irq(env, True, 255, 0)
+    await set_irq(env, True, 2, 0)
     before = await ring_state(env)
 
     # Fail the third completion write, whose response comes after the fatal error
