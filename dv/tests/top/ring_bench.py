@@ -10,8 +10,6 @@ from mdo_env import CQ_BASE, SQ_BASE, start, top_test
 from mdo_ring import CQE_BYTES, SQE_BYTES, Command, load, run, unload
 from model import CompletionRing
 
-IRQ_LATENCY = 64
-
 
 def cq_address(addr):
     return addr is not None and CQ_BASE <= addr < CQ_BASE + (CQE_BYTES << 16)
