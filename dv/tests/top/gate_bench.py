@@ -152,8 +152,10 @@ async def held_response(dut, cause):
     )
 
     # Abort the held schedule from the host in the abort case
+    fault_cycle = held_read_cycle
     if cause == "abort":
         abort_cookie = env.next_cookie()
+        fault_cycle = env.cycle
         await post_raw(env, abort(held, abort_cookie))
 
     # Wait for both runs
@@ -172,6 +174,12 @@ async def held_response(dut, cause):
     seen = env.mem.read(PLAIN, OTHER_LENGTH)
     env.soft(seen == other_data, "the other schedule's data differs")
     other_beats = beats.taken(other_reads[0][1].tag, other_start) if other_reads else []
+    held_beats = beats.taken(held_wr.tag, held_read_cycle)
+    dut._log.info(
+        "held response's last beat taken %s cycles after %s",
+        held_beats[-1] - fault_cycle if held_beats else None,
+        "the ABORT was posted" if cause == "abort" else "its RDMA read",
+    )
     dut._log.info(
         "held %s, other %s; other response's first beat taken %s cycles after the held one was offered",
         outcome(held_cqe),

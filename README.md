@@ -236,7 +236,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
 | Reduction | A receive posted ahead of its send reaches 0.784 beats per cycle with a 1,000-cycle lead and 0.767 with none when the transport answers in 16 to 32 cycles (`test_top_rate.py`, `ahead_1000_short_a`, `_h` and `ahead_0_short_a`, `_h`, marked xfail). With the lead, the 8 prefetched pieces flow and `s_axis_rxd_tready` is then low for 516 cycles until the operand read issued at the match returns (review finding T-03) | The fix of T-03 is not built |
 | Receive data | A reduce response held for its operand is not discarded when its RDMA read times out. It waits for the operand read (6,000 cycles), so the response of another schedule queued behind it times out as well and that schedule aborts with WR_TIMEOUT (`test_top_gate.py`, `held_wr_timeout`, marked xfail, review finding T-04) | The fix of T-04 is not built |
-| Receive data | The held response of a schedule aborted by the host also waits for its operand read, about 2,400 cycles in `held_host_abort`, before its beats are discarded. The case checks the outcomes only | The specification gives no bound on how soon beats of an aborting schedule are discarded |
+| Receive data | The held response of a schedule aborted by the host also waits for its operand read before its beats are discarded, so its last beat is taken 2,540 cycles after the ABORT in `held_host_abort`. The case checks the outcomes only | The specification gives no bound on how soon beats of an aborting schedule are discarded |
 | Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
 | Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
