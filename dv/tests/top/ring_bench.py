@@ -3,7 +3,7 @@
 from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
-from host_bench import SLOW_BASE, IrqContent, PortLog, bad_handle, set_irq
+from host_bench import SLOW_BASE, IrqContent, PortLog, bad_handle, set_irq, wait_cq_settled
 from mdo_compile import nop_chain
 from mdo_defs import D
 from mdo_env import CQ_BASE, SQ_BASE, start, top_test
@@ -94,9 +94,11 @@ async def cq_write_error_in_flight(dut):
     count = 4
     for resp in (AxiResp.SLVERR, AxiResp.DECERR):
         name = f"completion write {resp.name}"
-        # Start the interrupt count from zero, so that a late response counted by mistake raises a message
+        # Start the interrupt count from zero, so that a late response counted by mistake raises a message.
+        # The entry is seen in memory before its write response, so wait for CQ_TAIL before enabling.
         await set_irq(env, False, 2, 0)
         await env.command(bad_handle(env))
+        await wait_cq_settled(env)
         await set_irq(env, True, 2, 0)
         before = await ring_state(env)
         failing = (env.cq_head + 1) % (1 << env.cq_log2)

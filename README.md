@@ -257,6 +257,6 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification gives no hash functions or key layout, so no stimulus at the ports must fill a set |
 | Verification | No top-level case yet for a receive handed back from a full ordered store while another schedule runs to completion (DR-10), or for a TRANSPORT error on SEND_INLINE or PUT. The receive error cases run on COE-A only | Not written yet |
 | Errors | An error that arrives for a schedule after its run has ended is dropped and tested, but one that arrives during the next run of the same schedule would be charged to that run | Errors carry the schedule, not the run; the specification does not say which run such an error belongs to |
-| Host queue | CQ_TAIL advances over a completion entry whose write failed and over the OKAY entries behind it, and in the SLVERR round a second interrupt message follows the forced one (`cq_write_error_in_flight`). CQ_TAIL and counter 1 advance over completion responses that arrive after a submission read error (`cq_responses_after_sq_fatal`). Commands fetched behind a LOAD are taken after CONTROL.ENABLE is cleared (`enable_cleared_with_fetched_commands`). All three are in `test_top_ring.py`, marked xfail | The host queue does not follow the specification's rules for these cases yet |
+| Host queue | CQ_TAIL advances over a completion entry whose write failed and over the OKAY entries behind it (`cq_write_error_in_flight`). CQ_TAIL and counter 1 advance over completion responses that arrive after a submission read error (`cq_responses_after_sq_fatal`). Commands fetched behind a LOAD are taken after CONTROL.ENABLE is cleared (`enable_cleared_with_fetched_commands`). All three are in `test_top_ring.py`, marked xfail | The host queue does not follow the specification's rules for these cases yet |
 | Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
