@@ -351,8 +351,10 @@ class LastPick:
             ring = None
 
         # Check that nothing of the aborted run was posted after its completion was written
+        released = None
         if ran.status == D.ST_ABORTED:
             written = (await self.log.cq_response_of(first))[0]
+            released = sum(len(cycles) for cycles in self.run_posts(rung, written))
             if rerun.status == D.ST_OK:
                 quiet_end = self.head_read_after(written)
                 env.soft(quiet_end is not None, f"{what}: the RUN behind the ABORT completed OK without reading its head copy's source")
@@ -369,8 +371,9 @@ class LastPick:
                 self.check_run(rung, heads[1], data, f"{what}, RUN before the ABORT")
                 self.check_run(heads[1], env.cycle, data, f"{what}, RUN behind the ABORT")
         follow_name = "" if follow is None else f", further RUN {outcome(follow)}"
-        self.dut._log.info("%s: RUN %s, ABORT %s, RUN behind it %s%s", what, outcome(ran), outcome(seen[stop]), outcome(rerun), follow_name)
-        return status_name(ran.status), status_name(rerun.status)
+        posted_name = "" if released is None else f", {released} of 3 released vertices posted before the abort"
+        self.dut._log.info("%s: RUN %s, ABORT %s, RUN behind it %s%s%s", what, outcome(ran), outcome(seen[stop]), outcome(rerun), follow_name, posted_name)
+        return status_name(ran.status), status_name(rerun.status), released
 
 
 @top_test(cycles=400_000)
@@ -381,21 +384,22 @@ async def abort_sweep_last_pick(dut):
     env = case.env
     first, last, abort_latency = await case.calibrate()
 
-    # Land the ABORT from well before the first post to just after the last one
-    low = max(1, first - abort_latency - 24)
-    high = max(low + 1, last - abort_latency + 16)
-    step = 1 if high - low <= 48 else 2
+    # Land the ABORT in every cycle from before the first pick to after the last post
+    low = max(1, first - abort_latency - 12)
+    high = max(low + 1, last - abort_latency + 4)
     outcomes = {}
-    for delay in range(low, high, step):
+    for delay in range(low, high):
         outcomes[delay] = await case.attempt(delay)
-    dut._log.info("ABORT delay and (RUN, RUN behind it): %s", sorted(outcomes.items()))
-    kinds = {ran for ran, _ in outcomes.values()}
+    dut._log.info("ABORT delay and (RUN, RUN behind it, released vertices posted by the aborted run): %s", sorted(outcomes.items()))
+    kinds = {ran for ran, _, _ in outcomes.values()}
     env.soft("ABORTED" in kinds, f"no ABORT in the window {low} to {high} won against the run: {sorted(kinds)}")
+    posted = sorted({released for _, _, released in outcomes.values() if released is not None})
+    env.soft(posted[:1] == [0] and posted[-1:] != [0], f"aborted runs posted {posted} of the released vertices, so the sweep did not cross their picks")
 
     # Check the counters, the protocol and the peer's side
     await wait_cq_settled(env)
     aborts = await env.read_counter(D.CNT_ABORTS)
-    aborted = sum(1 for ran, _ in outcomes.values() if ran == "ABORTED")
+    aborted = sum(1 for ran, _, _ in outcomes.values() if ran == "ABORTED")
     env.soft(aborts == aborted, f"counter 3 is {aborts}, expected {aborted}")
 
     # The number of announcements of the aborted runs depends on where the ABORT landed, so only the finished runs count them

@@ -25,7 +25,11 @@ CASES = [
 ]
 
 # Cases that fail on the design, each with its reason
-KNOWN = {}
+COPIES_LEAVE = "an ANY_SOURCE copy queued for control credit when its receive starts still leaves, and a RCV_CANCEL follows it"
+KNOWN = {
+    "wildcard_copies_queued_start_by_other": COPIES_LEAVE,
+    "wildcard_copies_queued_start_by_copy_rank": COPIES_LEAVE,
+}
 
 
 def _params():

@@ -13,7 +13,6 @@ import pytest  # noqa: E402
 
 from mdo_build import BUILD, run_top  # noqa: E402
 
-# Receive errors do not depend on the variant's formats, so COE-A runs them
 CASES = [
     "dr08_operand_error_waiting_pieces",
     "plain_write_errors",
@@ -29,16 +28,30 @@ CASES = [
     "late_errors_after_run_end",
 ]
 
+# The receive error cases that also run on COE-H, whose datapath and loader checks differ
+VARIANT_H_CASES = [
+    "plain_write_errors",
+    "reduce_read_errors",
+    "reduce_write_errors",
+    "reduce_transport_errors",
+    "plain_transport_errors",
+]
+
 # Cases that fail on the design, each with its reason
 KNOWN = {}
 
 
-def _params():
-    for case in CASES:
+def _params(cases):
+    for case in cases:
         marks = [pytest.mark.xfail(strict=True, reason=KNOWN[case])] if case in KNOWN else []
         yield pytest.param(case, marks=marks, id=case)
 
 
-@pytest.mark.parametrize("case", list(_params()))
+@pytest.mark.parametrize("case", list(_params(CASES)))
 def test_top_errors(case):
     run_top(0, "errors_bench", BUILD / "verify_errors" / case, case, label=f"verify_errors/{case}")
+
+
+@pytest.mark.parametrize("case", list(_params(VARIANT_H_CASES)))
+def test_top_errors_h(case):
+    run_top(1, "errors_bench", BUILD / "verify_errors_h" / case, case, label=f"verify_errors_h/{case}")
