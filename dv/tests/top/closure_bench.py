@@ -512,6 +512,7 @@ async def store_full_hand_back(dut):
     _, one = bench.peer_send("S77", tag=77, length=128, data_seed="store-one", offset=0x1000, rank=1)
     await bench.wait_for(lambda: len(bench.outbound(RCV_RDY)) >= STORE_ENTRIES + 2, "RCV_RDY of the handed-back receive", limit=20_000)
     dut._log.info("store_full_hand_back: handed-back receive posted at cycle %d", env.cycle)
+    await bench.wait_for(lambda: "S77" in bench.peer_completed(1), "the send of rank 1 completed")
     received = [index for index in range(count) if bench.received(index * 0x100, 128, {"S77": one}) == "S77"]
     env.soft(len(received) == 1, f"receives at indices {received} hold the one send, expected exactly one")
 
@@ -732,6 +733,17 @@ async def put_transport_error(dut):
 # Errors of an earlier run that come back while the next run of the schedule is going
 
 
+async def modelled_run(bench, handle):
+    """Post a RUN and its prediction in the engine model; return the cookie and the Expect."""
+    cookie = await bench.start_run(handle)
+    return cookie, bench.env.model.run_posted(handle, cookie)
+
+
+async def finish_run(bench, cookie, expect, limit=100_000):
+    await bench.wait_runs({cookie: (expect.status, expect.error)}, limit=limit)
+    bench.env.model.retire(cookie)
+
+
 @top_test(cycles=200_000)
 async def earlier_run_errors_dropped(dut):
     """Failing completions and timeouts of run k's FIN and FIN_ACK arrive during run k + 1, which must finish.
@@ -759,14 +771,16 @@ async def earlier_run_errors_dropped(dut):
         late.held.clear()
         late.armed = True
         exchange(bench, f"k-{when}", 1, 2, 0, peer_offset, data)
-        await bench.run_ok(handle)
+        cookie, expect = await modelled_run(bench, handle)
+        earlier = env.model.run_number(handle)
+        await finish_run(bench, cookie, expect)
         late.armed = False
         await bench.wait_for(lambda: len(late.held) == 2, f"{what}: FIN and FIN_ACK of run k issued")
         env.soft(len(late.outstanding()) == 2, f"{what}: {len(late.outstanding())} held completions outstanding at the end of run k, expected 2")
         peer_offset += 0x2000
 
         # Start run k + 1 at once, with no peer side yet
-        cookie = await bench.start_run(handle)
+        cookie, expect = await modelled_run(bench, handle)
         await ClockCycles(dut.clk, 100)
         if when == "after":
             last = max(cycle for cycle, _ in late.held.values())
@@ -774,20 +788,25 @@ async def earlier_run_errors_dropped(dut):
             timeouts_expected += 2
             timeouts = await bench.counter(D.CNT_WR_TIMEOUTS)
             env.soft(timeouts == timeouts_expected, f"{what}: counter 6 is {timeouts}, expected {timeouts_expected}")
+            for _ in late.held:
+                env.model.charge_error(handle, D.ERR_WR_TIMEOUT, run=earlier)
         late.release()
         await bench.wait_for(lambda: not late.outstanding(), f"{what}: held completions returned")
+        for _ in late.held:
+            env.model.charge_error(handle, D.ERR_TRANSPORT, run=earlier)
         await ClockCycles(dut.clk, 200)
         stray = stray_completion(env)
         env.soft(stray is None, f"{what}: completion {stray} written while run k + 1 waits for its peer")
-        dut._log.info("%s: run k ended, errors of its FIN and FIN_ACK returned at cycle %d during run k + 1", what, env.cycle)
+        dut._log.info("%s: errors of run k returned at cycle %d during run k + 1, which the model expects to end %s", what, env.cycle, outcome(expect))
 
         # Let run k + 1 finish
         exchange(bench, f"k1-{when}", 1, 2, 0, peer_offset, data)
-        await bench.wait_runs({cookie: (D.ST_OK, 0)})
+        await finish_run(bench, cookie, expect)
         await bench.settle()
         bench.check_data()
         peer_offset += 0x2000
 
     aborts = await bench.counter(D.CNT_ABORTS)
-    env.soft(aborts == 0, f"abort counter is {aborts} after errors of earlier runs only, expected 0")
+    want = env.model.counter(D.CNT_ABORTS)
+    env.soft(aborts == want, f"abort counter is {aborts}, model {want}")
     await bench.finish(stale=None)
