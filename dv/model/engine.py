@@ -53,6 +53,9 @@ REGISTERS = {
 }
 
 FREE, LOADED, RUNNING, STALLED, ABORTING = "free", "loaded", "running", "stalled", "aborting"
+
+# Runs of a handle are told apart modulo this count
+RUN_NUMBERS = 256
 # An abort that the caller knows is still draining
 DRAINING = "draining"
 
@@ -101,6 +104,10 @@ class Handle:
         self.state = FREE
         self.schedule = None
         self.run_expect = None
+        self.run = 0
+
+    def next_run(self):
+        self.run = (self.run + 1) % RUN_NUMBERS
 
 
 class CoeModel:
@@ -272,6 +279,7 @@ class CoeModel:
             return expect
         if handle.state in (RUNNING, ABORTING):
             raise ModelAmbiguity(f"RUN of handle {command.handle} while its previous run or abort may be finishing")
+        handle.next_run()
         result = execute_run(handle.schedule, command.handle, self.engines)
         expect.pending = True
         handle.run_expect = expect
@@ -347,13 +355,40 @@ class CoeModel:
         elif handle.state == ABORTING:
             handle.state = DRAINING
 
-    def charge_error(self, index, code):
-        """An error charged to the schedule of handle `index`: the first one of a run decides ERROR."""
+    def run_number(self, index):
+        """Run number of the current or last run of handle `index`."""
+        return self.handles[index].run
+
+    def run_posted(self, index, cookie):
+        """A RUN of a loaded handle, posted outside the model because its operations are not modelled; return its Expect.
+
+        The run ends OK unless charge_error() aborts it, and the caller
+        reports its completion through retire().
+        """
         handle = self.handles[index]
-        if handle.state in (RUNNING, STALLED):
-            handle.state = DRAINING if handle.state == STALLED else ABORTING
-            handle.run_expect.status = D.ST_ABORTED
-            handle.run_expect.error = code
+        self.counters[D.CNT_COMMANDS] += 1
+        handle.next_run()
+        expect = Expect(D.CMD_RUN, D.ST_OK, cookie, handle=index, pending=True)
+        handle.state = STALLED
+        handle.run_expect = expect
+        self.pending[cookie] = expect
+        return expect
+
+    def charge_error(self, index, code, run=None):
+        """An error of run `run` (the current one if None) of handle `index`; return whether it aborts the run.
+
+        The first error of a run decides ERROR. An error of an earlier run,
+        or one that arrives while the handle is not running, is dropped.
+        """
+        handle = self.handles[index]
+        if run is not None and run % RUN_NUMBERS != handle.run:
+            return False
+        if handle.state not in (RUNNING, STALLED):
+            return False
+        handle.state = DRAINING if handle.state == STALLED else ABORTING
+        handle.run_expect.status = D.ST_ABORTED
+        handle.run_expect.error = code
+        return True
 
     def abort_race(self, command):
         """ABORT that meets the end of its run: the ABORT is OK, and the RUN is OK or ABORTED with HOST_ABORT."""

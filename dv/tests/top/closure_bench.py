@@ -1,6 +1,8 @@
 """Dispatcher, abort, wildcard, ordered store and transport error closure cases."""
 
+import json
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
@@ -13,7 +15,7 @@ from mdo_image import Buffer, ScheduleImage, Vertex
 from mdo_ring import SQE_BYTES, abort, run
 from model.protocol import FIN, RCV_CANCEL, RCV_RDY, SND_RDY, UNMATCHED, FaultPlan, Message, SendOp, WorkRequest
 from errors_bench import LateControlErrors, exchange, stray_completion
-from protocol_bench import AREA_BYTES, BACKGROUND, PEER_RECV_BASE, RECV_BASE, SEND_BASE, ProtocolBench, pattern
+from protocol_bench import AREA_BYTES, BACKGROUND, PEER_INCARNATION, PEER_RECV_BASE, PEER_SEND_BASE, RECV_BASE, SEND_BASE, ProtocolBench, pattern
 
 
 def _int(signal):
@@ -809,4 +811,238 @@ async def earlier_run_errors_dropped(dut):
     aborts = await bench.counter(D.CNT_ABORTS)
     want = env.model.counter(D.CNT_ABORTS)
     env.soft(aborts == want, f"abort counter is {aborts}, model {want}")
+    await bench.finish(stale=None)
+
+
+# DR-09: INDEX_FULL from keys that collide under the specification's hash functions
+
+SBOX = (0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE, 0xF, 0x8, 0x4, 0x7, 0x1, 0x2)
+# (a, c, s) of the set numbers h0 and h1, before a and c are reduced modulo m
+SET_HASHES = ((5, 17, 3), (11, 29, 7))
+# Reference values of the specification: key, width, h0, h1
+SET_REFERENCES = ((0x5000300001234, 54, 677, 535), (0x50002, 22, 754, 753), (0x2007, 28, 522, 374), (0x2007101, 40, 607, 816))
+WAYS = 4
+STASH = 8
+ENVELOPE_BITS = 54
+STARTED_BITS = 40
+INDEX_KEYS = Path(__file__).resolve().parents[1] / "cases" / "index_keys.json"
+
+
+def set_numbers(key, width):
+    """Set numbers (h0, h1) of a key of `width` bits in a hashed protocol index."""
+    m = -(-width // 4) * 4
+    mask = (1 << m) - 1
+    sets = []
+    for a, c, s in SET_HASHES:
+        a %= m
+        c %= m
+        x = key
+        for _ in range(2):
+            x = sum(SBOX[(x >> i) & 0xF] << i for i in range(0, m, 4))
+            x = x ^ ((x << a | x >> (m - a)) & mask) ^ ((x << c | x >> (m - c)) & mask)
+        h = 0
+        for j, i in enumerate(range(0, m, 10)):
+            chunk, r = (x >> i) & 0x3FF, (j * s) % 10
+            h ^= ((chunk << r) | (chunk >> (10 - r))) & 0x3FF
+        sets.append(h)
+    return tuple(sets)
+
+
+def envelope_key(comm, rank, tag):
+    return comm << 48 | rank << 32 | tag
+
+
+def started_key(peer, slot, gen):
+    return peer << 24 | slot << 12 | gen
+
+
+def colliding(env, keys, width, avoid=()):
+    """Check the hash against the reference values, and that `keys` share both sets and `avoid` touches neither; return the sets."""
+    for key, bits, h0, h1 in SET_REFERENCES:
+        seen = set_numbers(key, bits)
+        assert seen == (h0, h1), f"set numbers of reference key {key:#x} are {seen}, the specification gives {(h0, h1)}"
+    sets = {set_numbers(key, width) for key in keys}
+    assert len(sets) == 1, f"the {len(keys)} keys of {INDEX_KEYS.name} fall into {len(sets)} set pairs"
+    ((h0, h1),) = sets
+    for key in avoid:
+        other = set_numbers(key, width)
+        env.soft(other[0] != h0 and other[1] != h1, f"key {key:#x} of the other schedule shares a set with the colliding keys ({other} against {(h0, h1)})")
+    env.log.info("%d keys of %d bits share set %d of bank 0 and set %d of bank 1", len(keys), width, h0, h1)
+    return h0, h1
+
+
+def search_colliding(base, count, width, chunk=1 << 20):
+    """Keys base + i, i below `count`, that share the most common set pair, with numpy; INDEX_KEYS was written with 2^23 keys per index."""
+    import numpy as np
+
+    m = -(-width // 4) * 4
+    mask = np.uint64((1 << m) - 1)
+    sbox = np.array(SBOX, dtype=np.uint64)
+
+    def rotl(x, r, bits, bits_mask):
+        return ((x << np.uint64(r)) | (x >> np.uint64(bits - r))) & bits_mask
+
+    pairs = np.empty(count, dtype=np.int64)
+    for start in range(0, count, chunk):
+        keys = np.uint64(base) + np.arange(start, min(count, start + chunk), dtype=np.uint64)
+        pair = np.zeros_like(keys)
+        for a, c, s in SET_HASHES:
+            x = keys
+            for _ in range(2):
+                y = np.zeros_like(x)
+                for i in range(0, m, 4):
+                    y |= sbox[(x >> np.uint64(i)) & np.uint64(0xF)] << np.uint64(i)
+                x = y ^ rotl(y, a % m, m, mask) ^ rotl(y, c % m, m, mask)
+            h = np.zeros_like(x)
+            for j, i in enumerate(range(0, m, 10)):
+                h ^= rotl((x >> np.uint64(i)) & np.uint64(0x3FF), (j * s) % 10, 10, np.uint64(0x3FF))
+            pair = pair * np.uint64(1024) + h
+        pairs[start : start + len(keys)] = pair.astype(np.int64)
+    best = int(np.argmax(np.bincount(pairs, minlength=1 << 20)))
+    return [base + int(index) for index in np.nonzero(pairs == best)[0]]
+
+
+class FinAckReplies:
+    """Answers the engine's FINs to injected sends with FIN_ACK, while armed."""
+
+    def __init__(self, bench, rank, slots):
+        self.bench = bench
+        self.rank = rank
+        self.slots = set(slots)
+        self.armed = False
+        self.answered = 0
+        bench.transport.watch(self)
+
+    def inbound(self, src, message):
+        pass
+
+    def read_request(self, wr):
+        pass
+
+    def read_completed(self, tag, status):
+        pass
+
+    def outbound(self, peer, message, wr=None):
+        if not self.armed or message.kind != FIN or peer != self.bench.members[self.rank] or (message.snd_slot, message.snd_gen) not in self.slots:
+            return
+        reply = Message(FIN_ACK, comm=message.comm, src_rank=message.src_rank, dst_rank=message.dst_rank, tag=message.tag)
+        reply.snd_slot, reply.snd_gen = message.snd_slot, message.snd_gen
+        reply.rcv_slot, reply.rcv_gen = message.rcv_slot, message.rcv_gen
+        self.bench.inject(reply, self.rank)
+        self.answered += 1
+
+
+def announce(bench, tag, slot, gen, addr, length, rank=1):
+    """Inject a SND_RDY of rank `rank` for data placed in its memory, with a chosen send slot and generation."""
+    message = Message(SND_RDY, comm=0, src_rank=rank, dst_rank=0, tag=tag)
+    message.snd_slot, message.snd_gen = slot, gen
+    message.length, message.addr = length, addr
+    bench.inject(message, rank)
+
+
+async def victim_index_full(bench, victim, what):
+    """Wait for the victim's RUN to complete ABORTED with INDEX_FULL."""
+    seen = await bench.wait_runs({victim: (D.ST_ABORTED, D.ERR_INDEX_FULL)}, limit=40_000)
+    bench.log.info("%s: victim %s", what, outcome(seen[victim]))
+    return seen[victim]
+
+
+@top_test(cycles=200_000)
+async def index_full_send(dut):
+    """17 unmatched sends whose envelopes share both sets of the send index: INDEX_FULL for their schedule only, and 16 fit."""
+    bench = ProtocolBench(dut, "index_full_send", peers=2, aborts=True)
+    await bench.start()
+    env = bench.env
+    tags = json.loads(INDEX_KEYS.read_text())["send_envelope"]["tags"][: 2 * WAYS + STASH + 1]
+    colliding(env, [envelope_key(0, 1, tag) for tag in tags], ENVELOPE_BITS, avoid=[envelope_key(0, 2, 21)])
+    other = OtherSchedule(bench)
+    await other.load()
+    length = 256
+    data = pattern("index-send", length)
+    env.write_host(SEND_BASE + 0x2_0000, data)
+
+    def sends(count):
+        vertices = [Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=0x2_0000, length=length, comm=0, rank=1, tag=tag) for tag in tags[:count]]
+        return vertices, [SendOp(0, 1, tag, length, SEND_BASE + 0x2_0000) for tag in tags[:count]]
+
+    # Run 17 sends to rank 1, which has no receive, beside the other schedule
+    vertices, ops = sends(len(tags))
+    victim = await bench.load(vertices, ops)
+    other_cookie = await bench.start_run(other.handle)
+    victim_cookie = await bench.start_run(victim)
+    await victim_index_full(bench, victim_cookie, "17 colliding sends")
+    bench.board.expected_sends = [op for op in bench.board.expected_sends if op.rank != 1]
+    other.post_peer()
+    await bench.wait_runs({other_cookie: (D.ST_OK, 0)}, limit=60_000)
+    bench.check_data()
+
+    # Run 16 of them, all unmatched at once before the peer posts its receives
+    vertices, ops = sends(len(tags) - 1)
+    fits = await bench.load(vertices, ops)
+    announced = len(bench.outbound(SND_RDY))
+    cookie = await bench.start_run(fits)
+    await bench.wait_for(lambda: len(bench.outbound(SND_RDY)) >= announced + len(ops), "SND_RDY of the 16 sends")
+    await ClockCycles(dut.clk, 100)
+    for index, tag in enumerate(tags[:-1]):
+        bench.peer_recv(f"R{tag}", tag, length, offset=index * 0x400)
+        bench.expect_peer_recv(index * 0x400, length, data)
+    await bench.wait_runs({cookie: (D.ST_OK, 0)}, limit=60_000)
+    await bench.settle(limit=60_000)
+    aborts = await bench.counter(D.CNT_ABORTS)
+    env.soft(aborts == 1, f"counter 3 is {aborts}, expected 1")
+    await bench.finish(stale=None)
+
+
+@top_test(cycles=200_000)
+async def index_full_receive(dut):
+    """17 receives started by sends whose peer, slot and generation share both sets of the started index: INDEX_FULL, and 16 fit."""
+    bench = ProtocolBench(dut, "index_full_receive", peers=2, aborts=True)
+    await bench.start()
+    env = bench.env
+    peer = bench.members[1]
+    slots = [tuple(pair) for pair in json.loads(INDEX_KEYS.read_text())["receive_started"]["slots"][: 2 * WAYS + STASH + 1]]
+    # The other schedule's sender is rank 2, whose first slots and generations are known
+    avoid = [started_key(bench.members[2], slot, PEER_INCARNATION << 8 | count) for slot in range(4) for count in range(4)]
+    colliding(env, [started_key(peer, slot, gen) for slot, gen in slots], STARTED_BITS, avoid=avoid)
+    other = OtherSchedule(bench)
+    await other.load()
+    replies = FinAckReplies(bench, 1, slots)
+    length = 1024
+
+    async def receive_all(base_tag, count, what):
+        """Run `count` receives from rank 1 and start each with an injected SND_RDY; return the RUN cookie and the data."""
+        vertices = [bench.engine_recv(tag=base_tag + index, length=length, offset=index * 0x800) for index in range(count)]
+        handle = await bench.load(vertices, [])
+        posted = len(bench.outbound(RCV_RDY))
+        cookie = await bench.start_run(handle)
+        await bench.wait_for(lambda: len(bench.outbound(RCV_RDY)) >= posted + count, f"{what}: RCV_RDY of the receives")
+        await ClockCycles(dut.clk, 100)
+        sent = []
+        for index, (slot, gen) in enumerate(slots[:count]):
+            data = pattern(f"{what}-{index}", length)
+            addr = PEER_SEND_BASE + index * 0x800
+            bench.rank.memory.write(addr, data)
+            announce(bench, base_tag + index, slot, gen, addr, length)
+            sent.append(data)
+        return cookie, sent
+
+    # 17 receives started at once, beside the other schedule
+    other_cookie = await bench.start_run(other.handle)
+    victim_cookie, _ = await receive_all(100, len(slots), "17 colliding starts")
+    await victim_index_full(bench, victim_cookie, "17 colliding starts")
+    other.post_peer()
+    await bench.wait_runs({other_cookie: (D.ST_OK, 0)}, limit=60_000)
+    bench.check_data()
+
+    # 16 receives with the same keys and envelopes fit, and finish with FIN_ACKs for their FINs
+    replies.armed = True
+    cookie, sent = await receive_all(100, len(slots) - 1, "16 colliding starts")
+    await bench.wait_runs({cookie: (D.ST_OK, 0)}, limit=60_000)
+    replies.armed = False
+    for index, data in enumerate(sent):
+        bench.expect_engine_recv(index * 0x800, length, data)
+    bench.check_data()
+    env.soft(replies.answered == len(sent), f"{replies.answered} FINs answered, expected {len(sent)}")
+    aborts = await bench.counter(D.CNT_ABORTS)
+    env.soft(aborts == 1, f"counter 3 is {aborts}, expected 1")
     await bench.finish(stale=None)
