@@ -13,7 +13,7 @@ from mdo_defs import D, error_name, status_name
 from mdo_env import CLOCK_NS, DATA_BASE, SQ_BASE, start, top_test
 from mdo_image import Buffer, ScheduleImage, Vertex
 from mdo_ring import SQE_BYTES, abort, run
-from model.protocol import FIN, RCV_CANCEL, RCV_RDY, SND_RDY, UNMATCHED, FaultPlan, Message, SendOp, WorkRequest
+from model.protocol import FIN, FIN_ACK, RCV_CANCEL, RCV_RDY, SND_RDY, UNMATCHED, FaultPlan, Message, SendOp, WorkRequest
 from errors_bench import LateControlErrors, exchange, stray_completion
 from protocol_bench import AREA_BYTES, BACKGROUND, PEER_INCARNATION, PEER_RECV_BASE, PEER_SEND_BASE, RECV_BASE, SEND_BASE, ProtocolBench, pattern
 
@@ -799,6 +799,8 @@ async def earlier_run_errors_dropped(dut):
         await ClockCycles(dut.clk, 200)
         stray = stray_completion(env)
         env.soft(stray is None, f"{what}: completion {stray} written while run k + 1 waits for its peer")
+        if stray is not None:
+            env.finish(transport_idle=False)
         dut._log.info("%s: errors of run k returned at cycle %d during run k + 1, which the model expects to end %s", what, env.cycle, outcome(expect))
 
         # Let run k + 1 finish

@@ -22,6 +22,8 @@ CASES = [
     "send_inline_transport_errors",
     "put_transport_error",
     "earlier_run_errors_dropped",
+    "index_full_send",
+    "index_full_receive",
 ]
 
 # Cases that fail on the design, each with its reason
@@ -29,6 +31,7 @@ COPIES_LEAVE = "an ANY_SOURCE copy queued for control credit when its receive st
 KNOWN = {
     "wildcard_copies_queued_start_by_other": COPIES_LEAVE,
     "wildcard_copies_queued_start_by_copy_rank": COPIES_LEAVE,
+    "earlier_run_errors_dropped": "errors carry their schedule but not their run, so an error of run k aborts run k + 1",
 }
 
 
