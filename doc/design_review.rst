@@ -136,12 +136,13 @@ with ``make model``.
        stash, and an insert that still finds no room aborts the owning
        schedule. Never wait, never skip.
      - ``dv/tests/unit/hash_index``: 4,096 live keys under churn and
-       adversarial colliding keys. There is no top-level test, because
-       no stimulus at the ports is sure to fill a set. The interface
-       specification gives neither the hash functions nor the key
-       layout, and the slot counts keep every index at 4,096 live keys
-       or fewer, where it is at most half full. No test yet drives a
-       full insert in a protocol engine through to an INDEX_FULL abort.
+       adversarial colliding keys. ``dv/tests/top/test_top_closure.py``
+       (``index_full_send``, ``index_full_receive``): 17 unmatched sends,
+       and 17 receives started by injected SND_RDYs, whose keys share
+       both set numbers of the specified hashes, abort their own schedule
+       with INDEX_FULL while another schedule runs to completion. 16 such
+       keys fit and their schedule completes. The send peer and send
+       matched indexes are not driven full at the top level.
    * - DR-10
      - A post waiting for a sequence quarter or a store entry blocked the
        single post path for every schedule, and could deadlock schedules
@@ -154,8 +155,10 @@ with ``make model``.
        within 8 cycles while decisions go on) and ``dv/tests/unit/dispatch``
        (``hand_backs_every_cycle``). ``dv/tests/quad/test_quad_wildcard.py``
        posts wildcard and exact receives of running collectives through the
-       shared post path on four engines. The case of another schedule running
-       to completion beside a full store at the top level is planned.
+       shared post path on four engines. ``dv/tests/top/test_top_closure.py``
+       (``store_full_hand_back``): 513 ANY_TAG receives on one communicator
+       post 512, another schedule's exact receive and send run to completion
+       meanwhile, and the last receive is posted once a match frees an entry.
    * - DR-11
      - 64 reads of 1 KB at 640 cycles of latency supply about 0.79 beats
        per cycle, under the 0.9 target.

@@ -84,7 +84,7 @@ class StreamLog:
         return [(cycle, message) for cycle, message in self.messages if low <= cycle < high]
 
 
-# T-02: releases append into the ready queue that is being popped
+# T-02: appends into a ready queue that is being popped
 
 FAN = 64
 COPY_BYTES = 256
@@ -175,7 +175,7 @@ async def ready_queue_append_while_popped(dut):
         await expect_bytes(env, out.addr, out.size, f"run {attempt} output area")
         check_copies_once(env, areas[0], since, f"run {attempt}")
 
-    # Run both at once, so the LOCAL picks alternate between two schedules
+    # Run both schedules at once
     for area in areas:
         source, _ = area["C"]
         env.write_host(source.addr, bytes(rand.getrandbits(8) for _ in range(source.size)))
@@ -243,14 +243,14 @@ class LastPick:
         return SEND_BASE <= addr < SEND_BASE + AREA_BYTES or RECV_BASE <= addr < RECV_BASE + AREA_BYTES
 
     async def prepare(self):
-        """New source data, and one receive posted at the peer for the SEND; return the data."""
+        """Write new source data and keep receives posted at the peer for the SEND; return the data."""
         env, bench = self.env, self.bench
         data = {}
         for name, offset, length in (("head", HEAD_SOURCE, HEAD_BYTES), ("put", PUT_SOURCE, PUT_BYTES), ("send", SEND_SOURCE, SEND_BYTES), ("tail", TAIL_SOURCE, TAIL_BYTES)):
             data[name] = bytes(self.rand.getrandbits(8) for _ in range(length))
             env.write_host(SEND_BASE + offset, data[name])
 
-        # Keep two receives posted at the peer, since a RUN and the RUN behind the ABORT can both send
+        # Keep two receives posted at the peer, because the RUN and the RUN behind the ABORT can both send
         posted = [entry for entry in bench.rank.engine.recvs.values() if entry.state == "posted"]
         for _ in range(len(posted), 2):
             bench.peer_recv(f"R{self.received}", SWEEP_TAG, SEND_BYTES, offset=self.received * 0x800)
@@ -386,7 +386,7 @@ async def abort_sweep_last_pick(dut):
     env = case.env
     first, last, abort_latency = await case.calibrate()
 
-    # Land the ABORT in every cycle from before the first pick to after the last post
+    # Land the ABORT in every cycle around the picks
     low = max(1, first - abort_latency - 12)
     high = max(low + 1, last - abort_latency + 4)
     outcomes = {}
@@ -398,13 +398,13 @@ async def abort_sweep_last_pick(dut):
     posted = sorted({released for _, _, released in outcomes.values() if released is not None})
     env.soft(posted[:1] == [0] and posted[-1:] != [0], f"aborted runs posted {posted} of the released vertices, so the sweep did not cross their picks")
 
-    # Check the counters, the protocol and the peer's side
+    # Check counters, protocol and peer
     await wait_cq_settled(env)
     aborts = await env.read_counter(D.CNT_ABORTS)
     aborted = sum(1 for ran, _, _ in outcomes.values() if ran == "ABORTED")
     env.soft(aborts == aborted, f"counter 3 is {aborts}, expected {aborted}")
 
-    # The number of announcements of the aborted runs depends on where the ABORT landed, so only the finished runs count them
+    # Count announcements of finished runs only, because an aborted run's depend on where the ABORT landed
     case.bench.board.expected_sends = []
     await case.bench.finish(stale=None)
 
@@ -442,7 +442,7 @@ async def copies_queued_at_start(dut, name, starter_got_copy):
     sent = [str(message) for direction, _, message in bench.board.log if direction == "out"]
     env.soft(len(sent) == 1, f"the receive started after the credit came back (engine sent {sent}), so the case was not built")
 
-    # Check which copies and cancels leave
+    # Check which copies and cancels left
     await bench.wait_runs({cookie: (D.ST_OK, 0)}, limit=60_000)
     await bench.settle(limit=60_000)
     out = [(peer, message) for direction, peer, message in bench.board.log if direction == "out"]
@@ -484,7 +484,7 @@ async def store_full_hand_back(dut):
     count = STORE_ENTRIES + 1
     wild = await bench.load([bench.engine_recv(tag=0, length=128, offset=index * 0x100, rank=1, any_tag=True) for index in range(count)], [])
 
-    # The other schedule sends to rank 2 and receives from it with exact envelopes
+    # Load the other schedule, exact envelopes with rank 2
     send_data = pattern("store-send", 1000)
     env.write_host(SEND_BASE + 0x8_0000, send_data)
     other_send = Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=0x8_0000, length=1000, comm=0, rank=2, tag=5)
@@ -510,7 +510,7 @@ async def store_full_hand_back(dut):
     posted = len(bench.outbound(RCV_RDY))
     env.soft(posted == STORE_ENTRIES + 1, f"{posted} RCV_RDY after the other schedule's run, expected {STORE_ENTRIES + 1} (its own and the store's)")
 
-    # One message from rank 1 ends a wildcard receive, and the handed-back one is posted
+    # End one wildcard receive so the handed-back one is posted
     _, one = bench.peer_send("S77", tag=77, length=128, data_seed="store-one", offset=0x1000, rank=1)
     await bench.wait_for(lambda: len(bench.outbound(RCV_RDY)) >= STORE_ENTRIES + 2, "RCV_RDY of the handed-back receive", limit=20_000)
     dut._log.info("store_full_hand_back: handed-back receive posted at cycle %d", env.cycle)
@@ -518,7 +518,7 @@ async def store_full_hand_back(dut):
     received = [index for index in range(count) if bench.received(index * 0x100, 128, {"S77": one}) == "S77"]
     env.soft(len(received) == 1, f"receives at indices {received} hold the one send, expected exactly one")
 
-    # Abort the schedule holding the store, then rerun the other one
+    # Abort the store's schedule and rerun the other one
     stop = await bench.start_abort(wild)
     await bench.wait_runs({wild_cookie: (D.ST_ABORTED, D.ERR_HOST_ABORT), stop: (D.ST_OK, 0)}, aborts=(stop,), limit=100_000)
     other_cookie = await bench.start_run(other)
@@ -667,7 +667,7 @@ async def send_inline_transport_errors(dut):
     other = OtherSchedule(bench)
     await other.load()
 
-    # SND_RDY of a SEND to rank 1, whose peer has no receive yet
+    # Fail the SND_RDY of a SEND to rank 1
     send_data = pattern("victim-send", 1500)
     env.write_host(SEND_BASE + 0x1_0000, send_data)
     send = Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=0x1_0000, length=1500, comm=0, rank=1, tag=11)
@@ -678,7 +678,7 @@ async def send_inline_transport_errors(dut):
     bench.expect_peer_recv(0x8000, 1500, send_data)
     await bench.run_ok(victim)
 
-    # RCV_RDY of a RECV from rank 1, whose peer has no send yet
+    # Fail the RCV_RDY of a RECV from rank 1
     receive = bench.engine_recv(tag=12, length=2048, offset=0x1_0000)
     victim = await load_with_successor(bench, receive)
     faults.match = lambda message: message.kind == RCV_RDY and message.tag == 12
@@ -803,7 +803,7 @@ async def earlier_run_errors_dropped(dut):
             env.finish(transport_idle=False)
         dut._log.info("%s: errors of run k returned at cycle %d during run k + 1, which the model expects to end %s", what, env.cycle, outcome(expect))
 
-        # Let run k + 1 finish
+        # Post the peer side of run k + 1
         exchange(bench, f"k1-{when}", 1, 2, 0, peer_offset, data)
         await finish_run(bench, cookie, expect)
         await bench.settle()
@@ -816,12 +816,12 @@ async def earlier_run_errors_dropped(dut):
     await bench.finish(stale=None)
 
 
-# DR-09: INDEX_FULL from keys that collide under the specification's hash functions
+# DR-09: INDEX_FULL from keys that share both set numbers
 
 SBOX = (0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE, 0xF, 0x8, 0x4, 0x7, 0x1, 0x2)
 # (a, c, s) of the set numbers h0 and h1, before a and c are reduced modulo m
 SET_HASHES = ((5, 17, 3), (11, 29, 7))
-# Reference values of the specification: key, width, h0, h1
+# Reference keys with their width, h0 and h1
 SET_REFERENCES = ((0x5000300001234, 54, 677, 535), (0x50002, 22, 754, 753), (0x2007, 28, 522, 374), (0x2007101, 40, 607, 816))
 WAYS = 4
 STASH = 8
@@ -967,7 +967,7 @@ async def index_full_send(dut):
         vertices = [Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=0x2_0000, length=length, comm=0, rank=1, tag=tag) for tag in tags[:count]]
         return vertices, [SendOp(0, 1, tag, length, SEND_BASE + 0x2_0000) for tag in tags[:count]]
 
-    # Run 17 sends to rank 1, which has no receive, beside the other schedule
+    # Post 17 sends to rank 1, which has no receive
     vertices, ops = sends(len(tags))
     victim = await bench.load(vertices, ops)
     other_cookie = await bench.start_run(other.handle)
@@ -978,7 +978,7 @@ async def index_full_send(dut):
     await bench.wait_runs({other_cookie: (D.ST_OK, 0)}, limit=60_000)
     bench.check_data()
 
-    # Run 16 of them, all unmatched at once before the peer posts its receives
+    # Hold 16 of them unmatched at once, then let them finish
     vertices, ops = sends(len(tags) - 1)
     fits = await bench.load(vertices, ops)
     announced = len(bench.outbound(SND_RDY))
@@ -1003,7 +1003,7 @@ async def index_full_receive(dut):
     env = bench.env
     peer = bench.members[1]
     slots = [tuple(pair) for pair in json.loads(INDEX_KEYS.read_text())["receive_started"]["slots"][: 2 * WAYS + STASH + 1]]
-    # The other schedule's sender is rank 2, whose first slots and generations are known
+    # Keep the other schedule's keys out of both sets
     avoid = [started_key(bench.members[2], slot, PEER_INCARNATION << 8 | count) for slot in range(4) for count in range(4)]
     colliding(env, [started_key(peer, slot, gen) for slot, gen in slots], STARTED_BITS, avoid=avoid)
     other = OtherSchedule(bench)
@@ -1028,7 +1028,7 @@ async def index_full_receive(dut):
             sent.append(data)
         return cookie, sent
 
-    # 17 receives started at once, beside the other schedule
+    # Start 17 receives beside the other schedule
     other_cookie = await bench.start_run(other.handle)
     victim_cookie, _ = await receive_all(100, len(slots), "17 colliding starts")
     await victim_index_full(bench, victim_cookie, "17 colliding starts")
@@ -1036,7 +1036,7 @@ async def index_full_receive(dut):
     await bench.wait_runs({other_cookie: (D.ST_OK, 0)}, limit=60_000)
     bench.check_data()
 
-    # 16 receives with the same keys and envelopes fit, and finish with FIN_ACKs for their FINs
+    # Start 16 with the same keys and answer their FINs
     replies.armed = True
     cookie, sent = await receive_all(100, len(slots) - 1, "16 colliding starts")
     await bench.wait_runs({cookie: (D.ST_OK, 0)}, limit=60_000)

@@ -153,12 +153,27 @@ Through the top level (`dv/tests/top`, against the reference model in
 - Receive errors (`test_top_errors.py`): the DR-08 case, with pieces waiting
   for bulk credit over more than 64 chunks, SLVERR and DECERR on R and B of
   plain and reduce receives, and TRANSPORT completions, each aborting only its
-  own schedule while another runs on; the first error kept past the run
+  own schedule while another runs on, on both variants; the first error kept past the run
   timeout; an ABORT during reverse-order responses with an immediate rerun;
   repeated aborts of a posted receive with prefetched operands; an abort and
   rerun during another schedule's 4,096-successor walk; and transport errors
   and timeouts that arrive after their schedule's run has ended, which are
   dropped.
+- Closure cases (`test_top_closure.py`): a fan-out of NOPs and copies whose
+  releases append into the LOCAL queue while it is popped back to back, alone
+  and beside a second schedule, with every copy run exactly once (T-02); an
+  ABORT landing in every cycle around the picks of a schedule's last ready
+  PUT, SEND and copy, with a RUN of the handle in the same doorbell, checking
+  both outcomes, the rerun and that nothing of the aborted run is posted after
+  its ABORTED completion (T-05); copies of an ANY_SOURCE receive queued for
+  control credit when it starts; a receive handed back from a full ordered
+  store of 512 ANY_TAG receives while another schedule runs to completion
+  (DR-10); TRANSPORT errors on the SEND_INLINE of a SND_RDY and of a RCV_RDY
+  and on a PUT, each aborting only its own schedule; errors of run k arriving
+  during run k + 1, before and after WR_TIMEOUT; and INDEX_FULL of the send
+  and receive engines from 17 keys that share both set numbers of the
+  specified hashes (`dv/tests/cases/index_keys.json`), with 16 such keys
+  fitting (DR-09).
 - Resets (`test_top_reset.py`): stale control messages and a stale RDMA read
   response arriving after a reset, with and without new traffic on the same
   slots (R2-05), reset in the middle of a reduction on both variants, reset
@@ -214,7 +229,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Area | Issue | Reason |
 | --- | --- | --- |
 | Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
-| Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
+| Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it (`wildcard_copies_queued_start_by_other`, `wildcard_copies_queued_start_by_copy_rank` in `test_top_closure.py`, marked xfail: copies leave for all three ranks and RCV_CANCEL follows to each rank but the starter) | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
 | Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
@@ -231,9 +246,8 @@ found by a test, a probe or by reading. None of them fails CI.
 | CI | `.ci/run` took 40 minutes on 8 cores against 30, and used 219 minutes of processor time, so a 2-core machine would need at least 110 minutes against the 100-minute aim and close to CI's 120-minute limit (not run on 2 cores). The long pole of `make test` is the verilation of the four-rank top, about 15 minutes per variant on a loaded machine, before its collectives can start; Verilator's hierarchical mode was tried for it and its top-level pass still ran past 8 minutes | Second attempt at the time target. The four-rank top elaborates the engine four times, and the benches drive and sample the ports from Python every cycle (the loader bench is Python-bound at about 2,000 to 5,000 cycles per second) |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
-| Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification gives no hash functions or key layout, so no stimulus at the ports must fill a set |
-| Verification | No top-level case yet for a receive handed back from a full ordered store while another schedule runs to completion (DR-10), or for a TRANSPORT error on SEND_INLINE or PUT. The receive error cases run on COE-A only | Not written yet |
-| Errors | An error that arrives for a schedule after its run has ended is dropped and tested, but one that arrives during the next run of the same schedule would be charged to that run | Errors carry the schedule, not the run; the specification does not say which run such an error belongs to |
+| Verification | INDEX_FULL is tested at the top level for the send envelope index and the receive started index only, not for the send peer and send matched indexes | Not written yet. The send peer index needs 17 peers whose numbers collide in one communicator, and the send matched index 17 sends matched at once to receive slots of one peer |
+| Errors | An error of run k that arrives while run k + 1 of the same schedule runs aborts run k + 1, against the specification (`earlier_run_errors_dropped` in `test_top_closure.py`, marked xfail: the failing FIN and FIN_ACK completions of run k abort run k + 1 with TRANSPORT) | Errors carry their schedule but not their run |
 | Host queue | CQ_TAIL advances over a completion write that failed and over responses that arrive after a fatal error; commands already in the fetch buffer are still taken after CONTROL.ENABLE is cleared | Found by reading; not tested |
 | Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
