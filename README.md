@@ -153,12 +153,12 @@ Through the top level (`dv/tests/top`, against the reference model in
 - Receive errors (`test_top_errors.py`): the DR-08 case, with pieces waiting
   for bulk credit over more than 64 chunks, SLVERR and DECERR on R and B of
   plain and reduce receives, and TRANSPORT completions, each aborting only its
-  own schedule while another runs on, on both variants; the first error kept past the run
-  timeout; an ABORT during reverse-order responses with an immediate rerun;
-  repeated aborts of a posted receive with prefetched operands; an abort and
-  rerun during another schedule's 4,096-successor walk; and transport errors
-  and timeouts that arrive after their schedule's run has ended, which are
-  dropped.
+  own schedule while another runs on, on both variants; the first error kept
+  past the run timeout; an ABORT during reverse-order responses with an
+  immediate rerun; repeated aborts of a posted receive with prefetched
+  operands; an abort and rerun during another schedule's 4,096-successor
+  walk; and transport errors and timeouts that arrive after their schedule's
+  run has ended, which are dropped.
 - Closure cases (`test_top_closure.py`): a fan-out of NOPs and copies whose
   releases append into the LOCAL queue while it is popped back to back, alone
   and beside a second schedule, with every copy run exactly once (T-02); an
