@@ -13,6 +13,22 @@ from mdo_defs import D, error_name, status_name
 from mdo_env import CLOCK_NS, DATA_BASE, SQ_BASE, start, top_test
 from mdo_image import Buffer, ScheduleImage, Vertex
 from mdo_ring import SQE_BYTES, abort, run
+from model.index import (
+    ENVELOPE_BITS,
+    MATCHED_BITS,
+    PEER_BITS,
+    SBOX,
+    SET_HASHES,
+    STARTED_BITS,
+    STASH,
+    WAYS,
+    HashIndex,
+    envelope_key,
+    matched_key,
+    peer_key,
+    set_numbers,
+    started_key,
+)
 from model.protocol import FIN, FIN_ACK, RCV_CANCEL, RCV_RDY, SND_RDY, UNMATCHED, FaultPlan, Message, SendOp, WorkRequest
 from errors_bench import LateControlErrors, exchange, stray_completion
 from protocol_bench import AREA_BYTES, BACKGROUND, PEER_INCARNATION, PEER_RECV_BASE, PEER_SEND_BASE, RECV_BASE, SEND_BASE, ProtocolBench, pattern
@@ -818,44 +834,23 @@ async def earlier_run_errors_dropped(dut):
 
 # DR-09: INDEX_FULL from keys that share both set numbers
 
-SBOX = (0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE, 0xF, 0x8, 0x4, 0x7, 0x1, 0x2)
-# (a, c, s) of the set numbers h0 and h1, before a and c are reduced modulo m
-SET_HASHES = ((5, 17, 3), (11, 29, 7))
 # Reference keys with their width, h0 and h1
-SET_REFERENCES = ((0x5000300001234, 54, 677, 535), (0x50002, 22, 754, 753), (0x2007, 28, 522, 374), (0x2007101, 40, 607, 816))
-WAYS = 4
-STASH = 8
-ENVELOPE_BITS = 54
-STARTED_BITS = 40
+SET_REFERENCES = (
+    (envelope_key(5, 3, 0x1234), ENVELOPE_BITS, 677, 535),
+    (peer_key(5, 2), PEER_BITS, 754, 753),
+    (matched_key(2, 7), MATCHED_BITS, 522, 374),
+    (started_key(2, 7, 0x101), STARTED_BITS, 607, 816),
+)
 INDEX_KEYS = Path(__file__).resolve().parents[1] / "cases" / "index_keys.json"
 
 
-def set_numbers(key, width):
-    """Set numbers (h0, h1) of a key of `width` bits in a hashed protocol index."""
-    m = -(-width // 4) * 4
-    mask = (1 << m) - 1
-    sets = []
-    for a, c, s in SET_HASHES:
-        a %= m
-        c %= m
-        x = key
-        for _ in range(2):
-            x = sum(SBOX[(x >> i) & 0xF] << i for i in range(0, m, 4))
-            x = x ^ ((x << a | x >> (m - a)) & mask) ^ ((x << c | x >> (m - c)) & mask)
-        h = 0
-        for j, i in enumerate(range(0, m, 10)):
-            chunk, r = (x >> i) & 0x3FF, (j * s) % 10
-            h ^= ((chunk << r) | (chunk >> (10 - r))) & 0x3FF
-        sets.append(h)
-    return tuple(sets)
-
-
-def envelope_key(comm, rank, tag):
-    return comm << 48 | rank << 32 | tag
-
-
-def started_key(peer, slot, gen):
-    return peer << 24 | slot << 12 | gen
+def predict(keys, width, held=()):
+    """Whether the index model takes every key of `keys` after those of `held`; return the outcome of the RUN."""
+    index = HashIndex(width)
+    for key in held:
+        index.insert(key)
+    fits = [index.insert(key) for key in keys]
+    return (D.ST_OK, 0) if all(fits) else (D.ST_ABORTED, D.ERR_INDEX_FULL)
 
 
 def colliding(env, keys, width, avoid=()):
@@ -942,9 +937,10 @@ def announce(bench, tag, slot, gen, addr, length, rank=1):
     bench.inject(message, rank)
 
 
-async def victim_index_full(bench, victim, what):
-    """Wait for the victim's RUN to complete ABORTED with INDEX_FULL."""
-    seen = await bench.wait_runs({victim: (D.ST_ABORTED, D.ERR_INDEX_FULL)}, limit=40_000)
+async def victim_index_full(bench, victim, want, what):
+    """Wait for the victim's RUN to complete as the index model predicts, ABORTED with INDEX_FULL."""
+    bench.env.soft(want == (D.ST_ABORTED, D.ERR_INDEX_FULL), f"{what}: the index model predicts {status_name(want[0])} {error_name(want[1])}, so the case was not built")
+    seen = await bench.wait_runs({victim: want}, limit=40_000)
     bench.log.info("%s: victim %s", what, outcome(seen[victim]))
     return seen[victim]
 
@@ -956,7 +952,9 @@ async def index_full_send(dut):
     await bench.start()
     env = bench.env
     tags = json.loads(INDEX_KEYS.read_text())["send_envelope"]["tags"][: 2 * WAYS + STASH + 1]
-    colliding(env, [envelope_key(0, 1, tag) for tag in tags], ENVELOPE_BITS, avoid=[envelope_key(0, 2, 21)])
+    keys = [envelope_key(0, 1, tag) for tag in tags]
+    other_keys = [envelope_key(0, 2, 21)]
+    colliding(env, keys, ENVELOPE_BITS, avoid=other_keys)
     other = OtherSchedule(bench)
     await other.load()
     length = 256
@@ -972,7 +970,7 @@ async def index_full_send(dut):
     victim = await bench.load(vertices, ops)
     other_cookie = await bench.start_run(other.handle)
     victim_cookie = await bench.start_run(victim)
-    await victim_index_full(bench, victim_cookie, "17 colliding sends")
+    await victim_index_full(bench, victim_cookie, predict(keys, ENVELOPE_BITS, other_keys), "17 colliding sends")
     bench.board.expected_sends = [op for op in bench.board.expected_sends if op.rank != 1]
     other.post_peer()
     await bench.wait_runs({other_cookie: (D.ST_OK, 0)}, limit=60_000)
@@ -988,7 +986,7 @@ async def index_full_send(dut):
     for index, tag in enumerate(tags[:-1]):
         bench.peer_recv(f"R{tag}", tag, length, offset=index * 0x400)
         bench.expect_peer_recv(index * 0x400, length, data)
-    await bench.wait_runs({cookie: (D.ST_OK, 0)}, limit=60_000)
+    await bench.wait_runs({cookie: predict(keys[:-1], ENVELOPE_BITS, other_keys)}, limit=60_000)
     await bench.settle(limit=60_000)
     aborts = await bench.counter(D.CNT_ABORTS)
     env.soft(aborts == 1, f"counter 3 is {aborts}, expected 1")
@@ -1005,7 +1003,8 @@ async def index_full_receive(dut):
     slots = [tuple(pair) for pair in json.loads(INDEX_KEYS.read_text())["receive_started"]["slots"][: 2 * WAYS + STASH + 1]]
     # Keep the other schedule's keys out of both sets
     avoid = [started_key(bench.members[2], slot, PEER_INCARNATION << 8 | count) for slot in range(4) for count in range(4)]
-    colliding(env, [started_key(peer, slot, gen) for slot, gen in slots], STARTED_BITS, avoid=avoid)
+    keys = [started_key(peer, slot, gen) for slot, gen in slots]
+    colliding(env, keys, STARTED_BITS, avoid=avoid)
     other = OtherSchedule(bench)
     await other.load()
     replies = FinAckReplies(bench, 1, slots)
@@ -1031,7 +1030,7 @@ async def index_full_receive(dut):
     # Start 17 receives beside the other schedule
     other_cookie = await bench.start_run(other.handle)
     victim_cookie, _ = await receive_all(100, len(slots), "17 colliding starts")
-    await victim_index_full(bench, victim_cookie, "17 colliding starts")
+    await victim_index_full(bench, victim_cookie, predict(keys, STARTED_BITS), "17 colliding starts")
     other.post_peer()
     await bench.wait_runs({other_cookie: (D.ST_OK, 0)}, limit=60_000)
     bench.check_data()
@@ -1039,7 +1038,7 @@ async def index_full_receive(dut):
     # Start 16 with the same keys and answer their FINs
     replies.armed = True
     cookie, sent = await receive_all(100, len(slots) - 1, "16 colliding starts")
-    await bench.wait_runs({cookie: (D.ST_OK, 0)}, limit=60_000)
+    await bench.wait_runs({cookie: predict(keys[:-1], STARTED_BITS)}, limit=60_000)
     replies.armed = False
     for index, data in enumerate(sent):
         bench.expect_engine_recv(index * 0x800, length, data)
