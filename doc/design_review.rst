@@ -141,7 +141,9 @@ with ``make model``.
        and 17 receives started by injected SND_RDYs, whose keys share
        both set numbers of the specified hashes, abort their own schedule
        with INDEX_FULL while another schedule runs to completion. 16 such
-       keys fit and their schedule completes. The send peer and send
+       keys fit and their schedule completes. The outcomes are predicted by
+       the index model, which ``dv/tests/model/test_index_model.py`` checks
+       against the specification's reference values. The send peer and send
        matched indexes are not driven full at the top level.
    * - DR-10
      - A post waiting for a sequence quarter or a store entry blocked the

@@ -173,7 +173,7 @@ Through the top level (`dv/tests/top`, against the reference model in
   during run k + 1, before and after WR_TIMEOUT; and INDEX_FULL of the send
   and receive engines from 17 keys that share both set numbers of the
   specified hashes (`dv/tests/cases/index_keys.json`), with 16 such keys
-  fitting (DR-09).
+  fitting, as the index model (`dv/model/index.py`) predicts (DR-09).
 - Resets (`test_top_reset.py`): stale control messages and a stale RDMA read
   response arriving after a reset, with and without new traffic on the same
   slots (R2-05), reset in the middle of a reduction on both variants, reset
