@@ -271,8 +271,9 @@ class LastPick:
         for _ in range(len(posted), 2):
             bench.peer_recv(f"R{self.received}", SWEEP_TAG, SEND_BYTES, offset=self.received * 0x800)
             self.received += 1
-        await bench.wait_for(lambda: not any(key[2] == RCV_RDY for key in bench.rank.engine.owed), "RCV_RDY of the peer receives sent")
-        await ClockCycles(self.dut.clk, 200)
+        if len(posted) < 2:
+            await bench.wait_for(lambda: not any(key[2] == RCV_RDY for key in bench.rank.engine.owed), "RCV_RDY of the peer receives sent")
+            await ClockCycles(self.dut.clk, 200)
         bench.board.expected_sends = [SendOp(0, 1, SWEEP_TAG, SEND_BYTES, SEND_BASE + SEND_SOURCE)] * 3
         return data
 
