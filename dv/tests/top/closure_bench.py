@@ -794,6 +794,7 @@ async def earlier_run_errors_dropped(dut):
         earlier = env.model.run_number(handle)
         await finish_run(bench, cookie, expect)
         late.armed = False
+        bench.check_data()
         await bench.wait_for(lambda: len(late.held) == 2, f"{what}: FIN and FIN_ACK of run k issued")
         env.soft(len(late.outstanding()) == 2, f"{what}: {len(late.outstanding())} held completions outstanding at the end of run k, expected 2")
         peer_offset += 0x2000
