@@ -79,6 +79,12 @@ module mdo_abort (
   localparam TICK_SHIFT_W = 5;
   localparam QUIET_W = 2;
 
+  // Idle samples of the busy vectors needed before an abort completes. A unit
+  // registers abt_aborting once before its loads and its busy output lags its
+  // work by at most one register, and busy is registered again here, so work
+  // picked in the first aborting cycle shows in the third sample.
+  localparam [QUIET_W-1:0] SETTLE_CYCLES = 2'd3;
+
   integer i;
   genvar gs;
 
@@ -156,12 +162,14 @@ module mdo_abort (
   // Per-schedule state
   // ---------------------------------------------------------------
 
-  wire [MDO_SCHED_COUNT-1:0] busy_any = rsv_busy | dsp_busy | snd_busy | rcv_busy | xp_busy | mov_busy;
   wire run_start = hq_run_valid & rsv_run_ready;
 
+  reg [MDO_SCHED_COUNT-1:0] abt_busy_q;
   reg [MDO_SCHED_COUNT-1:0] aborting_q;
   reg [MDO_SCHED_COUNT-1:0] running_q;
   reg [MDO_SCHED_COUNT-1:0] finish_ready;
+  reg [MDO_SCHED_COUNT-1:0] finish_ready_q;
+  reg [MDO_SCHED_COUNT-1:0] finish_pick;
   reg [MDO_ERR_W-1:0] error_q[0:MDO_SCHED_COUNT-1];
 
   reg done_valid_q;
@@ -171,8 +179,23 @@ module mdo_abort (
 
   wire [MDO_SCHED_COUNT-1:0] timed_out;
   wire [MDO_SCHED_COUNT-1:0] quiet;
-  wire finish_any = |finish_ready;
-  wire [MDO_SCHED_W-1:0] finish_sched = first_after(finish_ready, done_ptr_q);
+  wire finish_any = |finish_ready_q;
+  wire [MDO_SCHED_W-1:0] finish_sched = first_after(finish_ready_q, done_ptr_q);
+
+  // register the busy vectors at the input
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abt_busy_q <= {MDO_SCHED_COUNT{1'b0}};
+    end else begin
+      abt_busy_q <= rsv_busy | dsp_busy | snd_busy | rcv_busy | xp_busy | mov_busy;
+    end
+  end
+
+  // decode the schedule picked this cycle
+  always @(*) begin
+    finish_pick = {MDO_SCHED_COUNT{1'b0}};
+    finish_pick[finish_sched] = finish_any;
+  end
 
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_sched
@@ -212,7 +235,7 @@ module mdo_abort (
       end
 
       assign timed_out[gs] = timeout_on_q & running_q[gs] & !aborting_q[gs] & (ticks_q >= tick_limit_q);
-      assign quiet[gs] = (quiet_q != {QUIET_W{1'b0}});
+      assign quiet[gs] = (quiet_q >= SETTLE_CYCLES - 1'b1);
 
       // time the run in ticks
       always @(posedge clk or negedge rst_n) begin
@@ -225,11 +248,11 @@ module mdo_abort (
         end
       end
 
-      // count idle cycles while aborting
+      // count idle samples while aborting
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           quiet_q <= {QUIET_W{1'b0}};
-        end else if (!aborting_q[gs] | busy_any[gs]) begin
+        end else if (!aborting_q[gs] | abt_busy_q[gs]) begin
           quiet_q <= {QUIET_W{1'b0}};
         end else if (quiet_q != {QUIET_W{1'b1}}) begin
           quiet_q <= quiet_q + 1'b1;
@@ -250,7 +273,7 @@ module mdo_abort (
           if (running_q[gs] & !aborting_q[gs] & !finished & request) begin
             aborting_q[gs] <= 1'b1;
           end
-          if (finish_any & (finish_sched == self)) begin
+          if (finish_pick[gs]) begin
             aborting_q[gs] <= 1'b0;
             running_q[gs]  <= started;
           end
@@ -263,9 +286,9 @@ module mdo_abort (
         end
       end
 
-      // drained: aborting and idle for this cycle and the one before
+      // drained: idle for the whole settle time and not picked already
       always @(*) begin
-        finish_ready[gs] = aborting_q[gs] & quiet[gs] & !busy_any[gs];
+        finish_ready[gs] = aborting_q[gs] & quiet[gs] & !abt_busy_q[gs] & !finish_pick[gs];
       end
     end
   endgenerate
@@ -276,9 +299,11 @@ module mdo_abort (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      finish_ready_q <= {MDO_SCHED_COUNT{1'b0}};
       done_valid_q <= 1'b0;
-      done_ptr_q   <= {MDO_SCHED_W{1'b1}};
+      done_ptr_q <= {MDO_SCHED_W{1'b1}};
     end else begin
+      finish_ready_q <= finish_ready;
       done_valid_q <= finish_any;
       if (finish_any) begin
         done_ptr_q <= finish_sched;

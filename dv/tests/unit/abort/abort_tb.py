@@ -13,7 +13,11 @@ ENGINES = ("snd", "rcv", "xp", "mov")
 UNITS = ("rsv", "dsp", "snd", "rcv", "xp", "mov")
 RUN_TIMEOUT = D.ERR_RUN_TIMEOUT
 HOST_ABORT = D.ERR_HOST_ABORT
-DRAIN_BOUND = SCHEDS + 4
+# The unit needs three idle cycles of the busy bits, taken while aborting, and
+# posts the completion two cycles after the last of them.
+SETTLE_CYCLES = 3
+DONE_LATENCY = 3
+DRAIN_BOUND = SCHEDS + SETTLE_CYCLES + DONE_LATENCY
 
 
 class AbortModel:
@@ -69,6 +73,11 @@ class Env:
         self.check_timeout = False
         self.rises_seen = {}
         self.started_at = {}
+        # Units that pick work in the first aborting cycle, before their
+        # registered copy of the flag is set: schedule -> (unit, cycles busy).
+        self.late_pick = {}
+        self.late_busy = []
+        self.late_seen = []
 
     async def start(self):
         dut = self.dut
@@ -124,6 +133,11 @@ class Env:
                 if request is not None:
                     getattr(dut, f"{name}_abort_sched").value = request[0]
                     getattr(dut, f"{name}_abort_error").value = request[1]
+            for entry in list(self.late_busy):
+                name, sched, until = entry
+                if self.cycle >= until:
+                    self.set_busy(sched, [name], 0)
+                    self.late_busy.remove(entry)
             busy_all = 0
             for name in UNITS:
                 getattr(dut, f"{name}_busy").value = self.busy[name]
@@ -151,6 +165,12 @@ class Env:
                     self.errors.append(f"cycle {self.cycle}: schedule {sched} not aborting, model is")
                 if bit and sched not in self.rises:
                     self.rises[sched] = self.cycle
+                    if sched in self.late_pick:
+                        # its busy shows one register after the pick
+                        name, length = self.late_pick.pop(sched)
+                        self.set_busy(sched, [name], 1)
+                        self.late_busy.append((name, sched, self.cycle + 1 + length))
+                        self.late_seen.append((sched, self.cycle + 1 + length))
                 if not bit:
                     self.rises.pop(sched, None)
 
@@ -175,8 +195,9 @@ class Env:
             self.errors.append(f"cycle {self.cycle}: done for {sched}, which is not aborting")
         elif error != self.model.error[sched]:
             self.errors.append(f"cycle {self.cycle}: done for {sched} error {error:#x}, model {self.model.error[sched]:#x}")
-        if len(history) < 3 or (history[-2] >> sched) & 1 or (history[-3] >> sched) & 1:
-            self.errors.append(f"cycle {self.cycle}: done for {sched} without two quiet cycles")
+        window = history[-1 - DONE_LATENCY - SETTLE_CYCLES + 1:len(history) - DONE_LATENCY]
+        if len(window) < SETTLE_CYCLES or any((busy >> sched) & 1 for busy in window):
+            self.errors.append(f"cycle {self.cycle}: done for {sched} without {SETTLE_CYCLES} quiet cycles")
         self.model.finish(sched)
         self.dones.append((self.cycle, sched, error))
 
@@ -401,4 +422,54 @@ async def random_requests(dut):
     assert not any(env.model.aborting), "aborts left unfinished"
     assert env.model.started == env.model.done == len(env.dones)
     assert env.model.done > 20, "too few aborts to mean anything"
+    env.finish_check()
+
+
+@cocotb.test()
+async def abort_around_last_release(dut):
+    """An abort in each cycle around the run done of its schedule, a unit that picks in the first aborting cycle, and a rerun at once."""
+    env = Env(dut, 27)
+    await env.start()
+    sched = 17
+    outcomes = []
+    for offset in range(-4, 5):
+        await env.start_run(sched)
+        env.set_busy(sched, ["mov"], 1)
+        env.late_pick[sched] = ("dsp", 1 + (offset % 3))
+        await env.cycles(6)
+        dones_before = len(env.dones)
+        late_before = len(env.late_seen)
+        # the last vertex completes: its engine goes idle and the run ends
+        for step in range(-4, 5):
+            if step == 0:
+                env.set_busy(sched, ["mov"], 0)
+                env.run_done = sched
+            if step == offset:
+                env.engine["xp"] = (sched, 0x30 + offset + 4)
+            await env.cycles(1)
+        aborted = env.model.aborting[sched] or len(env.dones) > dones_before
+        if aborted:
+            for _ in range(DRAIN_BOUND + 10):
+                if len(env.dones) > dones_before:
+                    break
+                await env.cycles(1)
+            assert len(env.dones) > dones_before, f"offset {offset}: abort did not finish"
+            done_cycle = env.dones[-1][0]
+            assert len(env.late_seen) == late_before + 1, f"offset {offset}: no pick in the first aborting cycle"
+            late_end = env.late_seen[-1][1]
+            dut._log.info("offset %+d: late pick busy until cycle %d, done in cycle %d", offset, late_end - 1, done_cycle)
+            assert done_cycle >= late_end + SETTLE_CYCLES + DONE_LATENCY - 1, (
+                f"offset {offset}: done in cycle {done_cycle} with a late pick busy until cycle {late_end - 1}")
+        env.late_pick.pop(sched, None)
+        # rerun at once, and let it end normally
+        await env.start_run(sched)
+        await env.cycles(3)
+        assert env.model.running[sched] and not env.model.aborting[sched], f"offset {offset}: rerun not running"
+        env.run_done = sched
+        await env.cycles(DRAIN_BOUND)
+        assert not env.model.running[sched] and not env.model.aborting[sched], f"offset {offset}: rerun did not end"
+        outcomes.append((offset, "aborted" if aborted else "finished"))
+        dut._log.info("abort %+d cycles from the run done: %s", offset, outcomes[-1][1])
+    want = [(offset, "aborted" if offset < 0 else "finished") for offset in range(-4, 5)]
+    assert outcomes == want, f"outcomes {outcomes}"
     env.finish_check()
