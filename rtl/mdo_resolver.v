@@ -130,7 +130,6 @@ module mdo_resolver (
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   output wire [MDO_SCHED_COUNT-1:0] rsv_busy;
 
-  localparam OP_DEC = 2'd0;
   localparam OP_INC = 2'd1;
   localparam OP_SET = 2'd2;
   localparam OP_REWRITE = 2'd3;
@@ -175,6 +174,13 @@ module mdo_resolver (
   reg rsv_ldr_op_valid_q;
   reg [1:0] rsv_ldr_op_type_q;
   reg [MDO_VERTEX_W-1:0] rsv_ldr_op_vertex_q;
+  reg rsv_ldr_op_valid_q2;
+  reg [1:0] rsv_ldr_op_type_q2;
+  reg [MDO_VERTEX_W-1:0] rsv_ldr_op_vertex_q2;
+
+  // aborting flags, registered once before their loads
+  reg [MDO_SCHED_COUNT-1:0] rsv_aborting_q;
+  reg [MDO_SCHED_COUNT-1:0] rsv_busy_q;
 
   // dequeue stage
   reg rsv_valid_v;
@@ -217,13 +223,23 @@ module mdo_resolver (
     if (!rst_n) begin
       rsv_ldr_used_q <= 1'b0;
       rsv_ldr_op_valid_q <= 1'b0;
+      rsv_ldr_op_valid_q2 <= 1'b0;
+      rsv_aborting_q <= {MDO_SCHED_COUNT{1'b0}};
     end else begin
       rsv_ldr_used_q <= ldr_cycle;
       rsv_ldr_op_valid_q <= rsv_ldr_ready & (ldr_vtx_wr_valid | ldr_indeg_valid | ldr_cnt_wr_valid);
+      rsv_ldr_op_valid_q2 <= rsv_ldr_op_valid_q;
+      rsv_aborting_q <= abt_aborting;
     end
   end
 
-  // queue loader counter writes behind the edge stage
+  // Queue loader counter writes two cycles, into the slot of the edge that the
+  // walker held back for the loader cycle.
+  always @(posedge clk) begin
+    rsv_ldr_op_type_q2   <= rsv_ldr_op_type_q;
+    rsv_ldr_op_vertex_q2 <= rsv_ldr_op_vertex_q;
+  end
+
   always @(posedge clk) begin
     if (ldr_vtx_wr_valid) begin
       rsv_ldr_op_type_q   <= OP_SET;
@@ -405,7 +421,7 @@ module mdo_resolver (
 
   // drop stale and aborted completions, count the rest
   wire [MDO_EPOCH_W-1:0] epoch_v = sched_epoch_q[rsv_sched_v];
-  wire abort_v = abt_aborting[rsv_sched_v];
+  wire abort_v = rsv_aborting_q[rsv_sched_v];
   wire live_v = sched_running_q[rsv_sched_v] & (rsv_epoch_v == epoch_v);
   wire count_v = rsv_valid_v & ~rsv_root_v & ~abort_v & live_v;
   wire last_v = (sched_done_q[rsv_sched_v] == sched_last_q[rsv_sched_v]);
@@ -531,11 +547,13 @@ module mdo_resolver (
   mdo_resolver_count u_count (
       .clk(clk),
       .rst_n(rst_n),
-      .cnt_op_valid(walk_edge_valid | rsv_ldr_op_valid_q),
-      .cnt_op_type(walk_edge_valid ? OP_DEC : rsv_ldr_op_type_q),
-      .cnt_op_vertex(walk_edge_valid ? walk_edge_vertex : rsv_ldr_op_vertex_q),
-      .cnt_op_sched(walk_edge_sched),
-      .cnt_op_epoch(walk_edge_epoch),
+      .cnt_edge_valid(walk_edge_valid),
+      .cnt_edge_vertex(walk_edge_vertex),
+      .cnt_edge_sched(walk_edge_sched),
+      .cnt_edge_epoch(walk_edge_epoch),
+      .cnt_ldr_valid(rsv_ldr_op_valid_q2),
+      .cnt_ldr_type(rsv_ldr_op_type_q2),
+      .cnt_ldr_vertex(rsv_ldr_op_vertex_q2),
       .cnt_release_valid(rsv_release_valid),
       .cnt_release_sched(rsv_release_sched),
       .cnt_release_vertex(rsv_release_vertex),
@@ -551,14 +569,17 @@ module mdo_resolver (
       rsv_run_handle_q
   ) : {MDO_SCHED_COUNT{1'b0}});
 
-  assign rsv_busy = pend_busy | stage_busy | walk_busy | cnt_busy;
-
+  // register the busy vector once before the abort unit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rsv_busy_q <= {MDO_SCHED_COUNT{1'b0}};
       rsv_run_work_q <= 1'b0;
     end else begin
-      rsv_run_work_q <= |rsv_busy;
+      rsv_busy_q <= pend_busy | stage_busy | walk_busy | cnt_busy;
+      rsv_run_work_q <= |(pend_busy | stage_busy | walk_busy | cnt_busy);
     end
   end
+
+  assign rsv_busy = rsv_busy_q;
 
 endmodule

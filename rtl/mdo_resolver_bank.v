@@ -2,6 +2,7 @@
 
 module mdo_resolver_bank (
     clk,
+    rst_n,
     bank_rd_en,
     bank_rd_index,
     bank_rd_data,
@@ -17,6 +18,7 @@ module mdo_resolver_bank (
   localparam WORD_W = 2 * MDO_INDEG_W + MDO_EPOCH_W;
 
   input wire clk;
+  input wire rst_n;
   input wire bank_rd_en;
   input wire [INDEX_W-1:0] bank_rd_index;
   output wire [WORD_W-1:0] bank_rd_data;
@@ -27,7 +29,22 @@ module mdo_resolver_bank (
   // Live-value table, one bit per word naming the copy that holds it. Like
   // the RAM contents it needs no reset: every word is written before use.
   reg [BANK_DEPTH-1:0] bank_live_q;
-  reg bank_rd_copy_q;
+
+  // macro inputs, one set per copy
+  reg bank_en0_q;
+  reg bank_we0_q;
+  reg [INDEX_W-1:0] bank_addr0_q;
+  reg bank_en1_q;
+  reg bank_we1_q;
+  reg [INDEX_W-1:0] bank_addr1_q;
+  reg [WORD_W-1:0] bank_wdata_q;
+
+  // read copy through the access, data and update stages
+  reg bank_copy_r;
+  reg bank_copy_d;
+  reg bank_copy_c;
+  reg [WORD_W-1:0] bank_data0_c;
+  reg [WORD_W-1:0] bank_data1_c;
 
   wire [WORD_W-1:0] copy0_rdata;
   wire [WORD_W-1:0] copy1_rdata;
@@ -44,12 +61,39 @@ module mdo_resolver_bank (
     if (bank_wr_en) begin
       bank_live_q[bank_wr_index] <= ~wr_both & ~rd_copy;
     end
-    if (bank_rd_en) begin
-      bank_rd_copy_q <= rd_copy;
+  end
+
+  // register the macro inputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_en0_q <= 1'b0;
+      bank_we0_q <= 1'b0;
+      bank_en1_q <= 1'b0;
+      bank_we1_q <= 1'b0;
+    end else begin
+      bank_en0_q <= rd_copy0 | wr_copy0;
+      bank_we0_q <= wr_copy0;
+      bank_en1_q <= rd_copy1 | wr_copy1;
+      bank_we1_q <= wr_copy1;
     end
   end
 
-  assign bank_rd_data = bank_rd_copy_q ? copy1_rdata : copy0_rdata;
+  always @(posedge clk) begin
+    bank_addr0_q <= wr_copy0 ? bank_wr_index : bank_rd_index;
+    bank_addr1_q <= wr_copy1 ? bank_wr_index : bank_rd_index;
+    bank_wdata_q <= bank_wr_data;
+    bank_copy_r  <= rd_copy;
+  end
+
+  // register the read data of both copies before the copy select
+  always @(posedge clk) begin
+    bank_copy_d  <= bank_copy_r;
+    bank_copy_c  <= bank_copy_d;
+    bank_data0_c <= copy0_rdata;
+    bank_data1_c <= copy1_rdata;
+  end
+
+  assign bank_rd_data = bank_copy_c ? bank_data1_c : bank_data0_c;
 
   // copy 0
   mdo_ram_sp #(
@@ -58,10 +102,10 @@ module mdo_resolver_bank (
       .ADDR_W(INDEX_W)
   ) u_copy0 (
       .clk(clk),
-      .ram_en(rd_copy0 | wr_copy0),
-      .ram_we(wr_copy0),
-      .ram_addr(wr_copy0 ? bank_wr_index : bank_rd_index),
-      .ram_wdata(bank_wr_data),
+      .ram_en(bank_en0_q),
+      .ram_we(bank_we0_q),
+      .ram_addr(bank_addr0_q),
+      .ram_wdata(bank_wdata_q),
       .ram_rdata(copy0_rdata)
   );
 
@@ -72,10 +116,10 @@ module mdo_resolver_bank (
       .ADDR_W(INDEX_W)
   ) u_copy1 (
       .clk(clk),
-      .ram_en(rd_copy1 | wr_copy1),
-      .ram_we(wr_copy1),
-      .ram_addr(wr_copy1 ? bank_wr_index : bank_rd_index),
-      .ram_wdata(bank_wr_data),
+      .ram_en(bank_en1_q),
+      .ram_we(bank_we1_q),
+      .ram_addr(bank_addr1_q),
+      .ram_wdata(bank_wdata_q),
       .ram_rdata(copy1_rdata)
   );
 

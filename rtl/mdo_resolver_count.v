@@ -3,11 +3,13 @@
 module mdo_resolver_count (
     clk,
     rst_n,
-    cnt_op_valid,
-    cnt_op_type,
-    cnt_op_vertex,
-    cnt_op_sched,
-    cnt_op_epoch,
+    cnt_edge_valid,
+    cnt_edge_vertex,
+    cnt_edge_sched,
+    cnt_edge_epoch,
+    cnt_ldr_valid,
+    cnt_ldr_type,
+    cnt_ldr_vertex,
     cnt_release_valid,
     cnt_release_sched,
     cnt_release_vertex,
@@ -31,11 +33,13 @@ module mdo_resolver_count (
 
   input wire clk;
   input wire rst_n;
-  input wire cnt_op_valid;
-  input wire [1:0] cnt_op_type;
-  input wire [MDO_VERTEX_W-1:0] cnt_op_vertex;
-  input wire [MDO_SCHED_W-1:0] cnt_op_sched;
-  input wire [MDO_EPOCH_W-1:0] cnt_op_epoch;
+  input wire cnt_edge_valid;
+  input wire [MDO_VERTEX_W-1:0] cnt_edge_vertex;
+  input wire [MDO_SCHED_W-1:0] cnt_edge_sched;
+  input wire [MDO_EPOCH_W-1:0] cnt_edge_epoch;
+  input wire cnt_ldr_valid;
+  input wire [1:0] cnt_ldr_type;
+  input wire [MDO_VERTEX_W-1:0] cnt_ldr_vertex;
   output reg cnt_release_valid;
   output reg [MDO_SCHED_W-1:0] cnt_release_sched;
   output reg [MDO_VERTEX_W-1:0] cnt_release_vertex;
@@ -50,19 +54,29 @@ module mdo_resolver_count (
     end
   endfunction
 
-  // read stage
+  // Edge RAM read data is registered here before any use, beside the loader
+  // operations, which never arrive in the same cycle as an edge.
   reg cnt_valid_a;
-  reg [1:0] cnt_type_a;
-  reg [MDO_VERTEX_W-1:0] cnt_vertex_a;
+  reg cnt_ldr_a;
+  reg [1:0] cnt_ldr_type_a;
+  reg [MDO_VERTEX_W-1:0] cnt_edge_vertex_a;
+  reg [MDO_VERTEX_W-1:0] cnt_ldr_vertex_a;
   reg [MDO_SCHED_W-1:0] cnt_sched_a;
   reg [MDO_EPOCH_W-1:0] cnt_epoch_a;
 
-  // data stage
-  reg cnt_valid_b;
-  reg [1:0] cnt_type_b;
-  reg [MDO_VERTEX_W-1:0] cnt_vertex_b;
-  reg [MDO_SCHED_W-1:0] cnt_sched_b;
-  reg [MDO_EPOCH_W-1:0] cnt_epoch_b;
+  // bank access stage
+  reg cnt_valid_r;
+  reg [1:0] cnt_type_r;
+  reg [MDO_VERTEX_W-1:0] cnt_vertex_r;
+  reg [MDO_SCHED_W-1:0] cnt_sched_r;
+  reg [MDO_EPOCH_W-1:0] cnt_epoch_r;
+
+  // bank data stage
+  reg cnt_valid_d;
+  reg [1:0] cnt_type_d;
+  reg [MDO_VERTEX_W-1:0] cnt_vertex_d;
+  reg [MDO_SCHED_W-1:0] cnt_sched_d;
+  reg [MDO_EPOCH_W-1:0] cnt_epoch_d;
 
   // update stage
   reg cnt_valid_c;
@@ -70,62 +84,85 @@ module mdo_resolver_count (
   reg [MDO_VERTEX_W-1:0] cnt_vertex_c;
   reg [MDO_SCHED_W-1:0] cnt_sched_c;
   reg [MDO_EPOCH_W-1:0] cnt_epoch_c;
-  reg [WORD_W-1:0] cnt_word_c;
-  reg cnt_fwd_near_c;
-  reg cnt_fwd_far_c;
+  reg [MDO_COUNTER_BANK_W-1:0] cnt_bank_c;
+  reg cnt_fwd1_c;
+  reg cnt_fwd2_c;
+  reg cnt_fwd3_c;
 
-  // words written in the last two cycles
-  reg cnt_near_valid_q;
-  reg [MDO_VERTEX_W-1:0] cnt_near_vertex_q;
-  reg [WORD_W-1:0] cnt_near_word_q;
-  reg [WORD_W-1:0] cnt_far_word_q;
+  // updates of the last three cycles, whose writes the bank read missed
+  reg cnt_valid_u1;
+  reg cnt_valid_u2;
+  reg [MDO_VERTEX_W-1:0] cnt_vertex_u1;
+  reg [MDO_VERTEX_W-1:0] cnt_vertex_u2;
+  reg [WORD_W-1:0] cnt_word_u1;
+  reg [WORD_W-1:0] cnt_word_u2;
+  reg [WORD_W-1:0] cnt_word_u3;
 
   wire [WORD_W-1:0] bank_rd_data[0:MDO_COUNTER_BANKS-1];
   wire [WORD_W-1:0] cnt_new_word_c;
+
+  wire [1:0] cnt_type_a = cnt_ldr_a ? cnt_ldr_type_a : OP_DEC;
+  wire [MDO_VERTEX_W-1:0] cnt_vertex_a = cnt_ldr_a ? cnt_ldr_vertex_a : cnt_edge_vertex_a;
 
   // advance the pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_valid_a <= 1'b0;
-      cnt_valid_b <= 1'b0;
+      cnt_ldr_a <= 1'b0;
+      cnt_valid_r <= 1'b0;
+      cnt_valid_d <= 1'b0;
       cnt_valid_c <= 1'b0;
-      cnt_near_valid_q <= 1'b0;
+      cnt_valid_u1 <= 1'b0;
+      cnt_valid_u2 <= 1'b0;
     end else begin
-      cnt_valid_a <= cnt_op_valid;
-      cnt_valid_b <= cnt_valid_a;
-      cnt_valid_c <= cnt_valid_b;
-      cnt_near_valid_q <= cnt_valid_c;
+      cnt_valid_a <= cnt_edge_valid | cnt_ldr_valid;
+      cnt_ldr_a <= cnt_ldr_valid;
+      cnt_valid_r <= cnt_valid_a;
+      cnt_valid_d <= cnt_valid_r;
+      cnt_valid_c <= cnt_valid_d;
+      cnt_valid_u1 <= cnt_valid_c;
+      cnt_valid_u2 <= cnt_valid_u1;
     end
   end
 
   always @(posedge clk) begin
-    cnt_type_a <= cnt_op_type;
-    cnt_vertex_a <= cnt_op_vertex;
-    cnt_sched_a <= cnt_op_sched;
-    cnt_epoch_a <= cnt_op_epoch;
+    cnt_ldr_type_a <= cnt_ldr_type;
+    cnt_edge_vertex_a <= cnt_edge_vertex;
+    cnt_ldr_vertex_a <= cnt_ldr_vertex;
+    cnt_sched_a <= cnt_edge_sched;
+    cnt_epoch_a <= cnt_edge_epoch;
 
-    cnt_type_b <= cnt_type_a;
-    cnt_vertex_b <= cnt_vertex_a;
-    cnt_sched_b <= cnt_sched_a;
-    cnt_epoch_b <= cnt_epoch_a;
+    cnt_type_r <= cnt_type_a;
+    cnt_vertex_r <= cnt_vertex_a;
+    cnt_sched_r <= cnt_sched_a;
+    cnt_epoch_r <= cnt_epoch_a;
 
-    // Compare against the two older updates whose writes the bank read missed.
-    cnt_type_c <= cnt_type_b;
-    cnt_vertex_c <= cnt_vertex_b;
-    cnt_sched_c <= cnt_sched_b;
-    cnt_epoch_c <= cnt_epoch_b;
-    cnt_word_c <= bank_rd_data[cnt_vertex_b[MDO_COUNTER_BANK_W-1:0]];
-    cnt_fwd_near_c <= cnt_valid_c & (cnt_vertex_c == cnt_vertex_b);
-    cnt_fwd_far_c <= cnt_near_valid_q & (cnt_near_vertex_q == cnt_vertex_b);
+    cnt_type_d <= cnt_type_r;
+    cnt_vertex_d <= cnt_vertex_r;
+    cnt_sched_d <= cnt_sched_r;
+    cnt_epoch_d <= cnt_epoch_r;
 
-    cnt_near_vertex_q <= cnt_vertex_c;
-    cnt_near_word_q <= cnt_new_word_c;
-    cnt_far_word_q <= cnt_near_word_q;
+    // Compare against the three older updates whose writes the bank read missed.
+    cnt_type_c <= cnt_type_d;
+    cnt_vertex_c <= cnt_vertex_d;
+    cnt_sched_c <= cnt_sched_d;
+    cnt_epoch_c <= cnt_epoch_d;
+    cnt_bank_c <= cnt_vertex_d[MDO_COUNTER_BANK_W-1:0];
+    cnt_fwd1_c <= cnt_valid_c & (cnt_vertex_c == cnt_vertex_d);
+    cnt_fwd2_c <= cnt_valid_u1 & (cnt_vertex_u1 == cnt_vertex_d);
+    cnt_fwd3_c <= cnt_valid_u2 & (cnt_vertex_u2 == cnt_vertex_d);
+
+    cnt_vertex_u1 <= cnt_vertex_c;
+    cnt_vertex_u2 <= cnt_vertex_u1;
+    cnt_word_u1 <= cnt_new_word_c;
+    cnt_word_u2 <= cnt_word_u1;
+    cnt_word_u3 <= cnt_word_u2;
   end
 
   // select the newest word
-  wire [WORD_W-1:0] cnt_base_c = cnt_fwd_near_c ? cnt_near_word_q :
-                                 cnt_fwd_far_c ? cnt_far_word_q : cnt_word_c;
+  wire [WORD_W-1:0] cnt_base_c = cnt_fwd1_c ? cnt_word_u1 :
+                                 cnt_fwd2_c ? cnt_word_u2 :
+                                 cnt_fwd3_c ? cnt_word_u3 : bank_rd_data[cnt_bank_c];
   wire [MDO_INDEG_W-1:0] cnt_indeg_c = cnt_base_c[INDEG_LSB+:MDO_INDEG_W];
   wire [MDO_INDEG_W-1:0] cnt_live_c = cnt_base_c[LIVE_LSB+:MDO_INDEG_W];
   wire [MDO_EPOCH_W-1:0] cnt_word_epoch_c = cnt_base_c[EPOCH_LSB+:MDO_EPOCH_W];
@@ -155,6 +192,7 @@ module mdo_resolver_count (
       localparam [MDO_COUNTER_BANK_W-1:0] BANK_ID = bank;
       mdo_resolver_bank u_bank (
           .clk(clk),
+          .rst_n(rst_n),
           .bank_rd_en(cnt_valid_a & (cnt_vertex_a[MDO_COUNTER_BANK_W-1:0] == BANK_ID)),
           .bank_rd_index(cnt_vertex_a[MDO_VERTEX_W-1:MDO_COUNTER_BANK_W]),
           .bank_rd_data(bank_rd_data[bank]),
@@ -183,10 +221,12 @@ module mdo_resolver_count (
   end
 
   // schedules with updates in flight
-  assign cnt_busy = ((cnt_valid_a & (cnt_type_a == OP_DEC)) ? sched_bit(
+  assign cnt_busy = ((cnt_valid_a & ~cnt_ldr_a) ? sched_bit(
       cnt_sched_a
-  ) : {MDO_SCHED_COUNT{1'b0}}) | ((cnt_valid_b & (cnt_type_b == OP_DEC)) ? sched_bit(
-      cnt_sched_b
+  ) : {MDO_SCHED_COUNT{1'b0}}) | ((cnt_valid_r & (cnt_type_r == OP_DEC)) ? sched_bit(
+      cnt_sched_r
+  ) : {MDO_SCHED_COUNT{1'b0}}) | ((cnt_valid_d & (cnt_type_d == OP_DEC)) ? sched_bit(
+      cnt_sched_d
   ) : {MDO_SCHED_COUNT{1'b0}}) | ((cnt_valid_c & (cnt_type_c == OP_DEC)) ? sched_bit(
       cnt_sched_c
   ) : {MDO_SCHED_COUNT{1'b0}});

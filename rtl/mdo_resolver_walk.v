@@ -69,6 +69,18 @@ module mdo_resolver_walk (
   reg [FIFO_ADDR_W-1:0] walk_fifo_wr_q;
   reg [FIFO_ADDR_W:0] walk_fifo_count_q;
 
+  // aborting flags, registered once at the walker
+  reg [MDO_SCHED_COUNT-1:0] walk_aborting_q;
+
+  // edge RAM inputs and read stage
+  reg walk_ram_en_q;
+  reg walk_ram_we_q;
+  reg [MDO_EDGE_W-1:0] walk_ram_addr_q;
+  reg [MDO_VERTEX_W-1:0] walk_ram_wdata_q;
+  reg walk_read_s1;
+  reg [MDO_SCHED_W-1:0] walk_sched_s1;
+  reg [MDO_EPOCH_W-1:0] walk_epoch_s1;
+
   // walker state
   reg walk_active_q;
   reg [MDO_EDGE_W-1:0] walk_addr_q;
@@ -76,7 +88,7 @@ module mdo_resolver_walk (
   reg [MDO_SCHED_W-1:0] walk_sched_q;
   reg [MDO_EPOCH_W-1:0] walk_epoch_q;
   reg walk_new_block_q;
-  reg walk_wait_q;
+  reg walk_cross_q;
 
   // next block of the current block
   reg walk_link_rd_q;
@@ -88,21 +100,45 @@ module mdo_resolver_walk (
   wire [SPAN_W-1:0] next_span = fifo_any ? walk_fifo_q[walk_fifo_rd_q] : in_span;
   wire next_valid = fifo_any | walk_span_valid;
 
-  // issue one edge per cycle
-  wire abort_now = walk_active_q & abt_aborting[walk_sched_q];
-  wire issue = walk_go & walk_active_q & ~walk_wait_q & ~abort_now;
-  wire last_edge = (walk_left_q == {{(MDO_ECOUNT_W - 1) {1'b0}}, 1'b1});
-  wire block_end = (walk_addr_q[MDO_EBLOCK_SHIFT-1:0] == {MDO_EBLOCK_SHIFT{1'b1}});
-  wire link_rd = issue & walk_new_block_q & ~last_edge;
-  wire [MDO_BLOCK_W-1:0] link_now = walk_link_rd_q ? link_rdata : walk_link_q;
-
-  // load the next span as the current one ends
-  wire load_slot = walk_go & (~walk_active_q | abort_now | (issue & last_edge));
-  wire load = load_slot & next_valid;
+  // Load a span once the current one has issued its last edge, and issue its
+  // first edge in the same cycle. Incoming spans were checked against the
+  // aborting flags already, so only a queued one is checked here.
+  wire abort_now = walk_active_q & walk_aborting_q[walk_sched_q];
+  wire load = (~walk_active_q | abort_now) & next_valid;
   wire pop = load & fifo_any;
   wire push = walk_span_valid & ~(load & ~fifo_any);
+  wire load_abort = pop & walk_aborting_q[next_span[SCHED_LSB+:MDO_SCHED_W]];
+
+  // A span that enters its block at the last edge crosses to the next block
+  // before its link is in flops, so the address is taken from the link read.
+  wire [MDO_BLOCK_W-1:0] link_now = walk_link_rd_q ? link_rdata : walk_link_q;
+  wire cur_cross = ~load & walk_cross_q;
+  wire [MDO_EDGE_W-1:0] link_addr = {link_now, {MDO_EBLOCK_SHIFT{1'b0}}};
+
+  // the edge about to issue, from a loaded span or the state
+  wire cur_active = load | (walk_active_q & ~abort_now);
+  wire cur_new_block = load | walk_new_block_q;
+  wire [MDO_EDGE_W-1:0] cur_addr = load ? next_span[START_LSB+:MDO_EDGE_W] :
+                                   cur_cross ? link_addr : walk_addr_q;
+  wire [MDO_ECOUNT_W-1:0] cur_left = load ? next_span[COUNT_LSB+:MDO_ECOUNT_W] : walk_left_q;
+  wire [MDO_SCHED_W-1:0] cur_sched = load ? next_span[SCHED_LSB+:MDO_SCHED_W] : walk_sched_q;
+  wire [MDO_EPOCH_W-1:0] cur_epoch = load ? next_span[EPOCH_LSB+:MDO_EPOCH_W] : walk_epoch_q;
+
+  // issue one edge per cycle into the edge RAM registers
+  wire issue = walk_go & cur_active & ~load_abort;
+  wire last_edge = (cur_left == {{(MDO_ECOUNT_W - 1) {1'b0}}, 1'b1});
+  wire block_end = (cur_addr[MDO_EBLOCK_SHIFT-1:0] == {MDO_EBLOCK_SHIFT{1'b1}});
+  wire link_rd = issue & cur_new_block & ~last_edge;
 
   assign walk_fifo_count = walk_fifo_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_aborting_q <= {MDO_SCHED_COUNT{1'b0}};
+    end else begin
+      walk_aborting_q <= abt_aborting;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,43 +170,36 @@ module mdo_resolver_walk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active_q <= 1'b0;
-      walk_wait_q <= 1'b0;
+      walk_cross_q <= 1'b0;
       walk_new_block_q <= 1'b0;
-    end else if (load) begin
-      walk_active_q <= 1'b1;
-      walk_wait_q <= 1'b0;
-      walk_new_block_q <= 1'b1;
-    end else if (walk_go & walk_active_q) begin
-      if (abort_now | (issue & last_edge)) begin
-        walk_active_q <= 1'b0;
-      end else if (walk_wait_q) begin
-        walk_wait_q <= 1'b0;
+    end else begin
+      if (load) begin
+        walk_active_q <= ~load_abort;
+        walk_cross_q <= 1'b0;
         walk_new_block_q <= 1'b1;
-      end else if (issue) begin
-        // A span entering its block at the last edge waits one cycle for the link.
-        walk_wait_q <= block_end & walk_new_block_q;
-        walk_new_block_q <= block_end & ~walk_new_block_q;
+      end else if (abort_now) begin
+        walk_active_q <= 1'b0;
+      end
+      if (issue) begin
+        if (last_edge) begin
+          walk_active_q <= 1'b0;
+        end
+        walk_cross_q <= block_end & cur_new_block;
+        walk_new_block_q <= block_end;
       end
     end
   end
 
   always @(posedge clk) begin
     if (load) begin
-      walk_addr_q  <= next_span[START_LSB+:MDO_EDGE_W];
-      walk_left_q  <= next_span[COUNT_LSB+:MDO_ECOUNT_W];
-      walk_sched_q <= next_span[SCHED_LSB+:MDO_SCHED_W];
-      walk_epoch_q <= next_span[EPOCH_LSB+:MDO_EPOCH_W];
-    end else if (walk_go & walk_active_q & ~abort_now) begin
-      if (walk_wait_q) begin
-        walk_addr_q <= {link_now, {MDO_EBLOCK_SHIFT{1'b0}}};
-      end else if (issue) begin
-        walk_left_q <= walk_left_q - 1'b1;
-        if (!block_end) begin
-          walk_addr_q <= walk_addr_q + 1'b1;
-        end else if (!walk_new_block_q) begin
-          walk_addr_q <= {link_now, {MDO_EBLOCK_SHIFT{1'b0}}};
-        end
-      end
+      walk_addr_q  <= cur_addr;
+      walk_left_q  <= cur_left;
+      walk_sched_q <= cur_sched;
+      walk_epoch_q <= cur_epoch;
+    end
+    if (issue) begin
+      walk_left_q <= cur_left - 1'b1;
+      walk_addr_q <= block_end ? link_addr : cur_addr + 1'b1;
     end
   end
 
@@ -189,31 +218,41 @@ module mdo_resolver_walk (
     end
   end
 
-  // edge stage
+  // register the edge RAM inputs; loader writes take cycles the walker is held
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      walk_ram_en_q <= 1'b0;
+      walk_ram_we_q <= 1'b0;
+      walk_read_s1 <= 1'b0;
       walk_edge_valid <= 1'b0;
     end else begin
-      walk_edge_valid <= issue;
+      walk_ram_en_q <= issue | walk_edge_wr_en;
+      walk_ram_we_q <= walk_edge_wr_en;
+      walk_read_s1 <= issue;
+      walk_edge_valid <= walk_read_s1;
     end
   end
 
   always @(posedge clk) begin
-    walk_edge_sched <= walk_sched_q;
-    walk_edge_epoch <= walk_epoch_q;
+    walk_ram_addr_q <= walk_edge_wr_en ? walk_edge_wr_addr : cur_addr;
+    walk_ram_wdata_q <= walk_edge_wr_vertex;
+    walk_sched_s1 <= cur_sched;
+    walk_epoch_s1 <= cur_epoch;
+    walk_edge_sched <= walk_sched_s1;
+    walk_edge_epoch <= walk_epoch_s1;
   end
 
-  // edge RAM, written only in cycles the walker is held
+  // edge RAM
   mdo_ram_sp #(
       .WIDTH (MDO_VERTEX_W),
       .DEPTH (MDO_EDGE_PHYS),
       .ADDR_W(MDO_EDGE_W)
   ) u_edge_ram (
       .clk(clk),
-      .ram_en(issue | walk_edge_wr_en),
-      .ram_we(walk_edge_wr_en),
-      .ram_addr(walk_edge_wr_en ? walk_edge_wr_addr : walk_addr_q),
-      .ram_wdata(walk_edge_wr_vertex),
+      .ram_en(walk_ram_en_q),
+      .ram_we(walk_ram_we_q),
+      .ram_addr(walk_ram_addr_q),
+      .ram_wdata(walk_ram_wdata_q),
       .ram_rdata(walk_edge_vertex)
   );
 
@@ -226,7 +265,7 @@ module mdo_resolver_walk (
       .clk(clk),
       .ram_en(link_rd | walk_link_wr_en),
       .ram_we(walk_link_wr_en),
-      .ram_addr(walk_link_wr_en ? walk_link_wr_block : walk_addr_q[MDO_EDGE_W-1:MDO_EBLOCK_SHIFT]),
+      .ram_addr(walk_link_wr_en ? walk_link_wr_block : cur_addr[MDO_EDGE_W-1:MDO_EBLOCK_SHIFT]),
       .ram_wdata(walk_link_wr_next),
       .ram_rdata(link_rdata)
   );
@@ -247,6 +286,8 @@ module mdo_resolver_walk (
 
   assign walk_busy = fifo_busy | (walk_active_q ? sched_bit(
       walk_sched_q
+  ) : {MDO_SCHED_COUNT{1'b0}}) | (walk_read_s1 ? sched_bit(
+      walk_sched_s1
   ) : {MDO_SCHED_COUNT{1'b0}}) | (walk_edge_valid ? sched_bit(
       walk_edge_sched
   ) : {MDO_SCHED_COUNT{1'b0}});

@@ -31,7 +31,7 @@ module resolver_checker (
     input logic [63:0] sched_running_q,
     input logic [63:0] rsv_busy,
     input logic walk_edge_valid,
-    input logic rsv_ldr_op_valid_q,
+    input logic rsv_ldr_op_valid_q2,
     input logic rsv_valid_v,
     input logic rsv_root_v,
     input logic count_v,
@@ -117,7 +117,7 @@ module resolver_checker (
 
   // a taken completion keeps its schedule busy
   a_busy_after_take :
-  assert property (@(posedge clk) disable iff (!rst_n) port_take |=> rsv_busy[$past(port_sched)]);
+  assert property (@(posedge clk) disable iff (!rst_n) port_take |=> ##1 rsv_busy[$past(port_sched, 2)]);
 
   // run done only for a running schedule, which then stops
   a_done_running :
@@ -132,7 +132,7 @@ module resolver_checker (
 
   // loader counter writes and walker edges never meet
   a_op_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_edge_valid && rsv_ldr_op_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_edge_valid && rsv_ldr_op_valid_q2));
 
   // span queue bounds
   a_span_fifo_bound :
@@ -192,9 +192,9 @@ module resolver_walk_checker (
     input logic walk_link_wr_en,
     input logic link_rd,
     input logic walk_link_rd_q,
-    input logic walk_wait_q,
     input logic walk_active_q,
-    input logic walk_new_block_q,
+    input logic cur_cross,
+    input logic cur_new_block,
     input logic block_end,
     input logic last_edge,
     input logic [16:0] walk_left_q
@@ -215,10 +215,10 @@ module resolver_walk_checker (
 
   a_cross_has_link :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue && block_end && !walk_new_block_q && !last_edge |-> walk_link_rd_q || link_held_q);
-  a_wait_has_link :
+      issue && block_end && !cur_new_block && !last_edge |-> walk_link_rd_q || link_held_q);
+  a_cross_has_link_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_go && walk_active_q && walk_wait_q |-> walk_link_rd_q || link_held_q);
+      walk_active_q && cur_cross |-> walk_link_rd_q || link_held_q);
 
   // loader writes only in held cycles
   a_edge_ram_exclusive :
@@ -328,7 +328,7 @@ bind mdo_resolver resolver_checker u_resolver_checker (
     .sched_running_q(sched_running_q),
     .rsv_busy(rsv_busy),
     .walk_edge_valid(walk_edge_valid),
-    .rsv_ldr_op_valid_q(rsv_ldr_op_valid_q),
+    .rsv_ldr_op_valid_q2(rsv_ldr_op_valid_q2),
     .rsv_valid_v(rsv_valid_v),
     .rsv_root_v(rsv_root_v),
     .count_v(count_v),
@@ -362,9 +362,9 @@ bind mdo_resolver_walk resolver_walk_checker u_resolver_walk_checker (
     .walk_link_wr_en(walk_link_wr_en),
     .link_rd(link_rd),
     .walk_link_rd_q(walk_link_rd_q),
-    .walk_wait_q(walk_wait_q),
     .walk_active_q(walk_active_q),
-    .walk_new_block_q(walk_new_block_q),
+    .cur_cross(cur_cross),
+    .cur_new_block(cur_new_block),
     .block_end(block_end),
     .last_edge(last_edge),
     .walk_left_q(walk_left_q)
