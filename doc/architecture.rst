@@ -144,6 +144,40 @@ write per cycle, so no successor pattern halves the rate. Up to 8 completions
 are in flight in the pipeline. An update that meets an older in-flight update
 of the same counter takes the forwarded value.
 
+The edge RAM and the counter banks follow the array rule of the timing
+section, so an edge passes through the stages below. The walker puts a span's
+first edge into the edge RAM's input flops in the cycle in which it loads the
+span, and a span that enters its block at the last edge takes the next
+block's address straight from the link read, so neither case costs a cycle.
+A bank write leaves from flops one cycle after its update, so an update
+forwards from the three updates ahead of it. The last successor of a vertex
+with n successors is released n + 8 cycles after its completion is accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Work
+   * - Arrival
+     - The completion is registered and dequeued, or bypasses an empty
+       queue, and the vertex table is read.
+   * - Span
+     - Stale and aborted completions are dropped and the span is counted.
+       The walker loads the span and registers the first edge address.
+   * - Edge read
+     - The edge RAM is read from its input flops.
+   * - A
+     - The successor is registered. The live-value table picks the copy,
+       and the bank inputs are registered.
+   * - R
+     - The bank is read from its input flops.
+   * - D
+     - Both copies' read data are registered.
+   * - C
+     - The copy, bank and forwarded word are selected, the counter is
+       decremented, and the write and the release are registered.
+
 Completions from every engine join one queue linked through a completion link
 RAM with one entry per vertex. It takes an enqueue and a dequeue per cycle and
 can never fill, because a vertex completes at most once per run. Each queued
@@ -1059,10 +1093,10 @@ schedule to the abort unit. The abort unit raises the schedule's bit of
 
 Each unit drives a ``busy`` bit per schedule while it holds anything of that
 schedule, including queued completions and handed-out descriptors. The abort
-completes in the cycle in which all ``busy`` bits of the schedule are low.
-The abort unit then reports the error, and the schedule's outstanding-transfer
-count is cleared. The handle stays loaded and can be rerun. An UNLOAD waits
-for the same condition.
+completes once all ``busy`` bits of the schedule have been low for the settle
+time given in the timing section. The abort unit then reports the error, and
+the schedule's outstanding-transfer count is cleared. The handle stays loaded
+and can be rerun. An UNLOAD waits for the same condition.
 
 Ring traffic belongs to no schedule. An error on it stops the ring fetch and
 the completion writes and raises the fatal status. Completion entries produced
@@ -1100,9 +1134,10 @@ Signals are named after the unit that drives them (``hq``, ``ldr``, ``rsv``,
 ``dsp``, ``mat``, ``snd``, ``rcv``, ``xp``, ``mov``, ``red``, ``abt``,
 ``csr``). ``engine_ready`` is the AND of the ``init_done`` outputs of the
 send engine, the receive engine, the matcher and the transport interface.
-``*_busy[s]`` is high while a unit holds anything of schedule s.
-``abt_aborting[s]`` is high from the first error of schedule s until its abort
-completes, and falls in the cycle of ``abt_done_valid`` for s.
+``*_busy[s]`` is high while a unit holds anything of schedule s, at most one
+register after the work. ``abt_aborting[s]`` is high from the first error of
+schedule s until its abort completes, and falls in the cycle of
+``abt_done_valid`` for s.
 
 .. list-table::
    :header-rows: 1
@@ -1247,6 +1282,84 @@ completes, and falls in the cycle of ``abt_done_valid`` for s.
      - abort unit to hostq
      - valid-only
      - Abort of a schedule complete, with its error
+
+Timing
+======
+
+Every unit must meet 1.876 ns at the ASAP7 slow corner after placement. The
+block constraints (``syn/constraints.sdc``) leave a third of the cycle
+(625 ps) outside the unit at each port, for the driving flop, its output
+logic and the wire ahead of an input, and for the receiving logic and setup
+after an output. Most long paths come from large arrays and from signals
+with a very wide fan-out, so every unit follows these rules.
+
+* An array that spans more than one macro takes its address, write data and
+  enables from flops, and its read data is registered before any logic uses
+  it. A pipeline that reads one array to address another therefore spends a
+  cycle between the two, and keeps its rate by forwarding.
+* No cycle scans a set wider than 512 entries. Free slots come from free
+  lists kept in RAM, and pending work waits in FIFOs of slot numbers rather
+  than in bitmaps with a first-set pick.
+* Signals that fan out to every schedule, lane or macro, such as the aborting
+  flags and the reduce format, are registered near their loads, in copies
+  where needed.
+* An abort completes only after every unit has seen its flag, as set out
+  below.
+
+Abort settle time
+-----------------
+
+Registered copies of ``abt_aborting`` let a unit pick or release work for a
+schedule in the cycle after the abort unit has raised the flag. The abort
+unit must not report the schedule idle before that work shows in a
+``busy`` bit. Every unit keeps this contract:
+
+* A unit registers ``abt_aborting`` at most once before its loads.
+* A unit counts work from the stage that picks or releases it, and its
+  ``busy`` output lags that work by at most one register.
+
+``mdo_abort`` registers the ``busy`` vectors once more and completes an abort
+only after three consecutive idle samples taken while the schedule is
+aborting (``SETTLE_CYCLES``). The table counts cycles from the first cycle in
+which ``abt_aborting[s]`` is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Event
+     - Cycle
+   * - Last cycle in which a unit can pick work of s
+     - 0
+   * - The unit's copy of the flag is set
+     - 1
+   * - That work shows in the unit's ``busy`` output
+     - 1
+   * - That work shows in the abort unit's registered ``busy``
+     - 2
+   * - Idle samples that complete the settle time
+     - 0, 1 and 2
+   * - Earliest ``abt_done_valid`` for s
+     - 4
+
+A ready abort is picked from a registered vector and posted one cycle later,
+so ``abt_done_valid`` for s follows the last of its idle samples by at least
+two cycles, and by more when other aborts are posted first (one per cycle).
+A unit that needs a second register on either path must not be connected
+until ``SETTLE_CYCLES`` covers it. The bound checker of the abort unit
+asserts that no completion is posted unless every ``busy`` bit of its
+schedule was low in its settle window.
+
+Resolver arrays
+---------------
+
+The resolver's edge RAM (34 macros) and counter banks (16 copies of 4
+macros) follow the array rule. Loader writes to the edge RAM enter the same
+input flops as the walker's reads, and the walker holds in each cycle that
+the loader uses, so the two never meet. Loader counter writes are delayed
+to the slot of the edge that the walker held back. The vertex table
+(18 macros) and the completion link RAMs (5 macros each) still take their
+addresses from the dequeue logic in the cycle of the access.
 
 Budgets
 =======

@@ -7,7 +7,8 @@ it and worked only from the requirements and the plan. Each finding below is
 a concrete case that broke the plan, with its severity, the fix that the
 design now carries and the test or run that covers it. Rows DR-01 to DR-17
 come from the first review and rows R2-01 to R2-06 from a second review of
-the fixed plan. A covering test marked planned is not written yet. Test files
+the fixed plan. Row T-05 comes from a review of the timing rules and of the
+changes that follow from them. A covering test marked planned is not written yet. Test files
 are under ``dv/tests`` and run with ``make test``. The protocol model runs
 with ``make model``.
 
@@ -301,3 +302,25 @@ with ``make model``.
      - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
        never complete hold the 192 bulk tags, and credits clamped to
        the pools.
+   * - T-05
+     - With registered copies of the aborting flags, a unit picks or
+       releases work of a schedule in the cycle after the abort unit has
+       counted that schedule's work as zero. The error completion is then
+       posted while a vertex still goes on to post or write, and a rerun
+       meets the leftover work.
+     - High
+     - Every unit counts work from its pick or release stage, registers the
+       aborting flags at most once and lets its busy output lag its work by
+       at most one register. The abort unit registers the busy vectors and
+       completes an abort only after three idle samples taken while the
+       schedule is aborting, which covers the longest copy path. The
+       resolver registers its flags and its busy output once.
+     - ``dv/tests/unit/abort`` (``abort_around_last_release``): an abort in
+       each cycle from four before to four after the run done of its
+       schedule, a unit that picks in the first aborting cycle and stays
+       busy for one to three cycles, and a rerun at once. The abort
+       checker's ``a_done_after_settle`` asserts that no completion is
+       posted while a busy bit of its schedule was set in the settle
+       window. ``dv/tests/unit/resolver`` (``abort_and_rerun_beside_wide_walk``)
+       and ``dv/tests/top/test_top_errors.py`` and
+       ``dv/tests/top/test_top_host.py`` (abort and rerun cases).
