@@ -307,7 +307,6 @@ with ``make model``.
      - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
        never complete hold the 192 bulk tags, and credits clamped to
        the pools.
-<<<<<<< HEAD
    * - T-03
      - A gate on the first beat of each response does not keep 0.9 beats
        per cycle when a receive is posted well before its send. Its
@@ -337,7 +336,6 @@ with ``make model``.
        with another schedule's response queued behind it. The timeout case
        fails (the other schedule times out as well) and is listed as a
        known issue.
-=======
    * - T-05
      - With registered copies of the aborting flags, a unit picks or
        releases work of a schedule in the cycle after the abort unit has
@@ -359,5 +357,8 @@ with ``make model``.
        posted while a busy bit of its schedule was set in the settle
        window. ``dv/tests/unit/resolver`` (``abort_and_rerun_beside_wide_walk``)
        and ``dv/tests/top/test_top_errors.py`` and
-       ``dv/tests/top/test_top_host.py`` (abort and rerun cases).
->>>>>>> wt-core
+       ``dv/tests/top/test_top_host.py`` (abort and rerun cases), and
+       ``dv/tests/top/test_top_closure.py`` (``abort_sweep_last_pick``): an
+       ABORT in every cycle around the picks of a schedule's last ready
+       vertex with a RUN behind it, checking that nothing of the aborted
+       run is posted after its ABORTED completion.
