@@ -10,8 +10,7 @@ yosys proc
 yosys flatten
 yosys opt_clean
 
-# stop on structural faults
-yosys tee -o $::env(MDO_REPORT) check
-yosys check -assert
+# stop on structural faults, with one check pass for the report and the verdict
+yosys tee -o $::env(MDO_REPORT) check -assert
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 puts "elab: variant $variant has no latch, loop, undriven or multiply driven net"
