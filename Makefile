@@ -15,16 +15,18 @@ export TMPDIR ?= /tmp
 START = @mkdir -p $(BUILD) && date +%s > $(BUILD)/.start_$@
 ELAPSED = @echo "make $@: $$(( $$(date +%s) - $$(cat $(BUILD)/.start_$@) )) s"
 
-.PHONY: all ci lint test elab mutants synth model regs clean
+.PHONY: all ci lint test coverage elab mutants synth model regs clean
 
 all: lint test elab
 
 # Everything CI runs. Lint and elaboration run beside the tests, which spend
-# their first minutes building the shared top-level models. The mutant runner
-# then skips the baselines that make test has just passed.
+# their first minutes building the shared top-level models. Coverage only
+# merges what the tests wrote, and the mutant runner skips the baselines that
+# make test has just passed.
 ci:
 	$(START)
 	@$(MAKE) --no-print-directory -j3 lint test elab
+	@$(MAKE) --no-print-directory coverage
 	@$(MAKE) --no-print-directory mutants MUTANT_FLAGS="--no-baseline --timeout 3600"
 	$(ELAPSED)
 
@@ -34,10 +36,13 @@ lint:
 	@$(MAKE) --no-print-directory -j4 $(addprefix lint-verilator-,$(LETTERS)) $(addprefix lint-slang-,$(LETTERS))
 	$(ELAPSED)
 
-# Verilator -Wall, waivers in rtl/lint.vlt
+# Verilator -Wall, waivers in rtl/lint.vlt. Verilator 5.052 runs its
+# optimizer even with --lint-only, and the DFG peephole pass takes two thirds
+# of that time. It only simplifies logic that has already been linted, so it is
+# turned off here.
 lint-verilator-%:
 	@echo "lint: verilator -Wall, variant $*"
-	@verilator --lint-only -Wall -Irtl/include --top-module $(TOP) -GVARIANT=$(VARIANT_$*) \
+	@verilator --lint-only -Wall -fno-dfg-peephole -Irtl/include --top-module $(TOP) -GVARIANT=$(VARIANT_$*) \
 	  rtl/lint.vlt -F rtl/coe_$*.f
 
 # slang, every warning enabled, with these waivers:
@@ -57,10 +62,21 @@ lint-slang-%:
 	  -Irtl/include --top $(TOP) -G VARIANT=$(VARIANT_$*) -F rtl/coe_$*.f
 
 # Benches share one build per design and variant (dv/lib/mdo_build.py), and
-# idle workers take queued tests from busy ones.
+# idle workers take queued tests from busy ones. Every build counts coverage
+# and every run leaves its data in build/coverage for make coverage.
 test:
 	$(START)
-	$(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=15 dv/tests
+	@rm -rf $(BUILD)/coverage $(BUILD)/times.txt
+	MDO_COVERAGE_DIR=$(abspath $(BUILD))/coverage \
+	  $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=0 dv/tests
+	@if [ -f $(BUILD)/times.txt ]; then echo "build times:"; sort -k6 -g -r $(BUILD)/times.txt; fi
+	$(ELAPSED)
+
+# Line and branch coverage of the shipped RTL per variant, merged from the data
+# that make test left; exclusions in dv/coverage/exclusions.txt
+coverage:
+	$(START)
+	$(PYTHON) dv/coverage/report.py --build $(BUILD)
 	$(ELAPSED)
 
 elab:

@@ -4,6 +4,11 @@ import ast
 import fcntl
 import hashlib
 import os
+import re
+import resource
+import shutil
+import subprocess
+import time
 from pathlib import Path
 
 import cocotb_tools.runner as cocotb_runner
@@ -45,7 +50,21 @@ MAKE_ARGS = ["OPT_SLOW=-O0", "OPT_FAST=-O1"]
 UNOPTIMIZED_TOPLEVELS = {"mdo_quad_top"}
 UNOPTIMIZED_MAKE_ARGS = ["OPT_SLOW=-O0", "OPT_FAST=-O0"]
 
+# Compile through ccache where it is installed. Builds of one run share the
+# Verilator runtime and cocotb's main, and a mutant shares every C++ file that
+# its one-line change leaves alone. The cache lives in the main build folder,
+# so a fresh clone starts cold and mutant builds elsewhere still find it.
+CACHE_ARGS = ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros")
+
 PLUSARGS = ["+verilator+rand+reset+2"]
+
+# make test sets MDO_COVERAGE_DIR, and then every build counts line, branch and
+# cover-point coverage and every run writes its own .dat file there, under the
+# variant it belongs to (a, h, or common for units that have no VARIANT)
+COVERAGE_DIR = os.environ.get("MDO_COVERAGE_DIR")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 class VerilatorRunner(cocotb_runner.Verilator):
@@ -59,6 +78,7 @@ class VerilatorRunner(cocotb_runner.Verilator):
 
     public_depth = 1
     make_args = MAKE_ARGS
+    label = ""
 
     def _build_command(self):
         commands = super()._build_command()
@@ -69,8 +89,33 @@ class VerilatorRunner(cocotb_runner.Verilator):
             else:
                 verilate.append(argument)
         commands[0] = verilate
-        commands[1] = commands[1] + self.make_args
+        commands[1] = commands[1] + self.make_args + CACHE_ARGS
         return commands
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        for cmd in cmds:
+            step = {"verilator": "verilate", "make": "compile"}.get(Path(cmd[0]).name)
+
+            # Time each step
+            before = resource.getrusage(resource.RUSAGE_CHILDREN)
+            start = time.monotonic()
+            result = subprocess.run(cmd, cwd=cwd, env=self.env, check=False, stdout=stdout,
+                                    stderr=None if stdout is None else subprocess.STDOUT)
+            after = resource.getrusage(resource.RUSAGE_CHILDREN)
+            processor = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
+            if step:
+                record_time(self.label, step, time.monotonic() - start, processor)
+            if result.returncode != 0:
+                raise RuntimeError(f"Command failed with return code: {result.returncode}")
+
+
+def record_time(label, step, wall, processor):
+    """Print the time of one build step and add it to build/times.txt."""
+    line = f"{label} {step} {wall:.1f} s wall {processor:.1f} s processor"
+    print(f"build: {line}", flush=True)
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / "times.txt", "a") as times:
+        times.write(line + "\n")
 
 
 def rtl_files(names):
@@ -99,6 +144,18 @@ def _fingerprint(toplevel, sources, parameters, build_args, make_args, public_de
     return digest.hexdigest()
 
 
+def _coverage_group(toplevel, sources, parameters):
+    """The variant whose coverage a build adds to: a, h, or common."""
+    declaration = re.compile(r"\bmodule\s+" + re.escape(toplevel) + r"\b")
+    for source in sources:
+        text = Path(source).read_text(errors="replace")
+        if declaration.search(text):
+            if re.search(r"\bparameter\s+(?:integer\s+)?VARIANT\b", text):
+                return "ah"[int(parameters.get("VARIANT", 0))]
+            return "common"
+    return "common"
+
+
 def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_depth=1):
     """Build `toplevel` into build/<name> unless an identical build is there; return its folder.
 
@@ -107,7 +164,7 @@ def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_
     build_dir = BUILD / name
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     parameters = dict(parameters or {})
-    build_args = BUILD_ARGS + list(extra_build_args)
+    build_args = BUILD_ARGS + list(extra_build_args) + (COVERAGE_ARGS if COVERAGE_DIR else [])
     stamp = build_dir / "mdo_build.stamp"
     make_args = UNOPTIMIZED_MAKE_ARGS if toplevel in UNOPTIMIZED_TOPLEVELS else MAKE_ARGS
     key = _fingerprint(toplevel, sources, parameters, build_args, make_args, public_depth)
@@ -121,6 +178,7 @@ def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_
         runner = VerilatorRunner()
         runner.public_depth = public_depth
         runner.make_args = make_args
+        runner.label = name
         runner.build(
             sources=[str(s) for s in sources],
             includes=[str(INCLUDE)],
@@ -131,6 +189,11 @@ def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_
             always=True,
         )
         stamp.write_text(key)
+    group = build_dir / "mdo_coverage_group"
+    if COVERAGE_DIR:
+        group.write_text(_coverage_group(toplevel, sources, parameters))
+    else:
+        group.unlink(missing_ok=True)
     return build_dir
 
 
@@ -143,6 +206,12 @@ def test(build_dir, toplevel, test_module, test_dir, testcase=None, seed=1, extr
     results_dir.mkdir(exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "lib"), str(ROOT / "dv"), str(test_dir)])}
     env.update(extra_env or {})
+    plusargs = PLUSARGS + [f"+verilator+seed+{seed}"]
+    group = Path(build_dir) / "mdo_coverage_group"
+    if COVERAGE_DIR and group.exists():
+        folder = Path(COVERAGE_DIR) / group.read_text().strip()
+        folder.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{folder / label.replace('/', '_')}.dat")
     try:
         results = VerilatorRunner().test(
             test_module=test_module,
@@ -150,7 +219,7 @@ def test(build_dir, toplevel, test_module, test_dir, testcase=None, seed=1, extr
             hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
-            plusargs=PLUSARGS + [f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             build_dir=str(build_dir),
             test_dir=str(test_dir),
             # one results file per run, so runs sharing a build or a folder can go at once

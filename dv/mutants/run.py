@@ -67,6 +67,8 @@ def run_pytest(test, rtl_dir, build_dir, log_path, timeout):
     env = dict(os.environ)
     env["MDO_RTL_DIR"] = str(rtl_dir)
     env["MDO_BUILD_DIR"] = str(build_dir)
+    # a mutant's run must not add to the coverage of the real RTL
+    env.pop("MDO_COVERAGE_DIR", None)
     command = [
         sys.executable, "-m", "pytest", "-x", "-p", "no:cacheprovider", "-p", "no:xdist", "-o", "addopts=",
         "--tb=long", f"--junitxml={junit}", test,
