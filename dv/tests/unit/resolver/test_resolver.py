@@ -9,7 +9,8 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[2] / "lib"))
 
-from mdo_build import ROOT, file_list, run  # noqa: E402
+import mdo_build  # noqa: E402
+from mdo_build import ROOT, file_list  # noqa: E402
 
 SOURCES = [
     path for path in file_list("a") if path.name.startswith("mdo_resolver") or path.name == "mdo_ram_sp.v"
@@ -29,11 +30,5 @@ TESTS = [
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_resolver(testcase):
-    run(
-        name=f"verify2/resolver_{testcase}",
-        toplevel="mdo_resolver",
-        sources=SOURCES,
-        test_module="resolver_tb",
-        test_dir=HERE,
-        testcase=testcase,
-    )
+    build_dir = mdo_build.build("verify2/resolver", "mdo_resolver", SOURCES)
+    mdo_build.test(build_dir, "mdo_resolver", "resolver_tb", HERE, testcase, label=f"verify2/resolver_{testcase}")

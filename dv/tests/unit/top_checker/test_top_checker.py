@@ -8,23 +8,22 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[2] / "lib"))
 
-from mdo_build import ROOT, run  # noqa: E402
+import mdo_build  # noqa: E402
+from mdo_build import ROOT  # noqa: E402
 
 SOURCES = [ROOT / "dv" / "tb" / "top_checker_stub.v", ROOT / "dv" / "sva" / "top_checker.sv"]
 
 
 def _run(name, testcase=None, counting=True):
-    run(
-        name=f"verify2/{name}",
-        toplevel="mdo_coe_top",
-        sources=SOURCES,
-        test_module="top_checker_tb",
-        test_dir=HERE,
-        testcase=testcase,
+    build_dir = mdo_build.build(
+        f"verify2/top_checker_{'count' if counting else 'stop'}",
+        "mdo_coe_top",
+        SOURCES,
         extra_build_args=["+define+MDO_TOP_CHECKER_COUNT"] if counting else [],
         # the bench reads the checker's failure counts one level down
         public_depth=2,
     )
+    mdo_build.test(build_dir, "mdo_coe_top", "top_checker_tb", HERE, testcase, label=f"verify2/{name}")
 
 
 def test_top_checker_counts():
