@@ -51,15 +51,17 @@ make ci
 ```
 
 It runs `make lint`, `make test` and `make elab` side by side, then
-`make mutants`, whose runner skips the baseline runs of the unit benches that
-`make test` has just passed. `make lint test elab mutants` runs the same
-targets one after another.
+`make coverage`, which only merges the coverage data that the tests have
+written, then `make mutants`, whose runner skips the baseline runs of the unit
+benches that `make test` has just passed. `make lint test elab coverage
+mutants` runs the same targets one after another.
 
 | Target | What it runs |
 | --- | --- |
-| `make ci` | `lint`, `test` and `elab` side by side, then `mutants` without baselines |
+| `make ci` | `lint`, `test` and `elab` side by side, then `coverage`, then `mutants` without baselines |
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on both variants; waivers and their reasons are in `rtl/lint.vlt` and the `Makefile` |
 | `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel (`JOBS`, default all cores) |
+| `make coverage` | Verilator line and branch coverage of the shipped RTL, per variant, from the data of the last `make test`, and the hits of the checkers' cover points; fails when a variant has no data or a report cannot be read (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, and setup slack at the slow corner before placement (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block |
@@ -75,8 +77,39 @@ the four-rank top. The code that a model runs every cycle is compiled at
 `-O0` throughout, because at `-O1` its build takes longer than its collectives
 then save. The long benches run one pytest item per cocotb case, so that
 `make test` spreads their cases over its workers and a mutant run stops at the
-first failing case. Each make target prints its wall-clock time, and `.ci/run`
+first failing case.
+
+The C++ compiler runs through ccache, which `.ci/run` installs from Debian. The
+cache is kept in `build/ccache`, so a fresh clone starts with an empty cache.
+Within one run, every build after the first takes the Verilator runtime and
+cocotb's main program from the cache. Every build prints its verilation and compile
+times, wall-clock and processor, and `make test` lists them at its end from
+`build/times.txt`. Each make target prints its wall-clock time, and `.ci/run`
 prints the time and processor time of the whole run.
+
+### Coverage
+
+`make test` builds every model with `--coverage-line` and `--coverage-user`,
+and every simulation writes its own data file to `build/coverage/a`,
+`build/coverage/h` or `build/coverage/common`. A unit whose top module has no
+`VARIANT` parameter is the same RTL in both variants, so its data counts for
+both. `make coverage` sums the points of all runs with the instance path
+dropped, so that a line counts as covered when any bench reaches it, converts
+them with `verilator_coverage --write-info`, and reports per file and per
+variant:
+
+- lines, from the line points of every block and branch arm;
+- branches, as Verilator reports them (both arms of each conditional
+  expression, and arms that share a source line);
+- the cover points of the bound checkers.
+
+Only the files of `rtl/coe_a.f` and `rtl/coe_h.f` are counted, never `dv/`.
+The target is 90% of lines and 90% of branches per variant. A figure below
+the target is printed, and it does not fail the target yet. `make coverage`
+fails when a variant has no data, when `verilator_coverage` fails, when a line
+of its output cannot be parsed, or when an exclusion covers no point. Each exclusion in
+`dv/coverage/exclusions.txt` is one line: the variants, a file and line range,
+and the reason.
 
 The tools (Verilator 5.052, slang, Yosys with `read_slang`, eqy, the OpenROAD
 flow scripts) come from the machine image.
@@ -198,7 +231,12 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.771 on all four (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
 | Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
-| `.ci/run` on 8 cores, one run | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
+| `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
+| Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s; `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
+| Compile of a build whose C++ is already in the cache, same load | (no target) | 0.7 s against 34.1 s for the same `mdo_csr` model built into a second folder; the resolver model compiles in 10.8 s with the runtime taken from the cache | `make test` (`build/times.txt`) |
+| Verilator lint of one variant, processor time, same load | (no target) | 133 s with the DFG peephole pass, 50 s without it, both with no warning | `make lint` |
+| Elaboration check of one variant, processor time, same load | (no target) | 134 s for COE-A; on COE-H the two check passes of the old script took 158 s of 218 s, and one pass is now run | `make elab` |
+| Cost of coverage, resolver bench, 8 cases, processor time | (no target) | simulation 48.9 s with coverage against 48.3 s without (1% more); the build took 20.7 s with coverage, including the runtime, which the plain build (11.8 s) took from the cache | `make test` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
 | Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
@@ -228,12 +266,13 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 681 | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
-| CI | `.ci/run` took 40 minutes on 8 cores against 30, and used 219 minutes of processor time, so a 2-core machine would need at least 110 minutes against the 100-minute aim and close to CI's 120-minute limit (not run on 2 cores). The long pole of `make test` is the verilation of the four-rank top, about 15 minutes per variant on a loaded machine, before its collectives can start; Verilator's hierarchical mode was tried for it and its top-level pass still ran past 8 minutes | Second attempt at the time target. The four-rank top elaborates the engine four times, and the benches drive and sample the ports from Python every cycle (the loader bench is Python-bound at about 2,000 to 5,000 cycles per second) |
+| CI | `.ci/run` took 40 minutes on 8 cores against 30, and 219 processor-minutes against the aim of about 120, before ccache, coverage, the shared resolver build and the lint and elaboration changes. It has not been run since, on 8 cores or on 2. The builds of the two top levels are the largest items: 1,073 processor-seconds for the four-rank top of COE-A, 673 s of it in one single-threaded verilation that is the long pole of `make test`, and 610 s for the single-engine top. The cost of coverage was measured on the resolver bench only, not on the top levels | The four-rank top is verilated as one design. Building the engine once as a Verilator library for the four ranks (`--lib-create`) is not done yet. Without the DFG peephole pass the single-engine verilation takes 97 s instead of 144 s, but its effect on simulation speed is not measured, so the simulation models keep the pass |
+| Coverage | The coverage of each variant over the whole suite is not measured: `make coverage` has been run only on the data of the `mdo_csr` and resolver unit benches. A figure below 90% is printed and does not fail CI | The full suite was not run on this branch. Failing CI on a figure below the target is still to be decided |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification gives no hash functions or key layout, so no stimulus at the ports must fill a set |
 | Verification | No top-level case yet for a receive handed back from a full ordered store while another schedule runs to completion (DR-10), or for a TRANSPORT error on SEND_INLINE or PUT. The receive error cases run on COE-A only | Not written yet |
 | Errors | An error that arrives for a schedule after its run has ended is dropped and tested, but one that arrives during the next run of the same schedule would be charged to that run | Errors carry the schedule, not the run; the specification does not say which run such an error belongs to |
 | Host queue | CQ_TAIL advances over a completion write that failed and over responses that arrive after a fatal error; commands already in the fetch buffer are still taken after CONTROL.ENABLE is cleared | Found by reading; not tested |
-| Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
+| Verification | Not yet built: formal proofs and place and route (`make pnr`) | Later work |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
