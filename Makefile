@@ -73,7 +73,7 @@ test:
 	$(ELAPSED)
 
 # Line and branch coverage of the shipped RTL per variant, merged from the data
-# that make test left; exclusions in dv/coverage/exclusions.txt
+# that make test left. Exclusions are in dv/coverage/exclusions.txt.
 coverage:
 	$(START)
 	$(PYTHON) dv/coverage/report.py --build $(BUILD)
