@@ -183,6 +183,7 @@ def main():
     try:
         rows = read_exclusions(EXCLUSIONS)
         missed = []
+        (args.build / "coverage").mkdir(parents=True, exist_ok=True)
         with (args.build / "coverage" / "summary.txt").open("w") as out:
             for variant in VARIANTS:
                 line_rate, branch_rate = report(variant, args.build.resolve(), rows, out)
