@@ -237,6 +237,7 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Verilator lint of one variant, processor time, same load | (no target) | 133 s with the DFG peephole pass, 50 s without it, both with no warning | `make lint` |
 | Elaboration check of one variant, processor time, same load | (no target) | 134 s for COE-A; on COE-H the two check passes of the old script took 158 s of 218 s, and one pass is now run | `make elab` |
 | Cost of coverage, resolver bench, 8 cases, processor time | (no target) | simulation 48.9 s with coverage against 48.3 s without (1% more); the build took 20.7 s with coverage, including the runtime, which the plain build (11.8 s) took from the cache | `make test` |
+| Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
 | Processor time of one top-level case, same load | (no target) | single-engine `copy_dag_latency`, 18,600 cycles: 10.7 s, of it 0.2 s in the kernel; four-rank `ring_allreduce_fp32`, 6,647 cycles: 219 s, of it 153 s in the kernel | `make test` (`test_top.py`, `test_quad.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
