@@ -79,13 +79,17 @@ then save. The long benches run one pytest item per cocotb case, so that
 `make test` spreads their cases over its workers and a mutant run stops at the
 first failing case.
 
-The C++ compiler runs through ccache, which `.ci/run` installs from Debian. The
-cache is kept in `build/ccache`, so a fresh clone starts with an empty cache.
-Within one run, every build after the first takes the Verilator runtime and
-cocotb's main program from the cache. Every build prints its verilation and compile
+The C++ compiler runs through ccache, which `.ci/run` installs from Debian.
+The cache is kept in `build/ccache`, so a fresh clone starts with an empty
+cache. Within one run, every build after the first takes the Verilator runtime
+and cocotb's main program from the cache, and a model whose C++ has not
+changed is not compiled again. Every build prints its verilation and compile
 times, wall-clock and processor, and `make test` lists them at its end from
 `build/times.txt`. Each make target prints its wall-clock time, and `.ci/run`
 prints the time and processor time of the whole run.
+
+The other tools (Verilator 5.052, slang, Yosys with `read_slang`, eqy, the
+OpenROAD flow scripts) come from the machine image.
 
 ### Coverage
 
@@ -93,10 +97,12 @@ prints the time and processor time of the whole run.
 and every simulation writes its own data file to `build/coverage/a`,
 `build/coverage/h` or `build/coverage/common`. A unit whose top module has no
 `VARIANT` parameter is the same RTL in both variants, so its data counts for
-both. `make coverage` sums the points of all runs with the instance path
-dropped, so that a line counts as covered when any bench reaches it, converts
-them with `verilator_coverage --write-info`, and reports per file and per
-variant:
+both. Benches that build a unit with other parameter values than the engine
+uses (the matcher with `SEQ_W=8`, the hashed index at its bench widths) count
+toward the same files. `make coverage` sums the points of all runs with the
+instance path dropped, so that a line counts as covered when any bench reaches
+it, converts them with `verilator_coverage --write-info`, and reports per file
+and per variant:
 
 - lines, from the line points of every block and branch arm;
 - branches, as Verilator reports them (both arms of each conditional
@@ -105,14 +111,11 @@ variant:
 
 Only the files of `rtl/coe_a.f` and `rtl/coe_h.f` are counted, never `dv/`.
 The target is 90% of lines and 90% of branches per variant. A figure below
-the target is printed, and it does not fail the target yet. `make coverage`
-fails when a variant has no data, when `verilator_coverage` fails, when a line
-of its output cannot be parsed, or when an exclusion covers no point. Each exclusion in
-`dv/coverage/exclusions.txt` is one line: the variants, a file and line range,
-and the reason.
-
-The tools (Verilator 5.052, slang, Yosys with `read_slang`, eqy, the OpenROAD
-flow scripts) come from the machine image.
+the target is printed and does not fail the target yet. `make coverage` fails
+when a variant has no data, when `verilator_coverage` fails, when a line of
+its output cannot be parsed, or when an exclusion covers no point. Each
+exclusion in `dv/coverage/exclusions.txt` is one line: the variants, a file
+and line range, and the reason.
 
 ## What works
 
