@@ -63,11 +63,13 @@ lint-slang-%:
 
 # Benches share one build per design and variant (dv/lib/mdo_build.py), and
 # idle workers take queued tests from busy ones. Every build counts coverage
-# and every run leaves its data in build/coverage for make coverage.
+# and every run leaves its data in build/coverage for make coverage, unless
+# COVERAGE=0, which saves the counters' cost in the top-level simulations.
+COVERAGE ?= 1
 test:
 	$(START)
 	@rm -rf $(BUILD)/coverage $(BUILD)/times.txt
-	MDO_COVERAGE_DIR=$(abspath $(BUILD))/coverage \
+	$(if $(filter 1,$(COVERAGE)),MDO_COVERAGE_DIR=$(abspath $(BUILD))/coverage) \
 	  $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=0 dv/tests
 	@if [ -f $(BUILD)/times.txt ]; then echo "build times:"; sort -k6 -g -r $(BUILD)/times.txt; fi
 	$(ELAPSED)
