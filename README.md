@@ -109,8 +109,8 @@ and per variant:
   expression, and arms that share a source line);
 - the cover points of the bound checkers.
 
-The counters slow the top-level simulations down by about half (see Measured
-results). `make test COVERAGE=0` builds and runs without them, and
+The counters halve the simulation rate of the single-engine top (see
+Measured results). `make test COVERAGE=0` builds and runs without them, and
 `make coverage` then fails for want of data.
 
 Only the files of `rtl/coe_a.f` and `rtl/coe_h.f` are counted, never `dv/`.
@@ -246,7 +246,7 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Cost of coverage and of the DFG peephole pass, resolver bench, 8 cases, simulation processor time, same load | (no target) | 60.1 s plain, 58.3 s with `--coverage-line --coverage-user`, 51.6 s with `-fno-dfg-peephole`; the spread between repeated runs at this load is about 10%, so neither change measurably slows this bench | `make test` (`dv/tests/unit/resolver`) |
 | Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
 | Processor time of one top-level case, same load | (no target) | single-engine `copy_dag_latency`, 18,600 cycles: 10.7 s, of it 0.2 s in the kernel; four-rank `ring_allreduce_fp32`, 6,647 cycles: 219 s, of it 153 s in the kernel | `make test` (`test_top.py`, `test_quad.py`) |
-| Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 10.0 s without and 14.6 s with coverage for `copy_dag_latency`, 6.3 s and 10.4 s for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
+| Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
@@ -279,7 +279,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | CI | `.ci/run` took 40 minutes on 8 cores against 30, and 219 processor-minutes against the aim of about 120, before ccache, coverage, the shared resolver build and the lint and elaboration changes. It has not been run since, on 8 cores or on 2. The builds of the two top levels are the largest items: 1,073 processor-seconds for the four-rank top of COE-A, 673 s of it in one single-threaded verilation that is the long pole of `make test`, and 610 s for the single-engine top. The cost of coverage was measured on the resolver bench only, not on the top levels | The four-rank top is verilated as one design. Building the engine once as a Verilator library for the four ranks (`--lib-create`) is not done yet. Without the DFG peephole pass the verilation takes 97 s instead of 144 s for the single-engine top and 509 s instead of 673 s for the four-rank top, and most of what remains of the latter goes to Verilator's life, expand and function-optimization passes. Its effect on the simulation speed of the top levels is not measured, so the simulation models keep the pass |
 | Coverage | The coverage of each variant over the whole suite is not measured: `make coverage` has been run only on the data of the `mdo_csr` and resolver unit benches. A figure below 90% is printed and does not fail CI | The full suite was not run on this branch. Failing CI on a figure below the target is still to be decided |
-| Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top was not measured with coverage. Counting coverage in the same run as the tests therefore costs more than the pure merge suggests, and on 2 cores it works against the 100-minute target | Verilator counts every block of the unrolled per-entry logic in every cycle. `COVERAGE=0` turns the counters off; whether CI keeps them in `make test` is still to be decided |
+| Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top was not measured with coverage. Counting coverage in the same run as the tests therefore costs more than the pure merge suggests, and on 2 cores it works against the 100-minute target | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. `COVERAGE=0` turns the counters off; whether CI keeps them in `make test` is still to be decided |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification gives no hash functions or key layout, so no stimulus at the ports must fill a set |
