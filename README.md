@@ -241,7 +241,7 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
 | Compile of a build whose C++ is already in the cache, same load | (no target) | 0.7 s against 34.1 s for the same `mdo_csr` model built into a second folder; the resolver model compiles in 10.8 s with the runtime taken from the cache | `make test` (`build/times.txt`) |
-| Verilator lint of one variant, processor time, same load | (no target) | 133 s with the DFG peephole pass, 50 s without it, both with no warning | `make lint` |
+| Verilator lint of one variant, processor time, same load | (no target) | COE-A 133 s with the DFG peephole pass and 50 s without it, COE-H 44 s without it, all with no warning | `make lint` |
 | Elaboration check of one variant, processor time, same load | (no target) | COE-A 134 s with the two check passes of the old script, 93 s with one; on COE-H the two passes took 158 s of 218 s | `make elab` |
 | Cost of coverage and of the DFG peephole pass, resolver bench, 8 cases, simulation processor time, same load | (no target) | 60.1 s plain, 58.3 s with `--coverage-line --coverage-user`, 51.6 s with `-fno-dfg-peephole`; the spread between repeated runs at this load is about 10%, so neither change measurably slows this bench | `make test` (`dv/tests/unit/resolver`) |
 | Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
