@@ -564,9 +564,12 @@ reset. STATUS.FATAL is set by the first fatal error and stays set until reset.
 STATUS.XPORT_IDLE is set while no work request is outstanding, including
 timed-out ones, and reads 0 until READY is set.
 
-CONTROL.ENABLE lets the engine fetch commands from the submission ring.
-Clearing it stops further fetches. Commands already taken run to completion
-and their completions are still written. A write of 1 to CONTROL.CREDIT_LOAD
+CONTROL.ENABLE lets the engine fetch and take commands from the submission
+ring. While it is clear, no command is taken and SQ_HEAD does not move.
+Commands that were read before you cleared it but not yet taken are held
+inside the engine and are taken in ring order once you set it again, so
+nothing is dropped and no entry is read twice. Commands already taken run to
+completion and their completions are still written. A write of 1 to CONTROL.CREDIT_LOAD
 loads CTL_CREDITS and BULK_CREDITS into the transport interface if
 STATUS.XPORT_IDLE is set at that moment, and is ignored otherwise. The
 credits in use are 0 after reset, so nothing is sent to the transport until
@@ -602,7 +605,7 @@ are 64 bits wide, start at 0 after reset and wrap.
      - Commands taken from the submission ring
    * - 1
      - COMPLETIONS
-     - Completion entries written
+     - Completion entries that CQ_TAIL has advanced over
    * - 2
      - RUNS_FINISHED
      - Runs that finished without an abort
@@ -692,9 +695,10 @@ Completion
 ----------
 
 Every command produces exactly one completion entry. The engine writes it at
-CQ_TAIL with a single write and advances CQ_TAIL once the write response has
-arrived. Completions can be written out of ring order, because a RUN
-completes only when its run ends. The engine never writes an entry while the
+CQ_TAIL with a single write and advances CQ_TAIL once an OKAY write response
+has arrived. Several completion writes can be outstanding at once, and
+CQ_TAIL passes their entries in the order they were written. Completions can be
+written out of ring order, because a RUN completes only when its run ends. The engine never writes an entry while the
 ring is full. Completions then wait inside the engine, in the order they were
 produced, and command fetch pauses until you advance CQ_HEAD.
 
@@ -829,10 +833,19 @@ an interrupt write error, one interrupt message is written at once. Loaded
 schedules keep running, but their completions are not written. Only a reset
 clears FATAL.
 
+An error response on a completion write is fatal (cause 2), and CQ_TAIL does
+not advance over the entry that failed, so CQ_TAIL points at it.
+
 Commands read from the ring but not yet taken when the error is raised are
-never taken, so SQ_HEAD keeps pointing at the first of them. Completion write
-responses that arrive after the error are not counted for interrupt
-coalescing, so the forced message is the last interrupt message until reset.
+never taken, so SQ_HEAD keeps pointing at the first of them. CQ_TAIL and
+counter 1 stop at the error. Completion write responses that arrive after it
+are dropped, whether OKAY or not. CQ_TAIL does not advance over their
+entries, counter 1 and interrupt coalescing do not count them, and an error
+among them does not change FATAL_CAUSE. The forced message is therefore the
+last interrupt message until reset. Note that the entries of dropped
+responses may already be in host memory with a valid phase bit, so after a
+fatal error the valid entries end at CQ_TAIL, not at the first stale phase
+bit.
 
 .. list-table::
    :header-rows: 1
@@ -1801,10 +1814,21 @@ Special values
 Errors and abort
 ================
 
-An error in a run aborts only the schedule that owns it. Every AXI transaction,
-work request and slot carries its schedule for this reason. The first error of
-a run decides the ERROR code of its ABORTED completion. An error charged to a
-schedule that is not running is dropped.
+An error in a run aborts only the schedule that owns it. The first error of a
+run decides the ERROR code of its ABORTED completion.
+
+Every work request, AXI transaction and protocol slot belongs to the run whose
+operation issued it, and an error is charged to that run alone. An error is
+dropped, with no other effect, when its schedule is not running or when it
+belongs to an earlier run of the same schedule. For example, when the
+completion of a FIN or FIN_ACK of run k comes back with an error, or its
+work request times out, while run k + 1 of the same handle is running, run
+k + 1 is not aborted. Counter 6 still counts such a timeout, and the tag
+stays outstanding until its completion arrives (see Timeouts).
+
+The engine tells runs apart by a run number kept per handle modulo 256. An
+error of a request issued 256 runs (or a multiple of 256 runs) before the
+current run of its handle is therefore charged to the current run.
 
 .. list-table::
    :header-rows: 1
@@ -1849,7 +1873,136 @@ run was writing holds no defined value.
 
 Sends with one envelope share a single entry of the engine's hashed index of
 unmatched sends, so any number of them fits. INDEX_FULL is raised only when
-more distinct keys collide in one place than the index holds.
+more distinct keys collide in one place than the index holds, as described
+under Hashed indexes.
+
+Hashed indexes
+==============
+
+The send and receive engines keep four hashed indexes of protocol state. Each
+index has two banks of 1,024 sets with 4 ways each, and a stash of 8 entries
+shared by all its sets. A key can be held in set h0 of bank 0, in set h1 of
+bank 1, or in the stash. The four indexes are separate, so keys of one never
+take room in another. The table gives each key, with its first field in the
+most significant bits, and the time it is held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 8 42
+
+   * - Index
+     - Key fields (bits)
+     - Width
+     - Held while
+   * - Send, envelope
+     - COMM (6), RANK (16), TAG (32)
+     - 54
+     - At least one send with this envelope is unmatched. RANK is the send's
+       RANK, which its SND_RDY carries as DST_RANK.
+   * - Send, peer
+     - COMM (6), PEER (16)
+     - 22
+     - At least one send to this peer in this communicator is unmatched.
+       PEER is the transport peer number that the rank map gives for the
+       send's RANK.
+   * - Send, matched
+     - PEER (16), RCV_SLOT (12)
+     - 28
+     - At least one send is matched to this receive slot of this peer. PEER
+       is the peer that sent the RCV_RDY (its ``s_axis_ctl_tuser``).
+   * - Receive, started
+     - PEER (16), SND_SLOT (12), SND_GEN (12)
+     - 40
+     - A receive has started on a SND_RDY or ACK with this send slot and
+       generation from this peer, until its FIN_ACK arrives or its abort
+       frees the slot. PEER is the ``s_axis_ctl_tuser`` of that message.
+
+The set numbers of a key K of w bits are computed as follows. Let m be w
+rounded up to a multiple of 4, and read K as an m-bit number with zeros above
+bit w - 1. S(x) replaces every 4-bit nibble n of x by SBOX[n], where SBOX is
+(0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE, 0xF, 0x8, 0x4, 0x7, 0x1,
+0x2). A round is R(x) = S(x) XOR rotl(S(x), a) XOR rotl(S(x), c), with
+rotations left within m bits. Two rounds give M = R(R(K)). M is cut into
+10-bit chunks from bit 0 upwards, the last one padded with zeros, and chunk j
+is rotated left within 10 bits by (j x s) mod 10. The XOR of the rotated
+chunks is the set number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Set
+     - Bank
+     - a
+     - c
+     - s
+   * - h0
+     - 0
+     - 5 mod m
+     - 17 mod m
+     - 3
+   * - h1
+     - 1
+     - 11 mod m
+     - 29 mod m
+     - 7
+
+In Python, with ``a`` and ``c`` already reduced modulo m::
+
+    SBOX = [0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD,
+            0x3, 0xE, 0xF, 0x8, 0x4, 0x7, 0x1, 0x2]
+
+    def set_number(key, w, a, c, s):
+        m = -(-w // 4) * 4
+        mask = (1 << m) - 1
+        rotl = lambda x, r: ((x << r) | (x >> (m - r))) & mask
+        x = key
+        for _ in range(2):
+            x = sum(SBOX[(x >> i) & 0xF] << i for i in range(0, m, 4))
+            x = x ^ rotl(x, a) ^ rotl(x, c)
+        h = 0
+        for j, i in enumerate(range(0, m, 10)):
+            chunk, r = (x >> i) & 0x3FF, (j * s) % 10
+            h ^= ((chunk << r) | (chunk >> (10 - r))) & 0x3FF
+        return h
+
+.. list-table:: Reference values
+   :header-rows: 1
+   :widths: 25 45 15 15
+
+   * - Width w
+     - Key
+     - h0
+     - h1
+   * - 54
+     - 0x5000300001234 (COMM 5, RANK 3, TAG 0x1234)
+     - 677
+     - 535
+   * - 22
+     - 0x50002 (COMM 5, PEER 2)
+     - 754
+     - 753
+   * - 28
+     - 0x2007 (PEER 2, RCV_SLOT 7)
+     - 522
+     - 374
+   * - 40
+     - 0x2007101 (PEER 2, SND_SLOT 7, SND_GEN 0x101)
+     - 607
+     - 816
+
+A key that is not held is placed in the set, of its two, that has fewer
+valid ways, in bank 0 when both have the same number. If both sets are full,
+it takes the lowest free stash entry. If the stash is full as well, the
+insert fails and the operation that made it raises INDEX_FULL for its own
+schedule (the send that is posted or restarted, the send that a RCV_RDY
+matches, or the receive that starts). When a key leaves a way, the lowest
+stash entry whose key has that set in that bank moves into the way.
+
+For example, 17 distinct keys with the same h0 and the same h1, inserted into
+an index that holds no other key with either set and has an empty stash, fill
+both sets with 8 keys and the stash with 8, and the seventeenth raises
+INDEX_FULL.
 
 Reset
 =====
@@ -1905,6 +2058,14 @@ handle or resource.
    * - Two errors in one run
      - The first one seen decides ERROR. The order of errors raised in the
        same cycle is free.
+   * - An error of run k while run k + 1 of the same handle runs
+     - Dropped, and run k + 1 runs on (see Errors and abort).
+   * - A command ready to be taken as CONTROL.ENABLE is cleared
+     - Whether it is taken before the clear takes effect or held until
+       ENABLE is set again is free. It is never dropped.
+   * - A completion write response in the cycle of a fatal error of another
+       cause
+     - Dropped like a response that arrives after the error.
    * - SQ_TAIL written during a fetch
      - The fetch continues up to the new tail. No entry is read twice or
        skipped.
