@@ -1064,10 +1064,23 @@ The abort unit then reports the error, and the schedule's outstanding-transfer
 count is cleared. The handle stays loaded and can be rerun. An UNLOAD waits
 for the same condition.
 
+The host queue interface numbers the runs of each handle modulo 256 and
+drives the numbers on ``hq_run_number``. The transport interface stores the
+number of the request's schedule next to each work request tag when it
+allocates the tag, and reports it with every TRANSPORT and WR_TIMEOUT error
+(``xp_abort_run``). The abort unit drops a transport error whose number is not
+the current one of its schedule, so a late completion of run k, for example
+of a FIN_ACK, cannot abort run k + 1. The other error sources need no number.
+A protocol slot raises INDEX_FULL or TRUNCATED only while its operation is
+unfinished, and an AXI transaction of the mover always belongs to an
+unfinished operation or to an abort, which drains it before the next run can
+start.
+
 Ring traffic belongs to no schedule. An error on it stops the ring fetch and
-the completion writes and raises the fatal status. Completion entries produced
-after it are dropped, so a run that ends still returns its handle to LOADED
-and is counted.
+the completion writes and raises the fatal status. CQ_TAIL and the completion
+counter stop with it, and write responses that arrive later are ignored.
+Completion entries produced after it are dropped, so a run that ends still
+returns its handle to LOADED and is counted.
 
 Deadlock freedom
 ================

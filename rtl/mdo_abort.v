@@ -7,6 +7,7 @@ module mdo_abort (
     hq_run_valid,
     rsv_run_ready,
     hq_run_handle,
+    hq_run_number,
     rsv_run_done_valid,
     rsv_run_done_handle,
     hq_abort_valid,
@@ -19,6 +20,7 @@ module mdo_abort (
     rcv_abort_error,
     xp_abort_valid,
     xp_abort_sched,
+    xp_abort_run,
     xp_abort_error,
     mov_abort_valid,
     mov_abort_sched,
@@ -46,6 +48,7 @@ module mdo_abort (
   input wire hq_run_valid;
   input wire rsv_run_ready;
   input wire [MDO_SCHED_W-1:0] hq_run_handle;
+  input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   input wire rsv_run_done_valid;
   input wire [MDO_SCHED_W-1:0] rsv_run_done_handle;
   input wire hq_abort_valid;
@@ -58,6 +61,7 @@ module mdo_abort (
   input wire [MDO_ERR_W-1:0] rcv_abort_error;
   input wire xp_abort_valid;
   input wire [MDO_SCHED_W-1:0] xp_abort_sched;
+  input wire [MDO_RUN_W-1:0] xp_abort_run;
   input wire [MDO_ERR_W-1:0] xp_abort_error;
   input wire mov_abort_valid;
   input wire [MDO_SCHED_W-1:0] mov_abort_sched;
@@ -184,11 +188,14 @@ module mdo_abort (
       wire [MDO_SCHED_W-1:0] self = gs[MDO_SCHED_W-1:0];
       wire started = run_start & (hq_run_handle == self);
       wire finished = rsv_run_done_valid & (rsv_run_done_handle == self);
+      // drop transport errors of an earlier run of this schedule
+      wire xp_current = (xp_abort_run == hq_run_number[gs*MDO_RUN_W+:MDO_RUN_W]);
+
       wire [SOURCE_COUNT-1:0] hit = {
         hq_abort_valid & (hq_abort_handle == self),
         timed_out[gs],
         mov_abort_valid & (mov_abort_sched == self),
-        xp_abort_valid & (xp_abort_sched == self),
+        xp_abort_valid & (xp_abort_sched == self) & xp_current,
         rcv_abort_valid & (rcv_abort_sched == self),
         snd_abort_valid & (snd_abort_sched == self)
       };

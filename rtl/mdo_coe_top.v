@@ -220,6 +220,7 @@ module mdo_coe_top #(
   wire hq_run_valid;
   wire rsv_run_ready;
   wire [MDO_SCHED_W-1:0] hq_run_handle;
+  wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   wire rsv_run_done_valid;
   wire [MDO_SCHED_W-1:0] rsv_run_done_handle;
   wire hq_abort_valid;
@@ -437,6 +438,7 @@ module mdo_coe_top #(
   wire [MDO_ERR_W-1:0] rcv_abort_error;
   wire xp_abort_valid;
   wire [MDO_SCHED_W-1:0] xp_abort_sched;
+  wire [MDO_RUN_W-1:0] xp_abort_run;
   wire [MDO_ERR_W-1:0] xp_abort_error;
   wire mov_abort_valid;
   wire [MDO_SCHED_W-1:0] mov_abort_sched;
@@ -603,6 +605,7 @@ module mdo_coe_top #(
       .hq_run_valid(hq_run_valid),
       .rsv_run_ready(rsv_run_ready),
       .hq_run_handle(hq_run_handle),
+      .hq_run_number(hq_run_number),
       .rsv_run_done_valid(rsv_run_done_valid),
       .rsv_run_done_handle(rsv_run_done_handle),
       .hq_abort_valid(hq_abort_valid),
@@ -1042,9 +1045,11 @@ module mdo_coe_top #(
       .mov_wdone_id(mov_wdone_id),
       .mov_wdone_error(mov_wdone_error),
       .abt_aborting(abt_aborting),
+      .hq_run_number(hq_run_number),
       .xp_busy(xp_busy),
       .xp_abort_valid(xp_abort_valid),
       .xp_abort_sched(xp_abort_sched),
+      .xp_abort_run(xp_abort_run),
       .xp_abort_error(xp_abort_error),
       .xp_cnt_timeout(xp_cnt_timeout)
   );
@@ -1194,6 +1199,7 @@ module mdo_coe_top #(
       .hq_run_valid(hq_run_valid),
       .rsv_run_ready(rsv_run_ready),
       .hq_run_handle(hq_run_handle),
+      .hq_run_number(hq_run_number),
       .rsv_run_done_valid(rsv_run_done_valid),
       .rsv_run_done_handle(rsv_run_done_handle),
       .hq_abort_valid(hq_abort_valid),
@@ -1206,6 +1212,7 @@ module mdo_coe_top #(
       .rcv_abort_error(rcv_abort_error),
       .xp_abort_valid(xp_abort_valid),
       .xp_abort_sched(xp_abort_sched),
+      .xp_abort_run(xp_abort_run),
       .xp_abort_error(xp_abort_error),
       .mov_abort_valid(mov_abort_valid),
       .mov_abort_sched(mov_abort_sched),

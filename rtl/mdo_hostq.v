@@ -66,6 +66,7 @@ module mdo_hostq (
     hq_run_valid,
     rsv_run_ready,
     hq_run_handle,
+    hq_run_number,
     rsv_run_done_valid,
     rsv_run_done_handle,
     hq_abort_valid,
@@ -146,6 +147,7 @@ module mdo_hostq (
   output wire hq_run_valid;
   input wire rsv_run_ready;
   output wire [MDO_SCHED_W-1:0] hq_run_handle;
+  output wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   input wire rsv_run_done_valid;
   input wire [MDO_SCHED_W-1:0] rsv_run_done_handle;
   output wire hq_abort_valid;
@@ -368,8 +370,10 @@ module mdo_hostq (
   // Take no command while a LOAD or UNLOAD is in the loader, so that the next
   // command sees the handle state it leaves. Take none from the cycle of a
   // fatal error on, so that commands already in the fetch buffer never run
-  // after it and SQ_HEAD stays put.
-  assign fetch_cmd_ready = exec_state_q == EXEC_IDLE && !load_busy_q && !unload_busy_q && !fatal_q && !fatal_raise;
+  // after it and SQ_HEAD stays put. Commands wait in the buffer while ENABLE
+  // is clear.
+  assign fetch_cmd_ready = exec_state_q == EXEC_IDLE && !load_busy_q && !unload_busy_q && !fatal_q && !fatal_raise &&
+      csr_enable;
   wire take_cmd = fetch_cmd_valid && fetch_cmd_ready;
   wire [15:0] sq_mask = ~(16'hFFFF << csr_sq_size);
 
@@ -464,6 +468,25 @@ module mdo_hostq (
   assign hq_unload_handle = unload_handle_q;
   assign hq_abort_valid = abort_valid_q;
   assign hq_abort_handle = abort_handle_q;
+
+  // Number the runs of each handle to tell errors of an earlier run from
+  // those of the current one.
+  genvar gr;
+  generate
+    for (gr = 0; gr < MDO_SCHED_COUNT; gr = gr + 1) begin : g_run_number
+      reg [MDO_RUN_W-1:0] number_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          number_q <= {MDO_RUN_W{1'b0}};
+        end else if (hq_run_valid && rsv_run_ready && (hq_run_handle == gr[MDO_SCHED_W-1:0])) begin
+          number_q <= number_q + 1'b1;
+        end
+      end
+
+      assign hq_run_number[gr*MDO_RUN_W+:MDO_RUN_W] = number_q;
+    end
+  endgenerate
 
   // completion select, one a cycle into the writer
   wire cpl_ready;

@@ -135,9 +135,13 @@ module mdo_hostq_cpl (
   wire entry_done = mov_hq_wr_done_valid && kind_out == KIND_ENTRY;
   wire irq_done = mov_hq_wr_done_valid && kind_out == KIND_IRQ;
 
+  // An entry counts only with an OKAY response that arrives before any fatal
+  // error. The entry that failed, and every response behind it, is left off.
+  wire entry_passed = entry_done && !mov_hq_wr_done_error && !entry_stop_q && !fatal_raise;
+
   assign cpl_cq_error = entry_done && mov_hq_wr_done_error;
   assign cpl_irq_error = irq_done && mov_hq_wr_done_error;
-  assign cpl_cnt_completion = entry_done && !mov_hq_wr_done_error;
+  assign cpl_cnt_completion = entry_passed;
   assign cpl_cnt_interrupt = irq_done && !mov_hq_wr_done_error;
 
   // interrupt due by count, timer or a fatal error
@@ -246,7 +250,7 @@ module mdo_hostq_cpl (
       irq_stop_q <= 1'b0;
       irq_outstanding_q <= 1'b0;
     end else begin
-      if (entry_done) begin
+      if (entry_passed) begin
         done_tail_q <= (done_tail_q + 16'd1) & ring_mask;
       end
       if (fatal_raise) begin

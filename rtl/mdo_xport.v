@@ -90,9 +90,11 @@ module mdo_xport (
     mov_wdone_id,
     mov_wdone_error,
     abt_aborting,
+    hq_run_number,
     xp_busy,
     xp_abort_valid,
     xp_abort_sched,
+    xp_abort_run,
     xp_abort_error,
     xp_cnt_timeout
 );
@@ -190,9 +192,11 @@ module mdo_xport (
   input wire [MDO_SLOT_W-1:0] mov_wdone_id;
   input wire mov_wdone_error;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   output wire [MDO_SCHED_COUNT-1:0] xp_busy;
   output wire xp_abort_valid;
   output wire [MDO_SCHED_W-1:0] xp_abort_sched;
+  output wire [MDO_RUN_W-1:0] xp_abort_run;
   output wire [MDO_ERR_W-1:0] xp_abort_error;
   output wire xp_cnt_timeout;
 
@@ -321,6 +325,7 @@ module mdo_xport (
       .rst_n(rst_n),
       .table_enable(ready_q),
       .csr_wr_timeout(csr_wr_timeout),
+      .hq_run_number(hq_run_number),
       .s_axis_cpl_tvalid(s_axis_cpl_tvalid),
       .s_axis_cpl_tready(s_axis_cpl_tready),
       .s_axis_cpl_tdata(s_axis_cpl_tdata),
@@ -352,6 +357,7 @@ module mdo_xport (
       .xp_rcv_rd_done_chunk(xp_rcv_rd_done_chunk),
       .xp_abort_valid(xp_abort_valid),
       .xp_abort_sched(xp_abort_sched),
+      .xp_abort_run(xp_abort_run),
       .xp_abort_error(xp_abort_error),
       .xp_cnt_timeout(xp_cnt_timeout)
   );

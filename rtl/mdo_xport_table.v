@@ -5,6 +5,7 @@ module mdo_xport_table (
     rst_n,
     table_enable,
     csr_wr_timeout,
+    hq_run_number,
     s_axis_cpl_tvalid,
     s_axis_cpl_tready,
     s_axis_cpl_tdata,
@@ -36,6 +37,7 @@ module mdo_xport_table (
     xp_rcv_rd_done_chunk,
     xp_abort_valid,
     xp_abort_sched,
+    xp_abort_run,
     xp_abort_error,
     xp_cnt_timeout
 );
@@ -56,6 +58,7 @@ module mdo_xport_table (
   input wire rst_n;
   input wire table_enable;
   input wire [31:0] csr_wr_timeout;
+  input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   input wire s_axis_cpl_tvalid;
   output wire s_axis_cpl_tready;
   input wire [MDO_CPL_DATA_W-1:0] s_axis_cpl_tdata;
@@ -87,6 +90,7 @@ module mdo_xport_table (
   output reg [MDO_CHUNK_W-1:0] xp_rcv_rd_done_chunk;
   output reg xp_abort_valid;
   output reg [MDO_SCHED_W-1:0] xp_abort_sched;
+  output reg [MDO_RUN_W-1:0] xp_abort_run;
   output reg [MDO_ERR_W-1:0] xp_abort_error;
   output reg xp_cnt_timeout;
 
@@ -106,6 +110,30 @@ module mdo_xport_table (
       sched_q[alloc_tag] <= alloc_sched;
       id_q[alloc_tag] <= alloc_id;
       chunk_q[alloc_tag] <= alloc_chunk;
+    end
+  end
+
+  // Take the run of the schedule at allocation and store it a cycle later,
+  // off the allocation path. Nothing reads a tag's run until its completion
+  // or its timeout, at least two cycles after the allocation.
+  reg run_write_q;
+  reg [MDO_WR_TAG_W-1:0] run_tag_q;
+  reg [MDO_RUN_W-1:0] run_pick_q;
+  reg [MDO_RUN_W-1:0] run_q[0:MDO_WR_COUNT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_write_q <= 1'b0;
+    end else begin
+      run_write_q <= alloc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    run_tag_q  <= alloc_tag;
+    run_pick_q <= hq_run_number[alloc_sched*MDO_RUN_W+:MDO_RUN_W];
+    if (run_write_q) begin
+      run_q[run_tag_q] <= run_pick_q;
     end
   end
 
@@ -317,6 +345,7 @@ module mdo_xport_table (
       xp_rcv_rd_done_chunk <= {MDO_CHUNK_W{1'b0}};
       xp_abort_valid <= 1'b0;
       xp_abort_sched <= {MDO_SCHED_W{1'b0}};
+      xp_abort_run <= {MDO_RUN_W{1'b0}};
       xp_abort_error <= MDO_ERR_NONE;
       xp_cnt_timeout <= 1'b0;
     end else begin
@@ -334,6 +363,7 @@ module mdo_xport_table (
         xp_rcv_rd_done_chunk <= chunk_q[s3_tag_q];
         xp_abort_valid <= 1'b1;
         xp_abort_sched <= s3_sched_q;
+        xp_abort_run <= run_q[s3_tag_q];
         xp_abort_error <= MDO_ERR_WR_TIMEOUT;
       end else begin
         rdma_event_valid <= cpl_rdma;
@@ -346,6 +376,7 @@ module mdo_xport_table (
         xp_rcv_rd_done_chunk <= cpl_chunk;
         xp_abort_valid <= cpl_abort;
         xp_abort_sched <= cpl_sched;
+        xp_abort_run <= run_q[cpl_tag_q];
         xp_abort_error <= MDO_ERR_TRANSPORT;
       end
     end

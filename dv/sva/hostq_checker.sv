@@ -49,7 +49,11 @@ module hostq_checker (
     input wire abt_done_valid,
     input wire [5:0] abt_done_sched,
     input wire [63:0] abt_aborting,
-    input wire [63:0] run_aborted_q
+    input wire [63:0] run_aborted_q,
+    input wire csr_enable,
+    input wire [511:0] hq_run_number,
+    input wire [15:0] hq_cq_tail,
+    input wire hq_cnt_completion
 );
 
   // read requests
@@ -138,6 +142,25 @@ module hostq_checker (
   // no command is taken from the cycle of a fatal error on
   a_no_take_after_fatal :
   assert property (@(posedge clk) disable iff (!rst_n) hq_fatal || fatal_raise |-> !hq_cnt_command);
+
+  // nothing is taken while ENABLE is clear
+  a_no_take_disabled : assert property (@(posedge clk) disable iff (!rst_n) !csr_enable |-> !hq_cnt_command);
+
+  // the tail and the completion count stop at a fatal error and move together
+  a_tail_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_fatal |=> $stable(hq_cq_tail));
+  a_tail_with_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(hq_cq_tail) |-> $past(hq_cnt_completion));
+  a_no_count_after_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_fatal || fatal_raise |-> !hq_cnt_completion);
+
+  // a run number moves by one, and only when its handle starts a run
+  for (genvar h = 0; h < 64; h++) begin : g_run_number
+    a_run_number_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $changed(hq_run_number[h*8+:8]) |-> $past(hq_run_valid && rsv_run_ready && hq_run_handle == 6'(h))
+            && hq_run_number[h*8+:8] == $past(hq_run_number[h*8+:8]) + 8'd1);
+  end
 
 endmodule
 

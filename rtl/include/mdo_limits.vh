@@ -7,6 +7,7 @@ localparam MDO_VARIANT_H = 1;
 // schedules and handles
 localparam MDO_SCHED_COUNT = 64;
 localparam MDO_SCHED_W = 6;
+localparam MDO_RUN_W = 8;
 
 // vertex and edge storage
 localparam MDO_VERTEX_LIMIT = 16384;

@@ -14,6 +14,7 @@ UNITS = ("rsv", "dsp", "snd", "rcv", "xp", "mov")
 RUN_TIMEOUT = D.ERR_RUN_TIMEOUT
 HOST_ABORT = D.ERR_HOST_ABORT
 DRAIN_BOUND = SCHEDS + 4
+RUN_BITS = 8
 
 
 class AbortModel:
@@ -69,6 +70,8 @@ class Env:
         self.check_timeout = False
         self.rises_seen = {}
         self.started_at = {}
+        self.runs = [0] * SCHEDS
+        self.stale_dropped = 0
 
     async def start(self):
         dut = self.dut
@@ -91,6 +94,8 @@ class Env:
         dut.rsv_run_done_handle.value = 0
         dut.hq_abort_valid.value = 0
         dut.hq_abort_handle.value = 0
+        dut.hq_run_number.value = 0
+        dut.xp_abort_run.value = 0
         for name in ENGINES:
             getattr(dut, f"{name}_abort_valid").value = 0
             getattr(dut, f"{name}_abort_sched").value = 0
@@ -118,12 +123,23 @@ class Env:
             dut.rsv_run_done_handle.value = run_done or 0
             dut.hq_abort_valid.value = int(host is not None)
             dut.hq_abort_handle.value = host or 0
+            dut.hq_run_number.value = sum(run << (RUN_BITS * sched) for sched, run in enumerate(self.runs))
             for name in ENGINES:
                 request = engine[name]
                 getattr(dut, f"{name}_abort_valid").value = int(request is not None)
                 if request is not None:
                     getattr(dut, f"{name}_abort_sched").value = request[0]
                     getattr(dut, f"{name}_abort_error").value = request[1]
+
+            # A transport error names the run of its request, the current one unless
+            # the test gives another. One of an earlier run is dropped.
+            request = engine["xp"]
+            if request is not None:
+                run = request[2] if len(request) > 2 else self.runs[request[0]]
+                dut.xp_abort_run.value = run
+                if run != self.runs[request[0]]:
+                    engine["xp"] = None
+                    self.stale_dropped += 1
             busy_all = 0
             for name in UNITS:
                 getattr(dut, f"{name}_busy").value = self.busy[name]
@@ -164,10 +180,12 @@ class Env:
                 else:
                     self.quiet[sched] = 0
 
-            requests = [engine[name] for name in ENGINES if engine[name] is not None]
+            requests = [engine[name][:2] for name in ENGINES if engine[name] is not None]
             if host is not None:
                 requests.append((host, HOST_ABORT))
             self.model.apply(run_start, run_done, requests)
+            if run_start is not None:
+                self.runs[run_start] = (self.runs[run_start] + 1) % (1 << RUN_BITS)
 
     def _done(self, sched, error):
         history = self.busy_history
@@ -387,6 +405,9 @@ async def random_requests(dut):
         for name in ENGINES:
             if rng.random() < 0.03:
                 env.engine[name] = (rng.randrange(SCHEDS), rng.randrange(1, 256))
+                if name == "xp" and rng.random() < 0.3:
+                    sched = env.engine[name][0]
+                    env.engine[name] += ((env.runs[sched] - rng.randrange(1, 3)) % (1 << RUN_BITS),)
         if rng.random() < 0.01:
             env.host = rng.randrange(SCHEDS)
         for name in UNITS:
@@ -401,4 +422,39 @@ async def random_requests(dut):
     assert not any(env.model.aborting), "aborts left unfinished"
     assert env.model.started == env.model.done == len(env.dones)
     assert env.model.done > 20, "too few aborts to mean anything"
+    assert env.stale_dropped > 10, "too few errors of earlier runs"
+    env.finish_check()
+
+
+@cocotb.test()
+async def earlier_run_errors(dut):
+    """A transport error of an earlier run of a schedule is dropped, one of its current run aborts it."""
+    env = Env(dut, 27)
+    env.runs[5] = 254
+    await env.start()
+    await env.start_run(5)
+    await env.cycles(1)
+    assert env.runs[5] == 255
+    dut._log.info("error of run 254 during run 255")
+    env.engine["xp"] = (5, 0x23, 254)
+    await env.cycles(5)
+    assert not env.model.aborting[5] and not env.dones
+    assert env.dut.abt_aborting.value.to_unsigned() == 0
+    dut._log.info("error of run 255 aborts it")
+    env.engine["xp"] = (5, 0x22, 255)
+    await env.cycles(1)
+    env.engine["xp"] = (5, 0x23, 255)
+    await env.cycles(SCHEDS)
+    assert [(s, e) for _, s, e in env.dones] == [(5, 0x22)]
+
+    dut._log.info("run number wraps to 0, an error of run 255 is now stale")
+    await env.start_run(5)
+    await env.cycles(1)
+    assert env.runs[5] == 0
+    env.engine["xp"] = (5, 0x22, 255)
+    await env.cycles(5)
+    assert not env.model.aborting[5]
+    env.engine["mov"] = (5, 0x21)
+    await env.cycles(SCHEDS + 5)
+    assert [(s, e) for _, s, e in env.dones] == [(5, 0x22), (5, 0x21)]
     env.finish_check()

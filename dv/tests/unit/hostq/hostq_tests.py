@@ -72,6 +72,7 @@ class HostqBench:
         self.rd_requests = []
         self.irq_writes = []
         self.cq_write_cycles = []
+        self.cq_responses = []
         self.violations = []
         self.ready_rate = 0.7
         self.write_stall = False
@@ -254,6 +255,8 @@ class HostqBench:
                 item[0] -= 1
             dut.mov_hq_wr_done_valid.value = int(done is not None)
             dut.mov_hq_wr_done_error.value = int(done is not None and done[1])
+            if done is not None and done[2] is not None:
+                self.cq_responses.append((self.cycle, done[2], done[1]))
             await ReadOnly()
             if int(dut.hq_wr_req_valid.value) and int(dut.mov_hq_wr_req_ready.value):
                 addr = int(dut.hq_wr_req_addr.value)
@@ -272,6 +275,7 @@ class HostqBench:
                     self.violations.append("single beat without last")
                 lanes = [lane for lane in range(BEAT) if strobe >> lane & 1]
                 low, high = addr + lanes[0], addr + lanes[-1] + 1
+                slot = None
                 if low == IRQ_ADDR and high == IRQ_ADDR + 4:
                     self.irq_writes.append((int.from_bytes(data[lanes[0] : lanes[0] + 4], "little"), self.done_count))
                 elif high - low == 32 and low % 32 == 0 and CQ_BASE <= low < CQ_BASE + (32 << self.cq_log2):
@@ -288,7 +292,7 @@ class HostqBench:
                 if not error:
                     for lane in lanes:
                         self.mem.data[addr + lane] = data[lane]
-                dones.append([self.rng.randrange(*self.write_done_delay), error])
+                dones.append([self.rng.randrange(*self.write_done_delay), error, slot])
 
     # loader, resolver, abort
 
@@ -878,7 +882,10 @@ async def late_response_after_sq_error(dut):
     dut._log.info("completion response held 300 cycles, then a submission read error")
     fatal_cycle = await _late_response_after_fatal(bench, D.FATAL_SQ_READ)
     await ClockCycles(dut.clk, 1200)
-    assert bench.done_count == 2 and bench.done_cycles[-1] > fatal_cycle, f"responses at {bench.done_cycles}, error at {fatal_cycle}"
+    late = [cycle for cycle, _, _ in bench.cq_responses if cycle > fatal_cycle]
+    assert len(late) == 1, f"responses at {bench.cq_responses}, error at {fatal_cycle}"
+    assert bench.done_count == 1, f"completion counter {bench.done_count}, the late response must not count"
+    assert int(dut.hq_cq_tail.value) == 1, f"CQ_TAIL {int(dut.hq_cq_tail.value)} moved over the late response"
     after = [cycle for cycle in bench.irq_cycles if cycle >= fatal_cycle - 1]
     assert len(after) == 1, f"interrupt requests at {after} after the error at {fatal_cycle}, expected only the forced one"
     assert not bench.violations, bench.violations[:5]
@@ -896,7 +903,10 @@ async def late_response_after_cq_error(dut):
     dut._log.info("first of two completion writes fails, the second is answered after it")
     fatal_cycle = await _late_response_after_fatal(bench, D.FATAL_CQ_WRITE)
     await ClockCycles(dut.clk, 1000)
-    assert bench.done_count == 1 and bench.done_cycles[0] > fatal_cycle, f"responses at {bench.done_cycles}, error at {fatal_cycle}"
+    late = [cycle for cycle, _, error in bench.cq_responses if cycle > fatal_cycle and not error]
+    assert len(late) == 1, f"responses at {bench.cq_responses}, error at {fatal_cycle}"
+    assert bench.done_count == 0, f"completion counter {bench.done_count}, the late response must not count"
+    assert int(dut.hq_cq_tail.value) == 0, f"CQ_TAIL {int(dut.hq_cq_tail.value)} moved over the failed entry"
     after = [cycle for cycle in bench.irq_cycles if cycle >= fatal_cycle - 1]
     assert len(after) == 1, f"interrupt requests at {after} after the error at {fatal_cycle}, expected only the forced one"
     assert not bench.violations, bench.violations[:5]
@@ -913,3 +923,124 @@ async def run_behind_load(dut):
     bench.check({0x10: ok(D.CMD_LOAD, 0), 0x11: ok(D.CMD_RUN, 0)})
     cookies = [entry["cookie"] for entry in bench.completions]
     assert cookies == [0x10, 0x11], f"completions in order {[hex(cookie) for cookie in cookies]}"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def failed_completion_write(dut):
+    """CQ_TAIL stops at a completion whose write fails, and no response behind it moves it or the counter."""
+    bench = HostqBench(dut, seed=16)
+    await bench.start()
+    await bench.submit([command(7, 0, 0x60 + index) for index in range(2)])
+    await bench.wait_completions(2)
+    await ClockCycles(dut.clk, 50)
+    assert int(dut.hq_cq_tail.value) == 2 and bench.done_count == 2
+
+    dut._log.info("four completion writes outstanding, the second fails")
+    bench.write_done_delay = (200, 201)
+    slot = CQ_BASE + 3 * 32
+    bench.write_errors.append((slot, slot + 32))
+    await bench.submit([command(7, 0, 0x70 + index) for index in range(4)])
+    fatal_cycle = await _wait_fatal(bench)
+    assert int(dut.hq_fatal_cause.value) == D.FATAL_CQ_WRITE
+    await ClockCycles(dut.clk, 400)
+    dut._log.info(f"responses {bench.cq_responses}, fatal at {fatal_cycle}")
+    behind = [(cycle, entry) for cycle, entry, error in bench.cq_responses if cycle > fatal_cycle and not error]
+    assert len(behind) >= 1, f"no OKAY response arrived behind the failed write: {bench.cq_responses}"
+    tail = int(dut.hq_cq_tail.value)
+    assert tail == 3, f"CQ_TAIL {tail}, expected 3, pointing at the failed entry"
+    assert bench.done_count == 3, f"completion counter {bench.done_count}, expected 3"
+
+    dut._log.info("entries behind the failed one may be in memory, but past CQ_TAIL")
+    for _, entry in behind:
+        assert entry > tail, f"entry {entry} answered after the error is not past CQ_TAIL {tail}"
+        raw = decode_completion(bench.mem.read(CQ_BASE + entry * 32, 32))
+        assert raw["phase"] == 1 and raw["cookie"] in (0x72, 0x73), f"entry {entry}: {raw}"
+    assert not bench.violations, bench.violations[:5]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def responses_after_fatal(dut):
+    """After a submission read error, outstanding completion writes neither move CQ_TAIL nor the counter,
+    and an error among their responses leaves FATAL_CAUSE alone."""
+    bench = HostqBench(dut, seed=17)
+    await bench.start()
+    bench.write_done_delay = (300, 301)
+    slot = CQ_BASE + 1 * 32
+    bench.write_errors.append((slot, slot + 32))
+
+    dut._log.info("three completions written, their responses held, then a read error")
+    await bench.submit([command(7, 0, 0x80 + index) for index in range(3)])
+    while len(bench.cq_write_cycles) < 3:
+        await RisingEdge(dut.clk)
+    line = SQ_BASE + bench.sq_tail * 64 // BEAT * BEAT
+    bench.read_errors.append((line, line + BEAT))
+    await bench.submit([command(7, 0, 0x90)])
+    fatal_cycle = await _wait_fatal(bench)
+    assert int(dut.hq_fatal_cause.value) == D.FATAL_SQ_READ
+    assert not bench.cq_responses, f"a response arrived before the error: {bench.cq_responses}"
+
+    await ClockCycles(dut.clk, 500)
+    assert len(bench.cq_responses) == 3, f"responses {bench.cq_responses}"
+    assert all(cycle > fatal_cycle for cycle, _, _ in bench.cq_responses)
+    assert int(dut.hq_fatal_cause.value) == D.FATAL_SQ_READ, "a later error response changed FATAL_CAUSE"
+    assert int(dut.hq_cq_tail.value) == 0, f"CQ_TAIL {int(dut.hq_cq_tail.value)} moved after the error"
+    assert bench.done_count == 0, f"completion counter {bench.done_count} moved after the error"
+    assert not bench.violations, bench.violations[:5]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def enable_cleared(dut):
+    """Nothing is taken while CONTROL.ENABLE is clear. Commands already read wait and are taken in order,
+    without a second read, once it is set again."""
+    bench = HostqBench(dut, seed=18)
+    await bench.start()
+    await bench.submit([load(0x10), load(0x11)])
+    await bench.wait_completions(2)
+
+    dut._log.info("RUN 0 held at the resolver, four commands read behind it")
+    bench.held_runs = {0, 1}
+    bench.run_accept = False
+    await bench.submit([command(D.CMD_RUN, 0, 0x20), command(D.CMD_RUN, 1, 0x21), command(7, 0, 0x22),
+                        command(D.CMD_RUN, 5, 0x23), command(7, 0, 0x24)])
+    await ClockCycles(dut.clk, 300)
+    last = SQ_BASE + (bench.sq_tail - 1) * 64
+    assert any(addr <= last < addr + length for addr, length in bench.rd_requests), "the commands were not read"
+    head = int(dut.hq_sq_head.value)
+    assert head == 3 and bench.command_count == 3, f"SQ_HEAD {head}, {bench.command_count} commands taken"
+
+    dut._log.info("ENABLE cleared, then the resolver takes RUN 0")
+    await FallingEdge(dut.clk)
+    dut.csr_enable.value = 0
+    reads = len(bench.rd_requests)
+    bench.run_accept = True
+    await ClockCycles(dut.clk, 400)
+    assert bench.runs_started == [0], f"runs started {bench.runs_started}, expected only RUN 0"
+    assert int(dut.hq_sq_head.value) == 3 and bench.command_count == 3, "a command was taken with ENABLE clear"
+    assert len(bench.completions) == 2, "a completion of a command behind RUN 0 was written"
+
+    dut._log.info("a command submitted while ENABLE is clear is not read")
+    await bench.submit([command(7, 0, 0x25)])
+    await ClockCycles(dut.clk, 200)
+    assert len(bench.rd_requests) == reads, "the ring was read with ENABLE clear"
+    assert bench.command_count == 3
+
+    dut._log.info("ENABLE set again")
+    await FallingEdge(dut.clk)
+    dut.csr_enable.value = 1
+    await ClockCycles(dut.clk, 600)
+    assert bench.runs_started == [0, 1], f"runs started {bench.runs_started}"
+    assert bench.command_count == 8 and int(dut.hq_sq_head.value) == 8
+    repeated = [(addr, length) for addr, length in bench.rd_requests[reads:] if addr < SQ_BASE + 7 * 64 // BEAT * BEAT]
+    assert not repeated, f"entries read again: {repeated}"
+    bench.run_done_queue.extend([[5, 0], [9, 1]])
+    await bench.wait_completions(8)
+    await ClockCycles(dut.clk, 50)
+    cookies = [entry["cookie"] for entry in bench.completions[2:]]
+    dut._log.info(f"completions after the hold: {[hex(cookie) for cookie in cookies]}")
+    bench.check({
+        0x10: ok(D.CMD_LOAD, 0), 0x11: ok(D.CMD_LOAD, 1), 0x20: ok(D.CMD_RUN, 0), 0x21: ok(D.CMD_RUN, 1),
+        0x22: status(7, D.ST_BAD_COMMAND), 0x23: status(D.CMD_RUN, D.ST_BAD_HANDLE),
+        0x24: status(7, D.ST_BAD_COMMAND), 0x25: status(7, D.ST_BAD_COMMAND),
+    })
+    order = [cookie for cookie in cookies if cookie in (0x22, 0x23, 0x24, 0x25)]
+    assert order == [0x22, 0x23, 0x24, 0x25], f"commands taken out of order: {[hex(c) for c in order]}"

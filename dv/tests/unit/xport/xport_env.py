@@ -12,6 +12,8 @@ from mdo_defs import D
 
 CTL_POOL = 64
 BULK_POOL = 192
+SCHED_COUNT = 64
+RUN_BITS = 8
 WR_SEND_INLINE = D.WR_SEND_INLINE
 WR_READ = D.WR_RDMA_READ
 WR_WRITE = D.WR_RDMA_WRITE
@@ -158,6 +160,9 @@ class Env:
         self.forwarded = []
         self.done_chunks = []
         self.aborts = []
+        self.abort_runs = []
+        self.runs = [0] * SCHED_COUNT
+        self.bump_on_take = set()
         self.timeouts = []
         self.wdone_plan = []
         self.wrs = []
@@ -181,6 +186,7 @@ class Env:
         d.csr_credit_load.value = 0
         d.csr_wr_timeout.value = wr_timeout
         d.abt_aborting.value = 0
+        d.hq_run_number.value = self.packed_runs()
         d.mov_wdone_valid.value = 0
         d.mov_wdone_owner.value = 0
         d.mov_wdone_id.value = 0
@@ -233,13 +239,28 @@ class Env:
 
     # ---------------------------------------------------------------- engine side
 
+    def packed_runs(self):
+        return sum(run << (RUN_BITS * sched) for sched, run in enumerate(self.runs))
+
+    def next_run(self, sched):
+        self.runs[sched] = (self.runs[sched] + 1) % (1 << RUN_BITS)
+
     async def _engine_loop(self):
         d = self.dut
         while True:
             await RisingEdge(d.clk)
             self.cycle += 1
             for port in self.ports:
+                taken = len(port.taken)
                 port.sample(self.cycle)
+                for _, item in port.taken[taken:]:
+                    # record the run current at the handshake, then start the
+                    # next run from the following cycle if the test asks for it
+                    sched = item.get("sched")
+                    if sched is not None:
+                        item["run"] = self.runs[sched]
+                        if sched in self.bump_on_take:
+                            self.next_run(sched)
             for sink in self.sinks:
                 sink.sample(self.cycle)
             if int(d.xp_rcv_rd_done_valid.value):
@@ -251,6 +272,7 @@ class Env:
             if int(d.xp_abort_valid.value):
                 self.aborts.append((self.cycle, int(d.xp_abort_sched.value),
                                     int(d.xp_abort_error.value)))
+                self.abort_runs.append(int(d.xp_abort_run.value))
             if int(d.xp_cnt_timeout.value):
                 self.timeouts.append(self.cycle)
             for port in self.ports:
@@ -258,6 +280,7 @@ class Env:
             for sink in self.sinks:
                 sink.drive()
             d.abt_aborting.value = self.aborting
+            d.hq_run_number.value = self.packed_runs()
             d.mov_wdone_valid.value = 0
             if self.wdone_plan and self.wdone_plan[0][0] <= self.cycle:
                 _, owner, ident, error = self.wdone_plan.pop(0)

@@ -450,3 +450,92 @@ async def test_done_chunk(dut):
     await env.cycles(40)
     assert int(dut.xp_idle.value) == 1
     env.check_clean()
+
+
+@cocotb.test()
+async def test_run_tags(dut):
+    """Every error report names the run that was current when its request was taken, not the
+    run current at the error, for transport errors and timeouts and across the number's wrap."""
+    timeout = 300
+    env = Env(dut, seed=23)
+    env.runs[4] = 5
+    env.runs[9] = 255
+    await env.start(wr_timeout=timeout)
+    await env.load_credits(8, 8)
+
+    dut._log.info("the next run starts in the cycle after a control request is taken")
+    env.bump_on_take = {4}
+    env.snd_ctl.queue.append(ctl_msg(10, 4, 1))
+    await env.wait_for(lambda: len(env.wrs) == 1, what="first control request")
+    env.bump_on_take = set()
+    assert env.runs[4] == 6
+    env.snd_ctl.queue.append(ctl_msg(11, 4, 2))
+    env.rcv_rd.queue.append(read_req(20, 4, 0x6_0000, 256))
+    await env.wait_for(lambda: len(env.wrs) == 3, what="second control request and read")
+    first, second = env.wrs_of(WR_SEND_INLINE)
+    read = env.wrs_of(WR_READ)[0]
+
+    dut._log.info("errors of runs 5 and 6 arrive while run 6 is current")
+    await env.complete(first["tag"], status=2)
+    await env.wait_for(lambda: len(env.aborts) == 1, what="first report")
+    await env.complete(second["tag"], status=2)
+    await env.wait_for(lambda: len(env.aborts) == 2, what="second report")
+    assert [(s, e) for _, s, e in env.aborts] == [(4, ERR_TRANSPORT)] * 2
+    assert env.abort_runs == [5, 6], f"runs reported {env.abort_runs}"
+
+    dut._log.info("a read of run 6 times out during run 7")
+    env.next_run(4)
+    await env.wait_for(lambda: len(env.aborts) == 3, limit=timeout + 1000, what="timeout report")
+    assert env.aborts[2][1:] == (4, ERR_WR_TIMEOUT) and env.abort_runs[2] == 6
+    await env.complete(read["tag"], status=0)
+
+    dut._log.info("the run number wraps from 255 to 0")
+    env.bump_on_take = {9}
+    env.rcv_ctl.queue.append(ctl_msg(12, 9, 3))
+    await env.wait_for(lambda: len(env.wrs) == 4, what="control request of schedule 9")
+    env.bump_on_take = set()
+    assert env.runs[9] == 0
+    await env.complete(env.wrs[3]["tag"], status=1)
+    await env.wait_for(lambda: len(env.aborts) == 4, what="wrap report")
+    assert env.aborts[3][1:] == (9, ERR_TRANSPORT) and env.abort_runs[3] == 255
+
+    dut._log.info("random run changes against 300 control requests on four schedules")
+    rng = env.rng
+    sent = {}
+    for ident in range(100, 400):
+        msg = ctl_msg(ident % 7, rng.randrange(4), ident)
+        sent[ident] = msg
+        (env.snd_ctl if rng.random() < 0.5 else env.rcv_ctl).queue.append(msg)
+
+    async def change_runs():
+        while True:
+            await RisingEdge(dut.clk)
+            env.bump_on_take = {sched for sched in range(4) if rng.random() < 0.2}
+            if rng.random() < 0.05:
+                env.next_run(rng.randrange(4))
+
+    changer = cocotb.start_soon(change_runs())
+    expected = []
+    reports = len(env.aborts)
+    for count in range(300):
+        await env.wait_for(lambda: len(env.wrs) > 4 + count and len(env.beats) > env.wrs[4 + count]["index"],
+                           what=f"request {count}")
+        wr = env.wrs[4 + count]
+        msg = sent[env.beats[wr["index"]] >> 256]
+        await env.cycles(rng.randrange(4))
+        if rng.random() < 0.3:
+            expected.append((msg["sched"], msg["run"]))
+            await env.complete(wr["tag"], status=rng.randrange(1, 256))
+        else:
+            await env.complete(wr["tag"])
+    changer.cancel()
+    await env.wait_for(lambda: len(env.aborts) == reports + len(expected), what="every report")
+    await env.cycles(20)
+    got = [(s, r) for (_, s, _), r in zip(env.aborts[reports:], env.abort_runs[reports:])]
+    for n, (report, want) in enumerate(zip(got, expected)):
+        assert report == want, f"report {n}: schedule and run {report}, expected {want}"
+    runs = len(set(expected))
+    dut._log.info("%d error reports over %d runs named the run of their request", len(expected), runs)
+    assert runs > 8, "too few run changes to exercise the tags"
+    assert int(dut.xp_idle.value) == 1
+    env.check_clean()

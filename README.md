@@ -110,6 +110,18 @@ against NumPy, ml-dtypes and softfloatpy: all 65,536 input pairs of each FP8
 format, operator and saturation setting, directed special values and random
 beats of the wider formats, and back-to-back beats of mixed formats.
 
+The transport interface bench (`test_run_tags`) checks that every TRANSPORT
+and WR_TIMEOUT report names the run that was current when its request was
+taken, across run changes in the cycle of the take and the wrap of the 8-bit
+run number. The abort unit bench (`earlier_run_errors`, `random_requests`)
+checks that a report of an earlier run is dropped. The host queue bench
+checks that CQ_TAIL stops at a failed completion write
+(`failed_completion_write`), that responses after a fatal error move neither
+CQ_TAIL, the completion counter nor FATAL_CAUSE (`responses_after_fatal`),
+and that nothing is taken while CONTROL.ENABLE is clear, while the commands
+already read are taken in order, without a second read, once it is set again
+(`enable_cleared`).
+
 Through the top level (`dv/tests/top`, against the reference model in
 `dv/model`):
 
@@ -231,9 +243,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | CI | `.ci/run` took 40 minutes on 8 cores against 30, and used 219 minutes of processor time, so a 2-core machine would need at least 110 minutes against the 100-minute aim and close to CI's 120-minute limit (not run on 2 cores). The long pole of `make test` is the verilation of the four-rank top, about 15 minutes per variant on a loaded machine, before its collectives can start; Verilator's hierarchical mode was tried for it and its top-level pass still ran past 8 minutes | Second attempt at the time target. The four-rank top elaborates the engine four times, and the benches drive and sample the ports from Python every cycle (the loader bench is Python-bound at about 2,000 to 5,000 cycles per second) |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
-| Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification gives no hash functions or key layout, so no stimulus at the ports must fill a set |
+| Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification now gives the hash functions, key layouts and placement rule (Hashed indexes in `doc/interface.rst`), and its reference values were checked against `mdo_hash_index` at all four key widths, but the top-level cases that build colliding keys are not written yet |
 | Verification | No top-level case yet for a receive handed back from a full ordered store while another schedule runs to completion (DR-10), or for a TRANSPORT error on SEND_INLINE or PUT. The receive error cases run on COE-A only | Not written yet |
-| Errors | An error that arrives for a schedule after its run has ended is dropped and tested, but one that arrives during the next run of the same schedule would be charged to that run | Errors carry the schedule, not the run; the specification does not say which run such an error belongs to |
-| Host queue | CQ_TAIL advances over a completion write that failed and over responses that arrive after a fatal error; commands already in the fetch buffer are still taken after CONTROL.ENABLE is cleared | Found by reading; not tested |
+| Errors | A FIN_ACK, or the RCV_CANCEL of a receive that has already completed, that waits inside its protocol engine for a control credit until the next run of its schedule has started is numbered with the new run, so a TRANSPORT error or timeout of it would abort that run. The specification charges it to the run of its operation | The transport interface numbers a work request when it takes it from the engine; the send and receive engines do not yet carry the run number with their queued messages. Not tested at the top level |
+| Errors | The top-level cases for an error of run k that arrives during run k + 1 (before and after WR_TIMEOUT) are not in this branch. The run numbers are tested in the transport interface and abort unit benches only | Written from the specification by a verifier |
 | Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
