@@ -569,11 +569,11 @@ ring. While it is clear, no command is taken and SQ_HEAD does not move.
 Commands that were read before you cleared it but not yet taken are held
 inside the engine and are taken in ring order once you set it again, so
 nothing is dropped and no entry is read twice. Commands already taken run to
-completion and their completions are still written. A write of 1 to CONTROL.CREDIT_LOAD
-loads CTL_CREDITS and BULK_CREDITS into the transport interface if
-STATUS.XPORT_IDLE is set at that moment, and is ignored otherwise. The
-credits in use are 0 after reset, so nothing is sent to the transport until
-you load them. Credits are described under Credits and tags.
+completion and their completions are still written. A write of 1 to
+CONTROL.CREDIT_LOAD loads CTL_CREDITS and BULK_CREDITS into the transport
+interface if STATUS.XPORT_IDLE is set at that moment, and is ignored
+otherwise. The credits in use are 0 after reset, so nothing is sent to the
+transport until you load them. Credits are described under Credits and tags.
 
 INCARNATION is copied into the upper bits of the generation of every slot
 allocated after the write (see Slots and generations).
@@ -696,11 +696,12 @@ Completion
 
 Every command produces exactly one completion entry. The engine writes it at
 CQ_TAIL with a single write and advances CQ_TAIL once an OKAY write response
-has arrived. Several completion writes can be outstanding at once, and
-CQ_TAIL passes their entries in the order they were written. Completions can be
-written out of ring order, because a RUN completes only when its run ends. The engine never writes an entry while the
-ring is full. Completions then wait inside the engine, in the order they were
-produced, and command fetch pauses until you advance CQ_HEAD.
+has arrived. Several completion writes can be outstanding at once, and CQ_TAIL
+passes their entries in the order they were written. Completions can be
+written out of ring order, because a RUN completes only when its run ends. The
+engine never writes an entry while the ring is full. Completions then wait
+inside the engine, in the order they were produced, and command fetch pauses
+until you advance CQ_HEAD.
 
 The phase bit is 1 throughout the first pass over the ring and flips each
 time CQ_TAIL wraps to 0, so you can find new entries without reading CQ_TAIL.
