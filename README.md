@@ -213,6 +213,7 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | `.ci/run` on 8 cores, one run | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
+| Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -243,9 +244,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | CI | `.ci/run` took 40 minutes on 8 cores against 30, and used 219 minutes of processor time, so a 2-core machine would need at least 110 minutes against the 100-minute aim and close to CI's 120-minute limit (not run on 2 cores). The long pole of `make test` is the verilation of the four-rank top, about 15 minutes per variant on a loaded machine, before its collectives can start; Verilator's hierarchical mode was tried for it and its top-level pass still ran past 8 minutes | Second attempt at the time target. The four-rank top elaborates the engine four times, and the benches drive and sample the ports from Python every cycle (the loader bench is Python-bound at about 2,000 to 5,000 cycles per second) |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
-| Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification now gives the hash functions, key layouts and placement rule (Hashed indexes in `doc/interface.rst`), and its reference values were checked against `mdo_hash_index` at all four key widths, but the top-level cases that build colliding keys are not written yet |
+| Verification | The INDEX_FULL abort (DR-09) is tested neither at the top level nor from the send and receive engines' benches, only the index's own full response in its unit bench | The specification now gives the hash functions, key layouts and placement rule (Hashed indexes in `doc/interface.rst`), and the formula was checked against the set numbers of `mdo_hash_index` at all four key widths (3,004 keys each) by a bench run outside the suite, but the top-level cases that build colliding keys are not written yet |
 | Verification | No top-level case yet for a receive handed back from a full ordered store while another schedule runs to completion (DR-10), or for a TRANSPORT error on SEND_INLINE or PUT. The receive error cases run on COE-A only | Not written yet |
 | Errors | A FIN_ACK, or the RCV_CANCEL of a receive that has already completed, that waits inside its protocol engine for a control credit until the next run of its schedule has started is numbered with the new run, so a TRANSPORT error or timeout of it would abort that run. The specification charges it to the run of its operation | The transport interface numbers a work request when it takes it from the engine; the send and receive engines do not yet carry the run number with their queued messages. Not tested at the top level |
-| Errors | The top-level cases for an error of run k that arrives during run k + 1 (before and after WR_TIMEOUT) are not in this branch. The run numbers are tested in the transport interface and abort unit benches only | Written from the specification by a verifier |
+| Errors | No top-level case yet for an error of run k that arrives during run k + 1 of the same schedule, before and after WR_TIMEOUT. The run numbers are tested in the transport interface and abort unit benches only | Not written yet |
 | Verification | Not yet built: coverage, formal proofs and place and route (`make pnr`) | Later work |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
