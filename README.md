@@ -150,6 +150,18 @@ against NumPy, ml-dtypes and softfloatpy: all 65,536 input pairs of each FP8
 format, operator and saturation setting, directed special values and random
 beats of the wider formats, and back-to-back beats of mixed formats.
 
+The transport interface bench (`test_run_tags`) checks that every TRANSPORT
+and WR_TIMEOUT report names the run that was current when its request was
+taken, across run changes in the cycle of the take and the wrap of the 8-bit
+run number. The abort unit bench (`earlier_run_errors`, `random_requests`)
+checks that a report of an earlier run is dropped. The host queue bench
+checks that CQ_TAIL stops at a failed completion write
+(`failed_completion_write`), that responses after a fatal error move neither
+CQ_TAIL, the completion counter nor FATAL_CAUSE (`responses_after_fatal`),
+and that nothing is taken while CONTROL.ENABLE is clear, while the commands
+already read are taken in order, without a second read, once it is set again
+(`enable_cleared`).
+
 Through the top level (`dv/tests/top`, against the reference model in
 `dv/model`):
 
@@ -286,6 +298,8 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +243.2 ps `mdo_abort` (in to register, register to register +575.3 ps); +42.5 ps `mdo_resolver` with its submodules (in to register, from `ldr_vtx_wr_valid` to the vertex table address; register to register +535.0 ps, 156,355 cells, 127 `fakeram7_2048x39`) | `make synth BLOCK=<module> VARIANT=<0 or 1>` with NUM_CORES=2 |
+| Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
+| Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | -46.6 ps `mdo_abort`, input to register from `snd_busy` to `abt_done_error`; +469.0 ps register to register; 14,122 cells (the same block without the run filter at its transport error input: -32.9 ps, 12,930 cells) (missed, see Known issues) | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
 | Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -313,6 +327,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A and -6,251.8 ps on COE-H. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement. The figures predate the pipelined abort unit and the resolver's registered edge RAM and counter banks, which meet timing as blocks (see Measured results); the whole engine has not been synthesized since |
 | Timing | `make synth` of the whole engine takes 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module. Both runs were made on the tree before the last host queue fixes (`mdo_hostq`, `mdo_hostq_cpl` and their wiring in `mdo_coe_top`), not on the final commit. `mdo_reduce` and `mdo_dispatch` are not synthesized as blocks of their own, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes |
+| Timing | `mdo_abort` synthesized alone misses by -46.6 ps on its input paths from the `*_busy` ports through the drain check to `abt_done_error` and `running_q`. The run-number compare at the transport error input added 1,192 cells and moved the worst path from -32.9 ps | The unit's busy and error inputs are not registered yet |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
@@ -324,7 +339,6 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | INDEX_FULL is tested at the top level for the send envelope index and the receive started index only, not for the send peer and send matched indexes | Not written yet. The send peer index needs 17 peers whose numbers collide in one communicator, and the send matched index 17 sends matched at once to receive slots of one peer |
-| Errors | An error of run k that arrives while run k + 1 of the same schedule runs aborts run k + 1, against the specification (`earlier_run_errors_dropped` in `test_top_closure.py`, marked xfail: the failing FIN and FIN_ACK completions of run k abort run k + 1 with TRANSPORT) | Errors carry their schedule but not their run |
-| Host queue | CQ_TAIL advances over a completion entry whose write failed and over the OKAY entries behind it (`cq_write_error_in_flight`). CQ_TAIL and counter 1 advance over completion responses that arrive after a submission read error (`cq_responses_after_sq_fatal`). Commands fetched behind a LOAD are taken after CONTROL.ENABLE is cleared (`enable_cleared_with_fetched_commands`). All three are in `test_top_ring.py`, marked xfail | The host queue does not follow the specification's rules for these cases yet |
+| Errors | A FIN_ACK, or the RCV_CANCEL of a receive that has already completed, that waits inside its protocol engine for a control credit until the next run of its schedule has started is numbered with the new run, so a TRANSPORT error or timeout of it would abort that run. The specification charges it to the run of its operation | The transport interface numbers a work request when it takes it from the engine; the send and receive engines do not yet carry the run number with their queued messages. Not tested at the top level |
 | Verification | Not yet built: formal proofs and place and route (`make pnr`) | Later work |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
