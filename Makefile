@@ -62,14 +62,15 @@ lint-slang-%:
 	  -Irtl/include --top $(TOP) -G VARIANT=$(VARIANT_$*) -F rtl/coe_$*.f
 
 # Benches share one build per design and variant (dv/lib/mdo_build.py), and
-# idle workers take queued tests from busy ones. Every build counts coverage
-# and every run leaves its data in build/coverage for make coverage, unless
-# COVERAGE=0, which saves the counters' cost in the top-level simulations.
+# idle workers take queued tests from busy ones. A build compiles with JOBS
+# jobs. Every build except the four-rank top counts coverage and every run
+# leaves its data in build/coverage for make coverage, unless COVERAGE=0,
+# which saves the counters' cost in the top-level simulations.
 COVERAGE ?= 1
 test:
 	$(START)
 	@rm -rf $(BUILD)/coverage $(BUILD)/times.txt
-	$(if $(filter 1,$(COVERAGE)),MDO_COVERAGE_DIR=$(abspath $(BUILD))/coverage) \
+	$(if $(filter 1,$(COVERAGE)),MDO_COVERAGE_DIR=$(abspath $(BUILD))/coverage) MDO_BUILD_JOBS=$(JOBS) \
 	  $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=0 dv/tests
 	@if [ -f $(BUILD)/times.txt ]; then echo "build times:"; sort -k6 -g -r $(BUILD)/times.txt; fi
 	$(ELAPSED)

@@ -167,6 +167,7 @@ def report(variant, build, rows, out):
     text = [f"variant {variant}"] + lines + [
         f"  total lines {totals[0]}/{totals[1]} {line_rate:.1f}%, branches {totals[2]}/{totals[3]} {branch_rate:.1f}%",
         f"  cover points of the checkers {hit}/{total}",
+        "  the four-rank benches (dv/tests/quad) are built without coverage and add nothing",
     ]
     print("\n".join(text), flush=True)
     out.write("\n".join(text) + "\n")

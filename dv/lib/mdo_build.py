@@ -45,8 +45,10 @@ BUILD_ARGS = [
 # compiler's command line and would apply to both.
 MAKE_ARGS = ["OPT_SLOW=-O0", "OPT_FAST=-O1"]
 
-# The four-rank top keeps its per-cycle code unoptimized as well. It compiles
-# for over a quarter of an hour at -O1, longer than its collectives then save.
+# The four-rank top and its engine library keep their per-cycle code
+# unoptimized as well. The engine compiles in about 160 processor-seconds at
+# -O0 against about 550 at -O1 (the single-engine top), more than its short
+# collectives then save.
 UNOPTIMIZED_TOPLEVELS = {"mdo_quad_top"}
 UNOPTIMIZED_MAKE_ARGS = ["OPT_SLOW=-O0", "OPT_FAST=-O0"]
 
@@ -94,19 +96,22 @@ class VerilatorRunner(cocotb_runner.Verilator):
 
     def _execute_cmds(self, cmds, cwd, stdout=None):
         for cmd in cmds:
-            step = {"verilator": "verilate", "make": "compile"}.get(Path(cmd[0]).name)
+            run_timed(self.label, cmd, cwd, self.env, stdout)
 
-            # Time each step
-            before = resource.getrusage(resource.RUSAGE_CHILDREN)
-            start = time.monotonic()
-            result = subprocess.run(cmd, cwd=cwd, env=self.env, check=False, stdout=stdout,
-                                    stderr=None if stdout is None else subprocess.STDOUT)
-            after = resource.getrusage(resource.RUSAGE_CHILDREN)
-            processor = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
-            if step:
-                record_time(self.label, step, time.monotonic() - start, processor)
-            if result.returncode != 0:
-                raise RuntimeError(f"Command failed with return code: {result.returncode}")
+
+def run_timed(label, cmd, cwd, env=None, stdout=None):
+    """Run one build command, recording its time when it verilates or compiles."""
+    step = {"verilator": "verilate", "make": "compile"}.get(Path(cmd[0]).name)
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
+    start = time.monotonic()
+    result = subprocess.run(cmd, cwd=cwd, env=env, check=False, stdout=stdout,
+                            stderr=None if stdout is None else subprocess.STDOUT)
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    processor = (after.ru_utime - before.ru_utime) + (after.ru_stime - before.ru_stime)
+    if step:
+        record_time(label, step, time.monotonic() - start, processor)
+    if result.returncode != 0:
+        raise RuntimeError(f"Command failed with return code: {result.returncode}")
 
 
 def record_time(label, step, wall, processor):
@@ -133,12 +138,12 @@ def file_list(variant="a"):
     return sources
 
 
-def _fingerprint(toplevel, sources, parameters, build_args, make_args, public_depth):
-    """Hash of everything a build depends on: sources, includes, options."""
+def _fingerprint(toplevel, sources, parameters, build_args, make_args, public_depth, depends=()):
+    """Hash of everything a build depends on: sources, includes, libraries, options."""
     digest = hashlib.sha256()
     digest.update(repr((toplevel, sorted(parameters.items()), build_args, make_args, public_depth)).encode())
     includes = sorted(INCLUDE.glob("*.vh")) if INCLUDE.exists() else []
-    for path in [Path(s) for s in sources] + includes:
+    for path in [Path(s) for s in list(sources) + list(depends)] + includes:
         digest.update(str(path).encode())
         digest.update(path.read_bytes())
     return digest.hexdigest()
@@ -156,18 +161,22 @@ def _coverage_group(toplevel, sources, parameters):
     return "common"
 
 
-def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_depth=1):
+def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_depth=1, coverage=True,
+          depends=()):
     """Build `toplevel` into build/<name> unless an identical build is there; return its folder.
 
     A lock file makes concurrent callers wait for one build and then share it.
+    `depends` names further files, such as linked libraries, whose change forces
+    a rebuild.
     """
     build_dir = BUILD / name
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     parameters = dict(parameters or {})
-    build_args = BUILD_ARGS + list(extra_build_args) + (COVERAGE_ARGS if COVERAGE_DIR else [])
+    coverage = coverage and bool(COVERAGE_DIR)
+    build_args = BUILD_ARGS + list(extra_build_args) + (COVERAGE_ARGS if coverage else [])
     stamp = build_dir / "mdo_build.stamp"
     make_args = UNOPTIMIZED_MAKE_ARGS if toplevel in UNOPTIMIZED_TOPLEVELS else MAKE_ARGS
-    key = _fingerprint(toplevel, sources, parameters, build_args, make_args, public_depth)
+    key = _fingerprint(toplevel, sources, parameters, build_args, make_args, public_depth, depends)
     with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if stamp.exists() and stamp.read_text() == key and (build_dir / toplevel).exists():
@@ -190,10 +199,46 @@ def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_
         )
         stamp.write_text(key)
     group = build_dir / "mdo_coverage_group"
-    if COVERAGE_DIR:
+    if coverage:
         group.write_text(_coverage_group(toplevel, sources, parameters))
     else:
         group.unlink(missing_ok=True)
+    return build_dir
+
+
+def build_library(name, toplevel, library, sources, parameters=None, make_args=MAKE_ARGS):
+    """Build `toplevel` as the Verilator library `library` into build/<name>; return the folder.
+
+    The folder holds lib<library>.a and the wrapper module <library>.sv that
+    instantiates it. The model is built without coverage counters.
+    """
+    build_dir = BUILD / name
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    parameters = dict(parameters or {})
+    build_args = BUILD_ARGS + ["--lib-create", library]
+    archive = build_dir / f"lib{library}.a"
+    stamp = build_dir / "mdo_build.stamp"
+    key = _fingerprint(toplevel, sources, parameters, build_args, make_args, 0)
+    with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and stamp.read_text() == key and archive.exists():
+            print(f"build: {name} is up to date", flush=True)
+            return build_dir
+        print(f"build: verilating {toplevel} as library {library} into {build_dir}", flush=True)
+        stamp.unlink(missing_ok=True)
+        build_dir.mkdir(parents=True, exist_ok=True)
+        verilate_command = (
+            [shutil.which("verilator") or "verilator", "--cc", "-Mdir", str(build_dir), "--top-module", toplevel]
+            + build_args
+            + [f"-I{INCLUDE}"]
+            + [f"-G{parameter}={value}" for parameter, value in parameters.items()]
+            + [str(s) for s in sources]
+        )
+        compile_command = ["make", "-j", str(cocotb_runner.MAX_PARALLEL_BUILD_JOBS), "-C", str(build_dir),
+                    "-f", f"V{toplevel}.mk"] + list(make_args) + CACHE_ARGS
+        for command in (verilate_command, compile_command):
+            run_timed(name, command, build_dir)
+        stamp.write_text(key)
     return build_dir
 
 

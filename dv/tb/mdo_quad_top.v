@@ -1,8 +1,6 @@
 // Four-rank engine testbench top
 
-module mdo_quad_top #(
-    parameter VARIANT = 0
-) (
+module mdo_quad_top (
     // rank 0
     input wire r0_clk,
     input wire r0_rst_n,
@@ -301,9 +299,7 @@ module mdo_quad_top #(
 );
 
   // rank 0 engine
-  mdo_coe_top #(
-      .VARIANT(VARIANT)
-  ) u_rank0 (
+  mdo_quad_engine u_rank0 (
       .clk(r0_clk),
       .rst_n(r0_rst_n),
       .s_axil_awvalid(r0_s_axil_awvalid),
@@ -379,9 +375,7 @@ module mdo_quad_top #(
   );
 
   // rank 1 engine
-  mdo_coe_top #(
-      .VARIANT(VARIANT)
-  ) u_rank1 (
+  mdo_quad_engine u_rank1 (
       .clk(r1_clk),
       .rst_n(r1_rst_n),
       .s_axil_awvalid(r1_s_axil_awvalid),
@@ -457,9 +451,7 @@ module mdo_quad_top #(
   );
 
   // rank 2 engine
-  mdo_coe_top #(
-      .VARIANT(VARIANT)
-  ) u_rank2 (
+  mdo_quad_engine u_rank2 (
       .clk(r2_clk),
       .rst_n(r2_rst_n),
       .s_axil_awvalid(r2_s_axil_awvalid),
@@ -535,9 +527,7 @@ module mdo_quad_top #(
   );
 
   // rank 3 engine
-  mdo_coe_top #(
-      .VARIANT(VARIANT)
-  ) u_rank3 (
+  mdo_quad_engine u_rank3 (
       .clk(r3_clk),
       .rst_n(r3_rst_n),
       .s_axil_awvalid(r3_s_axil_awvalid),
