@@ -33,7 +33,9 @@ mdo_send_issue.v
 mdo_send_commit.v
 mdo_send_drain.v
 mdo_send.v
-mdo_recv_bitmap.v
+mdo_recv_table.v
+mdo_recv_queue.v
+mdo_recv_stack.v
 mdo_recv_front.v
 mdo_recv_issue.v
 mdo_recv_prefetch.v

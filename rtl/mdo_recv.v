@@ -223,7 +223,7 @@ module mdo_recv (
   localparam SW_SPEER = 54;
   localparam SW_SSLOT = 176;
   localparam SW_SGEN = 188;
-  localparam SLOT_WORD_W = 330;
+  localparam SLOT_WORD_W = 331;
 
   localparam KEY_W = MDO_PEER_W + MDO_SLOT_W + MDO_GEN_W;
   localparam INDEX_W = 2 + KEY_W + MDO_SLOT_W + MDO_GEN_W + 3;
@@ -424,41 +424,64 @@ module mdo_recv (
       .front_cnt_unmatched(front_cnt_unmatched)
   );
 
-  // Bitmaps of free slots, owed messages and transfers to sequence
+  // Free slots, owed messages and transfers to sequence
 
-  wire free_pick_valid;
-  wire [MDO_SLOT_W-1:0] free_pick_slot;
-  wire free_any;
-  reg free_set_s1;
-  reg [MDO_SLOT_W-1:0] free_set_slot_s1;
-  wire post_take;
-
-  mdo_recv_bitmap #(
-      .RESET_ONES(1)
-  ) u_free (
-      .clk(clk),
-      .rst_n(rst_n),
-      .map_set_valid(free_set_s1),
-      .map_set_index(free_set_slot_s1),
-      .map_clear_valid(post_take),
-      .map_clear_index(free_pick_slot),
-      .map_pick_valid(free_pick_valid),
-      .map_pick_index(free_pick_slot),
-      .map_any(free_any)
-  );
-
-  wire owe_pick_valid;
-  wire [MDO_SLOT_W-1:0] owe_pick_slot;
-  wire owe_any;
-
+  wire free_top_valid;
+  wire [MDO_SLOT_W-1:0] free_top_slot;
+  wire [MDO_SLOT_W:0] free_count;
+  wire free_init_done;
+  reg free_push_s5;
+  reg owe_push_s5;
+  reg issue_push_s5;
+  reg [MDO_SLOT_W-1:0] slot_s5;
+  wire owe_head_valid;
+  wire [MDO_SLOT_W-1:0] owe_head_slot;
+  wire [MDO_SLOT_W:0] owe_count;
   wire issue_pick_valid;
   wire [MDO_SLOT_W-1:0] issue_pick_slot;
-  wire issue_any;
   wire issue_pick_take;
+  wire [MDO_SLOT_W:0] issue_count;
+  reg grant_post;
+  reg grant_drain;
 
-  // Slot pipeline: one operation per cycle reads its slot word in stage 0
-  // and writes it back in stage 1. The word written in the cycle of a read
-  // is forwarded to the next operation.
+  // A slot returns to the stack only from the write that frees it.
+  mdo_recv_stack u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stk_init_done(free_init_done),
+      .stk_push(free_push_s5),
+      .stk_push_slot(slot_s5),
+      .stk_top_valid(free_top_valid),
+      .stk_top_slot(free_top_slot),
+      .stk_pop(grant_post),
+      .stk_count(free_count)
+  );
+
+  mdo_recv_queue u_owe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .que_push(owe_push_s5),
+      .que_push_slot(slot_s5),
+      .que_head_valid(owe_head_valid),
+      .que_head_slot(owe_head_slot),
+      .que_pop(grant_drain),
+      .que_count(owe_count)
+  );
+
+  mdo_recv_queue u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .que_push(issue_push_s5),
+      .que_push_slot(slot_s5),
+      .que_head_valid(issue_pick_valid),
+      .que_head_slot(issue_pick_slot),
+      .que_pop(issue_pick_take),
+      .que_count(issue_count)
+  );
+
+  // Slot pipeline: an operation is chosen in stage 0, asks for its slot word
+  // in stage 1, finds it in stage 4 with every earlier update forwarded,
+  // and its results leave from the flops of stage 5.
 
   reg op_valid_s0;
   reg [3:0] op_s0;
@@ -466,37 +489,77 @@ module mdo_recv (
   reg op_valid_s1;
   reg [3:0] op_s1;
   reg [MDO_SLOT_W-1:0] slot_s1;
-  wire [SLOT_WORD_W-1:0] word_rdata;
-  reg [SLOT_WORD_W-1:0] word_s1;
-  wire [SLOT_WORD_W-1:0] word_new_s1;
-  reg write_fwd_q;
-  reg [MDO_SLOT_W-1:0] write_fwd_slot_q;
-  reg [SLOT_WORD_W-1:0] write_fwd_word_q;
+  reg op_valid_s2;
+  reg [3:0] op_s2;
+  reg op_valid_s3;
+  reg [3:0] op_s3;
+  reg [MDO_SLOT_W-1:0] slot_s2;
+  reg [MDO_SLOT_W-1:0] slot_s3;
+  reg op_valid_s4;
+  reg [3:0] op_s4;
+  reg [MDO_SLOT_W-1:0] slot_s4;
+  reg op_valid_s5;
+  reg [3:0] op_s5;
+  wire [SLOT_WORD_W-1:0] word_s4;
+  wire [SLOT_WORD_W-1:0] word_new_s4;
 
-  mdo_xport_lvt #(
+  mdo_recv_table #(
       .WIDTH (SLOT_WORD_W),
       .DEPTH (MDO_SLOT_COUNT),
       .ADDR_W(MDO_SLOT_W)
   ) u_slots (
       .clk(clk),
       .rst_n(rst_n),
-      .lvt_write(op_valid_s1),
-      .lvt_write_addr(slot_s1),
-      .lvt_write_data(word_new_s1),
-      .lvt_read(op_valid_s0 & (op_s0 != OP_INIT)),
-      .lvt_read_addr(slot_s0),
-      .lvt_read_data(word_rdata)
+      .tbl_read(op_valid_s1 & (op_s1 != OP_INIT)),
+      .tbl_read_addr(slot_s1),
+      .tbl_write(op_valid_s4),
+      .tbl_write_addr(slot_s4),
+      .tbl_write_data(word_new_s4),
+      .tbl_read_data(word_s4)
   );
 
-  // output queues filled by stage 1
-  wire [2:0] ctl_count;
-  wire [2:0] cpl_count;
-  wire [2:0] index_count;
-  wire [2:0] unpost_count;
+  // output queues filled by stage 5
+  wire [3:0] ctl_count;
+  wire [3:0] cpl_count;
+  wire [3:0] index_count;
+  wire [3:0] unpost_count;
   wire unpost_in_ready;
-  wire ctl_room = (ctl_count <= 3'd2);
-  wire cpl_room = (cpl_count <= 3'd2);
-  wire index_room = (index_count <= 3'd2);
+
+  // Count the operations in stages 1 to 5 that may push to each queue
+  function [3:0] class_of;
+    input valid;
+    input [3:0] op;
+    begin
+      class_of[0] = valid & (op == OP_DRAIN);
+      class_of[1] = valid & (op == OP_FIN_ACK);
+      class_of[2] = valid & ((op == OP_START) | (op == OP_FIN_ACK) | (op == OP_DRAIN) | (op == OP_SWEEP));
+      class_of[3] = valid & (op == OP_SWEEP);
+    end
+  endfunction
+
+  wire [3:0] class_s1 = class_of(op_valid_s1, op_s1);
+  wire [3:0] class_s2 = class_of(op_valid_s2, op_s2);
+  wire [3:0] class_s3 = class_of(op_valid_s3, op_s3);
+  wire [3:0] class_s4 = class_of(op_valid_s4, op_s4);
+  wire [3:0] class_s5 = class_of(op_valid_s5, op_s5);
+
+  // Add up one class over the five stages
+  function [3:0] in_flight;
+    input [4:0] stages;
+    begin
+      in_flight = {3'd0, stages[0]} + {3'd0, stages[1]} + {3'd0, stages[2]} + {3'd0, stages[3]}
+          + {3'd0, stages[4]};
+    end
+  endfunction
+
+  wire [3:0] ctl_flight = in_flight({class_s1[0], class_s2[0], class_s3[0], class_s4[0], class_s5[0]});
+  wire [3:0] cpl_flight = in_flight({class_s1[1], class_s2[1], class_s3[1], class_s4[1], class_s5[1]});
+  wire [3:0] index_flight = in_flight({class_s1[2], class_s2[2], class_s3[2], class_s4[2], class_s5[2]});
+  wire [3:0] unpost_flight = in_flight({class_s1[3], class_s2[3], class_s3[3], class_s4[3], class_s5[3]});
+  wire ctl_room = (ctl_count + ctl_flight) < 4'd8;
+  wire cpl_room = (cpl_count + cpl_flight) < 4'd8;
+  wire index_room = (index_count + index_flight) < 4'd8;
+  wire unpost_room = (unpost_count + unpost_flight) < 4'd8;
 
   // unpost fence
   wire [7:0] match_count;
@@ -505,15 +568,13 @@ module mdo_recv (
   wire fence_due;
   wire fence_ready;
 
-  // pacing of bitmap picks, which lag their updates by two cycles
-  reg [1:0] post_hold_q;
-  reg [1:0] drain_hold_q;
   wire walk_valid;
   wire [MDO_SLOT_W-1:0] walk_slot;
+  wire sweep_wait = class_s1[3] | class_s2[3] | class_s3[3];
 
   // post register toward the matcher
   reg post_valid_q;
-  wire back_from_s1;
+  wire back_from_s4;
 
   // descriptor RAM port use
   wire end_valid;
@@ -523,8 +584,7 @@ module mdo_recv (
 
   // An ANY_SOURCE post reads its communicator's size and rank map base in
   // the cycle of its grant, on the loader's port when the loader leaves it free.
-  wire post_slot_ok = free_pick_valid & (post_hold_q == 2'd0) & ~post_valid_q &
-      (~dsc_any_source | ~ldr_comm_rd_valid);
+  wire post_slot_ok = free_top_valid & ~post_valid_q & (~dsc_any_source | ~ldr_comm_rd_valid);
 
   // choose the operation of this cycle
   reg grant_post_done;
@@ -535,8 +595,6 @@ module mdo_recv (
   reg grant_write;
   reg grant_end;
   reg grant_unposted;
-  reg grant_post;
-  reg grant_drain;
   reg grant_sweep;
   always @(*) begin
     grant_post_done = 1'b0;
@@ -570,9 +628,9 @@ module mdo_recv (
       grant_unposted = 1'b1;
     end else if (ready_all & dsp_rcv_valid & post_slot_ok) begin
       grant_post = 1'b1;
-    end else if (owe_pick_valid & (drain_hold_q == 2'd0) & ctl_room & index_room) begin
+    end else if (owe_head_valid & ctl_room & index_room) begin
       grant_drain = 1'b1;
-    end else if (walk_valid) begin
+    end else if (walk_valid & unpost_room & index_room) begin
       grant_sweep = 1'b1;
     end
   end
@@ -584,7 +642,6 @@ module mdo_recv (
   assign write_ready = grant_write;
   assign end_ready = grant_end;
   assign fence_ready = grant_unposted;
-  assign post_take = grant_post;
   assign rcv_dsp_ready = grant_post;
   assign rcv_comm_rd_valid = grant_post & dsc_any_source;
   assign rcv_comm_rd_id = dsc_comm;
@@ -622,16 +679,16 @@ module mdo_recv (
       slot_s0 = fence_word[FENCE_W-1-:MDO_SLOT_W];
     end else if (grant_post) begin
       op_s0   = OP_POST;
-      slot_s0 = free_pick_slot;
+      slot_s0 = free_top_slot;
     end else if (grant_drain) begin
       op_s0   = OP_DRAIN;
-      slot_s0 = owe_pick_slot;
+      slot_s0 = owe_head_slot;
     end else if (!grant_sweep) begin
       op_valid_s0 = 1'b0;
     end
   end
 
-  // operation payloads
+  // operation payloads, taken at the grant
   reg [MDO_SCHED_W-1:0] pay_sched_s1;
   reg [MDO_VERTEX_W-1:0] pay_vertex_s1;
   reg [MDO_PEER_W-1:0] pay_peer_s1;
@@ -650,7 +707,7 @@ module mdo_recv (
   reg [MDO_GEN_W-1:0] pay_send_gen_s1;
   reg [MDO_RANK_W-1:0] pay_dst_s1;
   reg [MDO_SLOT_W-1:0] pay_issued_s1;
-  reg [MDO_ADDR_W-1:0] start_addr_s1;
+  reg [MDO_ADDR_W-1:0] pay_addr_s1;
   reg pay_any_source_s1;
   reg pay_any_tag_s1;
   reg [MDO_RANK_W-1:0] pay_src_s1;
@@ -660,20 +717,34 @@ module mdo_recv (
     if (!rst_n) begin
       op_valid_s1 <= 1'b0;
       op_s1 <= OP_INIT;
-      slot_s1 <= {MDO_SLOT_W{1'b0}};
-      write_fwd_q <= 1'b0;
-      write_fwd_slot_q <= {MDO_SLOT_W{1'b0}};
+      op_valid_s2 <= 1'b0;
+      op_s2 <= OP_INIT;
+      op_valid_s3 <= 1'b0;
+      op_s3 <= OP_INIT;
+      op_valid_s4 <= 1'b0;
+      op_s4 <= OP_INIT;
+      op_valid_s5 <= 1'b0;
+      op_s5 <= OP_INIT;
     end else begin
       op_valid_s1 <= op_valid_s0;
       op_s1 <= op_s0;
-      slot_s1 <= slot_s0;
-      write_fwd_q <= op_valid_s1;
-      write_fwd_slot_q <= slot_s1;
+      op_valid_s2 <= op_valid_s1;
+      op_s2 <= op_s1;
+      op_valid_s3 <= op_valid_s2;
+      op_s3 <= op_s2;
+      op_valid_s4 <= op_valid_s3;
+      op_s4 <= op_s3;
+      op_valid_s5 <= op_valid_s4;
+      op_s5 <= op_s4;
     end
   end
 
   always @(posedge clk) begin
-    write_fwd_word_q <= word_new_s1;
+    slot_s1 <= slot_s0;
+    slot_s2 <= slot_s1;
+    slot_s3 <= slot_s2;
+    slot_s4 <= slot_s3;
+    slot_s5 <= slot_s4;
     pay_sched_s1 <= dsc_sched;
     pay_vertex_s1 <= dsc_vertex;
     pay_comm_s1 <= dsc_comm;
@@ -694,29 +765,118 @@ module mdo_recv (
     pay_peer_s1 <= grant_start ? start_peer : dsc_peer;
     pay_dst_s1 <= grant_start ? start_dst_rank : dsc_local_rank;
     pay_issued_s1 <= end_issued;
-    start_addr_s1 <= start_addr;
+    pay_addr_s1 <= start_addr;
     pay_any_source_s1 <= dsc_any_source;
     pay_any_tag_s1 <= dsc_any_tag;
     pay_src_s1 <= start_src_rank;
     pay_tag_start_s1 <= start_tag;
   end
 
-  // Stage 1: update the slot word
+  // Carry the payload to stage 4. The communicator read of a post returns
+  // in stage 1 and joins it there.
+  localparam PAY_W = MDO_SCHED_W + MDO_VERTEX_W + MDO_PEER_W + MDO_COMM_W + 3 * MDO_RANK_W
+      + 2 * MDO_TAG_W + MDO_LEN_W + 1 + MDO_FMT_W + 2 + MDO_CHUNK_W + 3 + 2 * MDO_SLOT_W
+      + 2 * MDO_GEN_W + MDO_ADDR_W + 2 + MDO_RANK_W + MDO_RANKMAP_W;
 
-  always @(*) begin
-    if (write_fwd_q && (write_fwd_slot_q == slot_s1)) begin
-      word_s1 = write_fwd_word_q;
-    end else begin
-      word_s1 = word_rdata;
-    end
+  wire [PAY_W-1:0] pay_s1 = {
+    pay_sched_s1,
+    pay_vertex_s1,
+    pay_peer_s1,
+    pay_comm_s1,
+    pay_rank_s1,
+    pay_dst_s1,
+    pay_src_s1,
+    pay_tag_s1,
+    pay_tag_start_s1,
+    pay_length_s1,
+    pay_reduce_s1,
+    pay_format_s1,
+    pay_ok_s1,
+    pay_forwarded_s1,
+    pay_chunk_s1,
+    pay_entry_s1,
+    pay_send_slot_s1,
+    pay_issued_s1,
+    pay_gen_s1,
+    pay_send_gen_s1,
+    pay_addr_s1,
+    pay_any_source_s1,
+    pay_any_tag_s1,
+    csr_comm_rd_size,
+    csr_comm_rd_base
+  };
+  reg [PAY_W-1:0] pay_s2;
+  reg [PAY_W-1:0] pay_s3;
+  reg [PAY_W-1:0] pay_s4;
+
+  always @(posedge clk) begin
+    pay_s2 <= pay_s1;
+    pay_s3 <= pay_s2;
+    pay_s4 <= pay_s3;
   end
 
-  wire [2:0] old_st = word_s1[SW_ST+:3];
-  wire [MDO_SCHED_W-1:0] old_sched = word_s1[SW_SCHED+:MDO_SCHED_W];
-  wire [MDO_GEN_W-1:0] old_gen = word_s1[SW_GEN+:MDO_GEN_W];
-  wire [MDO_SLOT_W-1:0] old_send_slot = word_s1[SW_SSLOT+:MDO_SLOT_W];
-  wire [MDO_GEN_W-1:0] old_send_gen = word_s1[SW_SGEN+:MDO_GEN_W];
-  wire [MDO_PEER_W-1:0] old_speer = word_s1[SW_SPEER+:MDO_PEER_W];
+  wire [MDO_SCHED_W-1:0] pay_sched_s4;
+  wire [MDO_VERTEX_W-1:0] pay_vertex_s4;
+  wire [MDO_PEER_W-1:0] pay_peer_s4;
+  wire [MDO_COMM_W-1:0] pay_comm_s4;
+  wire [MDO_RANK_W-1:0] pay_rank_s4;
+  wire [MDO_RANK_W-1:0] pay_dst_s4;
+  wire [MDO_RANK_W-1:0] pay_src_s4;
+  wire [MDO_TAG_W-1:0] pay_tag_s4;
+  wire [MDO_TAG_W-1:0] pay_tag_start_s4;
+  wire [MDO_LEN_W-1:0] pay_length_s4;
+  wire pay_reduce_s4;
+  wire [MDO_FMT_W-1:0] pay_format_s4;
+  wire pay_ok_s4;
+  wire pay_forwarded_s4;
+  wire [MDO_CHUNK_W-1:0] pay_chunk_s4;
+  wire [2:0] pay_entry_s4;
+  wire [MDO_SLOT_W-1:0] pay_send_slot_s4;
+  wire [MDO_SLOT_W-1:0] pay_issued_s4;
+  wire [MDO_GEN_W-1:0] pay_gen_s4;
+  wire [MDO_GEN_W-1:0] pay_send_gen_s4;
+  wire [MDO_ADDR_W-1:0] pay_addr_s4;
+  wire pay_any_source_s4;
+  wire pay_any_tag_s4;
+  wire [MDO_RANK_W-1:0] pay_size_s4;
+  wire [MDO_RANKMAP_W-1:0] pay_base_s4;
+
+  assign {
+    pay_sched_s4,
+    pay_vertex_s4,
+    pay_peer_s4,
+    pay_comm_s4,
+    pay_rank_s4,
+    pay_dst_s4,
+    pay_src_s4,
+    pay_tag_s4,
+    pay_tag_start_s4,
+    pay_length_s4,
+    pay_reduce_s4,
+    pay_format_s4,
+    pay_ok_s4,
+    pay_forwarded_s4,
+    pay_chunk_s4,
+    pay_entry_s4,
+    pay_send_slot_s4,
+    pay_issued_s4,
+    pay_gen_s4,
+    pay_send_gen_s4,
+    pay_addr_s4,
+    pay_any_source_s4,
+    pay_any_tag_s4,
+    pay_size_s4,
+    pay_base_s4
+  } = pay_s4;
+
+  // Stage 4: update the slot word
+
+  wire [2:0] old_st = word_s4[SW_ST+:3];
+  wire [MDO_SCHED_W-1:0] old_sched = word_s4[SW_SCHED+:MDO_SCHED_W];
+  wire [MDO_GEN_W-1:0] old_gen = word_s4[SW_GEN+:MDO_GEN_W];
+  wire [MDO_SLOT_W-1:0] old_send_slot = word_s4[SW_SSLOT+:MDO_SLOT_W];
+  wire [MDO_GEN_W-1:0] old_send_gen = word_s4[SW_SGEN+:MDO_GEN_W];
+  wire [MDO_PEER_W-1:0] old_speer = word_s4[SW_SPEER+:MDO_PEER_W];
   wire do_free;
   wire do_chunk_free;
   wire do_delete;
@@ -731,45 +891,47 @@ module mdo_recv (
   wire do_ctl;
   wire do_withdraw;
   wire do_xfer_write;
-  wire owe_set_s1;
-  wire owe_clear_s1;
-  wire issue_set_s1;
-  wire [255:0] ctl_data_s1;
-  wire [MDO_PEER_W-1:0] ctl_peer_s1;
-  wire ctl_lookup_s1;
-  wire [MDO_RANKMAP_W-1:0] ctl_index_s1;
+  wire owe_push_s4;
+  wire issue_push_s4;
+  wire [255:0] ctl_data_s4;
+  wire [MDO_PEER_W-1:0] ctl_peer_s4;
+  wire ctl_lookup_s4;
+  wire [MDO_RANKMAP_W-1:0] ctl_index_s4;
+  wire withdraw_found_s4;
+  wire [MDO_RANK_W-1:0] withdraw_rank_s4;
 
   mdo_recv_update u_update (
-      .op_s1(op_s1),
-      .slot_s1(slot_s1),
-      .word_s1(word_s1),
+      .op_s4(op_s4),
+      .slot_s4(slot_s4),
+      .word_s4(word_s4),
       .abt_aborting(abt_aborting),
       .csr_incarnation(csr_incarnation),
-      .pay_sched_s1(pay_sched_s1),
-      .pay_vertex_s1(pay_vertex_s1),
-      .pay_peer_s1(pay_peer_s1),
-      .pay_comm_s1(pay_comm_s1),
-      .pay_rank_s1(pay_rank_s1),
-      .pay_tag_s1(pay_tag_s1),
-      .pay_length_s1(pay_length_s1),
-      .pay_reduce_s1(pay_reduce_s1),
-      .pay_format_s1(pay_format_s1),
-      .pay_ok_s1(pay_ok_s1),
-      .pay_forwarded_s1(pay_forwarded_s1),
-      .pay_send_slot_s1(pay_send_slot_s1),
-      .pay_gen_s1(pay_gen_s1),
-      .pay_send_gen_s1(pay_send_gen_s1),
-      .pay_dst_s1(pay_dst_s1),
-      .pay_issued_s1(pay_issued_s1),
-      .pay_any_source_s1(pay_any_source_s1),
-      .pay_any_tag_s1(pay_any_tag_s1),
-      .pay_size_s1(csr_comm_rd_size),
-      .pay_base_s1(csr_comm_rd_base),
-      .pay_src_s1(pay_src_s1),
-      .pay_tag_start_s1(pay_tag_start_s1),
-      .unpost_in_ready(unpost_in_ready),
-      .index_count(index_count),
-      .word_new_s1(word_new_s1),
+      .pay_sched_s4(pay_sched_s4),
+      .pay_vertex_s4(pay_vertex_s4),
+      .pay_peer_s4(pay_peer_s4),
+      .pay_comm_s4(pay_comm_s4),
+      .pay_rank_s4(pay_rank_s4),
+      .pay_tag_s4(pay_tag_s4),
+      .pay_length_s4(pay_length_s4),
+      .pay_reduce_s4(pay_reduce_s4),
+      .pay_format_s4(pay_format_s4),
+      .pay_ok_s4(pay_ok_s4),
+      .pay_forwarded_s4(pay_forwarded_s4),
+      .pay_send_slot_s4(pay_send_slot_s4),
+      .pay_gen_s4(pay_gen_s4),
+      .pay_send_gen_s4(pay_send_gen_s4),
+      .pay_dst_s4(pay_dst_s4),
+      .pay_issued_s4(pay_issued_s4),
+      .pay_any_source_s4(pay_any_source_s4),
+      .pay_any_tag_s4(pay_any_tag_s4),
+      .pay_size_s4(pay_size_s4),
+      .pay_base_s4(pay_base_s4),
+      .pay_src_s4(pay_src_s4),
+      .pay_tag_start_s4(pay_tag_start_s4),
+      .abort_visit_s4(op_s4 == OP_SWEEP),
+      .withdraw_found_s4(withdraw_found_s4),
+      .withdraw_rank_s4(withdraw_rank_s4),
+      .word_new_s4(word_new_s4),
       .do_free(do_free),
       .do_chunk_free(do_chunk_free),
       .do_delete(do_delete),
@@ -784,90 +946,112 @@ module mdo_recv (
       .do_ctl(do_ctl),
       .do_withdraw(do_withdraw),
       .do_xfer_write(do_xfer_write),
-      .owe_set_s1(owe_set_s1),
-      .owe_clear_s1(owe_clear_s1),
-      .issue_set_s1(issue_set_s1),
-      .ctl_data_s1(ctl_data_s1),
-      .ctl_peer_s1(ctl_peer_s1),
-      .ctl_lookup_s1(ctl_lookup_s1),
-      .ctl_index_s1(ctl_index_s1)
+      .owe_push_s4(owe_push_s4),
+      .issue_push_s4(issue_push_s4),
+      .ctl_data_s4(ctl_data_s4),
+      .ctl_peer_s4(ctl_peer_s4),
+      .ctl_lookup_s4(ctl_lookup_s4),
+      .ctl_index_s4(ctl_index_s4)
   );
 
-  wire s1_live = op_valid_s1;
-  wire read_drop_s1 = s1_live & do_chunk_free;
-
-  always @(*) begin
-    free_set_s1 = s1_live & do_free;
-    free_set_slot_s1 = slot_s1;
-  end
+  wire s4_live = op_valid_s4;
 
   // Slot lists per schedule, which an abort walks in place of all slots
 
   mdo_recv_list u_list (
       .clk(clk),
       .rst_n(rst_n),
-      .list_read_valid_s0(op_valid_s0),
-      .list_read_slot_s0(slot_s0),
-      .list_valid_s1(op_valid_s1),
-      .list_slot_s1(slot_s1),
-      .list_append_s1(op_s1 == OP_POST),
-      .list_append_sched_s1(pay_sched_s1),
-      .list_remove_s1(do_free),
-      .list_remove_sched_s1(old_sched),
-      .list_visit_s1(op_s1 == OP_SWEEP),
+      .list_read_valid_s1(op_valid_s1),
+      .list_read_slot_s1(slot_s1),
+      .list_valid_s4(op_valid_s4),
+      .list_slot_s4(slot_s4),
+      .list_append_s4(op_s4 == OP_POST),
+      .list_append_sched_s4(pay_sched_s4),
+      .list_remove_s4(do_free),
+      .list_remove_sched_s4(old_sched),
+      .list_visit_s4(op_s4 == OP_SWEEP),
+      .list_visit_wait(sweep_wait),
       .abt_aborting(abt_aborting),
       .walk_valid(walk_valid),
       .walk_slot(walk_slot)
   );
 
-  mdo_recv_bitmap #(
-      .RESET_ONES(0)
-  ) u_owe (
-      .clk(clk),
-      .rst_n(rst_n),
-      .map_set_valid(s1_live & owe_set_s1),
-      .map_set_index(slot_s1),
-      .map_clear_valid(s1_live & owe_clear_s1),
-      .map_clear_index(slot_s1),
-      .map_pick_valid(owe_pick_valid),
-      .map_pick_index(owe_pick_slot),
-      .map_any(owe_any)
-  );
+  // Stage 5: register the results of stage 4
 
-  mdo_recv_bitmap #(
-      .RESET_ONES(0)
-  ) u_issue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .map_set_valid(s1_live & issue_set_s1),
-      .map_set_index(slot_s1),
-      .map_clear_valid(issue_pick_take),
-      .map_clear_index(issue_pick_slot),
-      .map_pick_valid(issue_pick_valid),
-      .map_pick_index(issue_pick_slot),
-      .map_any(issue_any)
-  );
+  localparam CTL_W = 1 + MDO_RANKMAP_W + MDO_PEER_W + MDO_SCHED_W + 256;
+  localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
+  localparam UNPOST_W = MDO_SLOT_W + MDO_GEN_W;
+
+  reg ctl_push;
+  reg [CTL_W-1:0] ctl_word_s5;
+  reg cpl_push;
+  reg [CPL_W-1:0] cpl_word_s5;
+  reg index_push;
+  reg [INDEX_W-1:0] index_word_s5;
+  reg unpost_push;
+  reg [UNPOST_W-1:0] unpost_word_s5;
+  reg xfer_write_s5;
+  reg drop_s5;
+  reg [MDO_SCHED_W-1:0] sched_s5;
+  reg [MDO_ADDR_W-1:0] addr_s5;
+  reg [MDO_LEN_W-1:0] length_s5;
+  reg [MDO_PEER_W-1:0] peer_s5;
+  reg [MDO_CHUNK_W-1:0] chunk_s5;
+
+  wire [1:0] index_kind = do_insert ? IDX_INSERT : do_delete ? IDX_DELETE : IDX_RETIRE;
+  wire [KEY_W-1:0] index_key_s4 = do_insert ? {pay_peer_s4, pay_send_slot_s4, pay_send_gen_s4} :
+      {old_speer, old_send_slot, old_send_gen};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_push_s5 <= 1'b0;
+      owe_push_s5 <= 1'b0;
+      issue_push_s5 <= 1'b0;
+      ctl_push <= 1'b0;
+      cpl_push <= 1'b0;
+      index_push <= 1'b0;
+      unpost_push <= 1'b0;
+      xfer_write_s5 <= 1'b0;
+      drop_s5 <= 1'b0;
+    end else begin
+      free_push_s5 <= s4_live & do_free;
+      owe_push_s5 <= s4_live & owe_push_s4;
+      issue_push_s5 <= s4_live & issue_push_s4;
+      ctl_push <= s4_live & do_ctl;
+      cpl_push <= s4_live & do_cpl;
+      index_push <= s4_live & (do_insert | do_delete | do_retire);
+      unpost_push <= s4_live & do_unpost;
+      xfer_write_s5 <= s4_live & do_xfer_write;
+      drop_s5 <= s4_live & do_chunk_free;
+    end
+  end
+
+  always @(posedge clk) begin
+    ctl_word_s5 <= {ctl_lookup_s4, ctl_index_s4, ctl_peer_s4, old_sched, ctl_data_s4};
+    cpl_word_s5 <= {old_sched, word_s4[SW_VERTEX+:MDO_VERTEX_W]};
+    index_word_s5 <= {index_kind, index_key_s4, slot_s4, old_gen, pay_entry_s4};
+    unpost_word_s5 <= {slot_s4, old_gen};
+    sched_s5 <= old_sched;
+    addr_s5 <= pay_addr_s4;
+    length_s5 <= pay_length_s4;
+    peer_s5 <= pay_peer_s4;
+    chunk_s5 <= pay_chunk_s4;
+  end
 
   // Output queues
 
   wire ctl_in_ready;
-  wire ctl_push = s1_live & do_ctl;
   wire ctl_done;
+  wire [3:0] withdraw_count;
   wire cpl_in_ready;
-  wire cpl_push = s1_live & do_cpl;
   wire index_in_ready;
-  wire index_push = s1_live & (do_insert | do_delete | do_retire);
-  wire [1:0] index_kind = do_insert ? IDX_INSERT : do_delete ? IDX_DELETE : IDX_RETIRE;
-  wire [KEY_W-1:0] index_key_s1 = do_insert ? {pay_peer_s1, pay_send_slot_s1, pay_send_gen_s1} :
-      {old_speer, old_send_slot, old_send_gen};
-  wire unpost_push = s1_live & do_unpost;
   wire [2:0] fence_count;
 
   mdo_recv_out u_out (
       .clk(clk),
       .rst_n(rst_n),
       .ctl_push(ctl_push),
-      .ctl_word({ctl_lookup_s1, ctl_index_s1, ctl_peer_s1, old_sched, ctl_data_s1}),
+      .ctl_word(ctl_word_s5),
       .ctl_in_ready(ctl_in_ready),
       .ctl_count(ctl_count),
       .rcv_ctl_valid(rcv_ctl_valid),
@@ -876,17 +1060,20 @@ module mdo_recv (
       .rcv_ctl_sched(rcv_ctl_sched),
       .rcv_ctl_data(rcv_ctl_data),
       .ctl_done(ctl_done),
-      .withdraw_valid(s1_live & do_withdraw),
-      .withdraw_slot(slot_s1),
+      .withdraw_count(withdraw_count),
+      .withdraw_valid(s4_live & do_withdraw),
+      .withdraw_slot(slot_s4),
       .withdraw_gen(old_gen),
-      .hold_valid(op_valid_s1 & (op_s1 == OP_START)),
-      .hold_slot(slot_s1),
+      .withdraw_found(withdraw_found_s4),
+      .withdraw_rank(withdraw_rank_s4),
+      .hold_valid(op_valid_s4 & ((op_s4 == OP_START) | (op_s4 == OP_UNPOSTED))),
+      .hold_slot(slot_s4),
       .rcv_rankmap_rd_valid(rcv_rankmap_rd_valid),
       .rcv_rankmap_rd_index(rcv_rankmap_rd_index),
       .ldr_rankmap_rd_valid(ldr_rankmap_rd_valid),
       .csr_rankmap_rd_peer(csr_rankmap_rd_peer),
       .cpl_push(cpl_push),
-      .cpl_word({old_sched, word_s1[SW_VERTEX+:MDO_VERTEX_W]}),
+      .cpl_word(cpl_word_s5),
       .cpl_in_ready(cpl_in_ready),
       .cpl_count(cpl_count),
       .rcv_cpl_valid(rcv_cpl_valid),
@@ -894,14 +1081,14 @@ module mdo_recv (
       .rcv_cpl_sched(rcv_cpl_sched),
       .rcv_cpl_vertex(rcv_cpl_vertex),
       .index_push(index_push),
-      .index_in_word({index_kind, index_key_s1, slot_s1, old_gen, pay_entry_s1}),
+      .index_in_word(index_word_s5),
       .index_in_ready(index_in_ready),
       .index_count(index_count),
       .index_valid(index_valid),
       .index_ready(index_ready),
       .index_word(index_word),
       .unpost_push(unpost_push),
-      .unpost_word({slot_s1, old_gen}),
+      .unpost_word(unpost_word_s5),
       .unpost_in_ready(unpost_in_ready),
       .unpost_count(unpost_count),
       .rcv_unpost_valid(rcv_unpost_valid),
@@ -930,23 +1117,19 @@ module mdo_recv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      post_valid_q  <= 1'b0;
-      post_hold_q   <= 2'd0;
-      drain_hold_q  <= 2'd0;
+      post_valid_q <= 1'b0;
     end else begin
       if (grant_post) begin
         post_valid_q <= 1'b1;
       end else if (mat_post_ready) begin
         post_valid_q <= 1'b0;
       end
-      post_hold_q  <= grant_post ? 2'd2 : (post_hold_q != 2'd0) ? post_hold_q - 2'd1 : 2'd0;
-      drain_hold_q <= grant_drain ? 2'd3 : (drain_hold_q != 2'd0) ? drain_hold_q - 2'd1 : 2'd0;
     end
   end
 
   always @(posedge clk) begin
     if (grant_post) begin
-      post_slot_q  <= free_pick_slot;
+      post_slot_q  <= free_top_slot;
       post_sched_q <= dsc_sched;
       post_comm_q  <= dsc_comm;
       post_rank_q  <= dsc_rank;
@@ -975,7 +1158,7 @@ module mdo_recv (
   reg [MDO_ERR_W-1:0] abort_error_q;
   reg stale_q;
 
-  assign back_from_s1 = s1_live & do_back;
+  assign back_from_s4 = s4_live & do_back;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -987,15 +1170,15 @@ module mdo_recv (
       abort_error_q <= MDO_ERR_NONE;
       stale_q <= 1'b0;
     end else begin
-      back_valid_q <= back_from_s1;
-      if (back_from_s1) begin
+      back_valid_q <= back_from_s4;
+      if (back_from_s4) begin
         back_sched_q  <= old_sched;
-        back_vertex_q <= word_s1[SW_VERTEX+:MDO_VERTEX_W];
+        back_vertex_q <= word_s4[SW_VERTEX+:MDO_VERTEX_W];
       end
-      abort_valid_q <= s1_live & do_abort;
+      abort_valid_q <= s4_live & do_abort;
       abort_sched_q <= old_sched;
       abort_error_q <= abort_code;
-      stale_q <= s1_live & do_stale;
+      stale_q <= s4_live & do_stale;
     end
   end
 
@@ -1023,20 +1206,20 @@ module mdo_recv (
       .rst_n(rst_n),
       .abt_aborting(abt_aborting),
       .xfer_post_valid(grant_post),
-      .xfer_post_slot(free_pick_slot),
+      .xfer_post_slot(free_top_slot),
       .dsp_rcv_desc(dsp_rcv_desc),
-      .xfer_write(s1_live & do_xfer_write),
-      .xfer_slot(slot_s1),
-      .xfer_addr(start_addr_s1),
-      .xfer_length(pay_length_s1),
-      .xfer_peer(pay_peer_s1),
+      .xfer_write(xfer_write_s5),
+      .xfer_slot(slot_s5),
+      .xfer_addr(addr_s5),
+      .xfer_length(length_s5),
+      .xfer_peer(peer_s5),
       .issue_pick_valid(issue_pick_valid),
       .issue_pick_slot(issue_pick_slot),
       .issue_pick_take(issue_pick_take),
-      .drop_valid(read_drop_s1),
-      .drop_chunk(pay_chunk_s1),
-      .release_valid(free_set_s1),
-      .release_slot(free_set_slot_s1),
+      .drop_valid(drop_s5),
+      .drop_chunk(chunk_s5),
+      .release_valid(free_push_s5),
+      .release_slot(slot_s5),
       .end_valid(end_valid),
       .end_ready(end_ready),
       .end_slot(end_slot),
@@ -1076,7 +1259,22 @@ module mdo_recv (
   reg [MDO_SLOT_W:0] held_q[0:MDO_SCHED_COUNT-1];
   // a withdrawn message leaves the count as if it had been sent
   wire ctl_pop = ctl_done;
+  reg [MDO_SCHED_W-1:0] withdraw_sched_q;
+  reg [3:0] withdraw_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withdraw_count_q <= 4'd0;
+      withdraw_sched_q <= {MDO_SCHED_W{1'b0}};
+    end else begin
+      withdraw_count_q <= withdraw_count;
+      withdraw_sched_q <= old_sched;
+    end
+  end
+
   wire cpl_pop = rcv_cpl_valid & rsv_rcv_cpl_ready;
+  wire [MDO_SCHED_W-1:0] ctl_push_sched = ctl_word_s5[256+:MDO_SCHED_W];
+  wire [MDO_SCHED_W-1:0] cpl_push_sched = cpl_word_s5[CPL_W-1-:MDO_SCHED_W];
   reg [MDO_SCHED_COUNT-1:0] busy;
   integer s;
 
@@ -1089,11 +1287,13 @@ module mdo_recv (
       for (s = 0; s < MDO_SCHED_COUNT; s = s + 1) begin
         held_q[s] <= held_q[s]
             + {{MDO_SLOT_W{1'b0}}, grant_post && (dsc_sched == s[MDO_SCHED_W-1:0])}
-            + {{MDO_SLOT_W{1'b0}}, ctl_push && (old_sched == s[MDO_SCHED_W-1:0])}
-            + {{MDO_SLOT_W{1'b0}}, cpl_push && (old_sched == s[MDO_SCHED_W-1:0])}
-            - {{MDO_SLOT_W{1'b0}}, free_set_s1 && (old_sched == s[MDO_SCHED_W-1:0])}
+            + {{MDO_SLOT_W{1'b0}}, ctl_push && (ctl_push_sched == s[MDO_SCHED_W-1:0])}
+            + {{MDO_SLOT_W{1'b0}}, cpl_push && (cpl_push_sched == s[MDO_SCHED_W-1:0])}
+            - {{MDO_SLOT_W{1'b0}}, free_push_s5 && (sched_s5 == s[MDO_SCHED_W-1:0])}
             - {{MDO_SLOT_W{1'b0}}, ctl_pop && (rcv_ctl_sched == s[MDO_SCHED_W-1:0])}
-            - {{MDO_SLOT_W{1'b0}}, cpl_pop && (rcv_cpl_sched == s[MDO_SCHED_W-1:0])};
+            - {{MDO_SLOT_W{1'b0}}, cpl_pop && (rcv_cpl_sched == s[MDO_SCHED_W-1:0])}
+            - ((withdraw_sched_q == s[MDO_SCHED_W-1:0]) ? {{(MDO_SLOT_W - 3) {1'b0}}, withdraw_count_q} :
+               {(MDO_SLOT_W + 1) {1'b0}});
       end
     end
   end
@@ -1109,8 +1309,8 @@ module mdo_recv (
 
   wire unused_recv = (|read_count) | (|write_count) | (|fullq_count) | read_in_ready |
       write_in_ready | fullq_in_ready | ctl_in_ready | cpl_in_ready | index_in_ready |
-      (|unpost_count) | (|fence_count) | free_any | owe_any | issue_any | front_busy |
-      (|dsc_opcode[0]) | pf_req_room | (|old_st) | issue_chunk_req | issue_free_valid | pf_free_valid |
-      (|match_count) | (|decision_count) | (|fence_word[7:0]);
+      unpost_in_ready | (|fence_count) | (|free_count) | (|owe_count) | (|issue_count) |
+      free_init_done | front_busy | (|dsc_opcode[0]) | pf_req_room | (|old_st) | issue_chunk_req |
+      issue_free_valid | pf_free_valid | (|match_count) | (|decision_count) | (|fence_word[7:0]);
 
 endmodule

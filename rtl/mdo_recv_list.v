@@ -3,15 +3,16 @@
 module mdo_recv_list (
     clk,
     rst_n,
-    list_read_valid_s0,
-    list_read_slot_s0,
-    list_valid_s1,
-    list_slot_s1,
-    list_append_s1,
-    list_append_sched_s1,
-    list_remove_s1,
-    list_remove_sched_s1,
-    list_visit_s1,
+    list_read_valid_s1,
+    list_read_slot_s1,
+    list_valid_s4,
+    list_slot_s4,
+    list_append_s4,
+    list_append_sched_s4,
+    list_remove_s4,
+    list_remove_sched_s4,
+    list_visit_s4,
+    list_visit_wait,
     abt_aborting,
     walk_valid,
     walk_slot
@@ -24,15 +25,16 @@ module mdo_recv_list (
 
   input wire clk;
   input wire rst_n;
-  input wire list_read_valid_s0;
-  input wire [MDO_SLOT_W-1:0] list_read_slot_s0;
-  input wire list_valid_s1;
-  input wire [MDO_SLOT_W-1:0] list_slot_s1;
-  input wire list_append_s1;
-  input wire [MDO_SCHED_W-1:0] list_append_sched_s1;
-  input wire list_remove_s1;
-  input wire [MDO_SCHED_W-1:0] list_remove_sched_s1;
-  input wire list_visit_s1;
+  input wire list_read_valid_s1;
+  input wire [MDO_SLOT_W-1:0] list_read_slot_s1;
+  input wire list_valid_s4;
+  input wire [MDO_SLOT_W-1:0] list_slot_s4;
+  input wire list_append_s4;
+  input wire [MDO_SCHED_W-1:0] list_append_sched_s4;
+  input wire list_remove_s4;
+  input wire [MDO_SCHED_W-1:0] list_remove_sched_s4;
+  input wire list_visit_s4;
+  input wire list_visit_wait;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   output wire walk_valid;
   output wire [MDO_SLOT_W-1:0] walk_slot;
@@ -48,8 +50,8 @@ module mdo_recv_list (
   reg [MDO_SLOT_W-1:0] head_q[0:MDO_SCHED_COUNT-1];
   reg [MDO_SLOT_W-1:0] tail_q[0:MDO_SCHED_COUNT-1];
 
-  wire [LINK_W-1:0] next_rdata;
-  wire [LINK_W-1:0] prev_rdata;
+  wire [LINK_W-1:0] next_s4;
+  wire [LINK_W-1:0] prev_s4;
   reg next_write;
   reg [MDO_SLOT_W-1:0] next_write_addr;
   reg [LINK_W-1:0] next_write_data;
@@ -57,87 +59,57 @@ module mdo_recv_list (
   reg [MDO_SLOT_W-1:0] prev_write_addr;
   reg [LINK_W-1:0] prev_write_data;
 
-  mdo_xport_lvt #(
+  mdo_recv_table #(
       .WIDTH (LINK_W),
       .DEPTH (MDO_SLOT_COUNT),
       .ADDR_W(MDO_SLOT_W)
   ) u_next (
       .clk(clk),
       .rst_n(rst_n),
-      .lvt_write(next_write),
-      .lvt_write_addr(next_write_addr),
-      .lvt_write_data(next_write_data),
-      .lvt_read(list_read_valid_s0),
-      .lvt_read_addr(list_read_slot_s0),
-      .lvt_read_data(next_rdata)
+      .tbl_read(list_read_valid_s1),
+      .tbl_read_addr(list_read_slot_s1),
+      .tbl_write(next_write),
+      .tbl_write_addr(next_write_addr),
+      .tbl_write_data(next_write_data),
+      .tbl_read_data(next_s4)
   );
 
-  mdo_xport_lvt #(
+  mdo_recv_table #(
       .WIDTH (LINK_W),
       .DEPTH (MDO_SLOT_COUNT),
       .ADDR_W(MDO_SLOT_W)
   ) u_prev (
       .clk(clk),
       .rst_n(rst_n),
-      .lvt_write(prev_write),
-      .lvt_write_addr(prev_write_addr),
-      .lvt_write_data(prev_write_data),
-      .lvt_read(list_read_valid_s0),
-      .lvt_read_addr(list_read_slot_s0),
-      .lvt_read_data(prev_rdata)
+      .tbl_read(list_read_valid_s1),
+      .tbl_read_addr(list_read_slot_s1),
+      .tbl_write(prev_write),
+      .tbl_write_addr(prev_write_addr),
+      .tbl_write_data(prev_write_data),
+      .tbl_read_data(prev_s4)
   );
 
-  // Forward the writes of the cycle in which stage 1 read the tables
-  reg next_fwd_q;
-  reg [MDO_SLOT_W-1:0] next_fwd_addr_q;
-  reg [LINK_W-1:0] next_fwd_data_q;
-  reg prev_fwd_q;
-  reg [MDO_SLOT_W-1:0] prev_fwd_addr_q;
-  reg [LINK_W-1:0] prev_fwd_data_q;
+  // Links of the slot in stage 4 within its own schedule's list
+  wire [MDO_SCHED_W-1:0] own_sched = list_remove_s4 ? list_remove_sched_s4 : walk_sched_q;
+  wire own_tail = live_q[own_sched] && (tail_q[own_sched] == list_slot_s4);
+  wire own_head = live_q[own_sched] && (head_q[own_sched] == list_slot_s4);
+  wire next_live = next_s4[LINK_W-1] & ~own_tail;
+  wire prev_live = prev_s4[LINK_W-1] & ~own_head;
+  wire [MDO_SLOT_W-1:0] next_slot = next_s4[MDO_SLOT_W-1:0];
+  wire [MDO_SLOT_W-1:0] prev_slot = prev_s4[MDO_SLOT_W-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_fwd_q <= 1'b0;
-      prev_fwd_q <= 1'b0;
-    end else begin
-      next_fwd_q <= next_write;
-      prev_fwd_q <= prev_write;
-    end
-  end
+  wire do_append = list_valid_s4 & list_append_s4;
+  wire do_remove = list_valid_s4 & list_remove_s4;
+  wire append_live = live_q[list_append_sched_s4];
 
-  always @(posedge clk) begin
-    next_fwd_addr_q <= next_write_addr;
-    next_fwd_data_q <= next_write_data;
-    prev_fwd_addr_q <= prev_write_addr;
-    prev_fwd_data_q <= prev_write_data;
-  end
-
-  wire [LINK_W-1:0] next_s1 = (next_fwd_q && (next_fwd_addr_q == list_slot_s1)) ? next_fwd_data_q :
-      next_rdata;
-  wire [LINK_W-1:0] prev_s1 = (prev_fwd_q && (prev_fwd_addr_q == list_slot_s1)) ? prev_fwd_data_q :
-      prev_rdata;
-
-  // Links of the slot in stage 1 within its own schedule's list
-  wire [MDO_SCHED_W-1:0] own_sched = list_remove_s1 ? list_remove_sched_s1 : walk_sched_q;
-  wire own_tail = live_q[own_sched] && (tail_q[own_sched] == list_slot_s1);
-  wire own_head = live_q[own_sched] && (head_q[own_sched] == list_slot_s1);
-  wire next_live = next_s1[LINK_W-1] & ~own_tail;
-  wire prev_live = prev_s1[LINK_W-1] & ~own_head;
-  wire [MDO_SLOT_W-1:0] next_slot = next_s1[MDO_SLOT_W-1:0];
-  wire [MDO_SLOT_W-1:0] prev_slot = prev_s1[MDO_SLOT_W-1:0];
-
-  wire do_append = list_valid_s1 & list_append_s1;
-  wire do_remove = list_valid_s1 & list_remove_s1;
-  wire append_live = live_q[list_append_sched_s1];
-
-  // Link writes of stage 1
+  // Link writes of stage 4
   always @(*) begin
     next_write = 1'b0;
-    next_write_addr = tail_q[list_append_sched_s1];
-    next_write_data = {1'b1, list_slot_s1};
+    next_write_addr = tail_q[list_append_sched_s4];
+    next_write_data = {1'b1, list_slot_s4};
     prev_write = 1'b0;
-    prev_write_addr = list_slot_s1;
-    prev_write_data = {append_live, tail_q[list_append_sched_s1]};
+    prev_write_addr = list_slot_s4;
+    prev_write_data = {append_live, tail_q[list_append_sched_s4]};
     if (do_append) begin
       next_write = append_live;
       prev_write = 1'b1;
@@ -162,20 +134,20 @@ module mdo_recv_list (
         tail_q[s] <= {MDO_SLOT_W{1'b0}};
       end
     end else if (do_append) begin
-      live_q[list_append_sched_s1] <= 1'b1;
-      tail_q[list_append_sched_s1] <= list_slot_s1;
+      live_q[list_append_sched_s4] <= 1'b1;
+      tail_q[list_append_sched_s4] <= list_slot_s4;
       if (!append_live) begin
-        head_q[list_append_sched_s1] <= list_slot_s1;
+        head_q[list_append_sched_s4] <= list_slot_s4;
       end
     end else if (do_remove) begin
       if (!prev_live) begin
-        head_q[list_remove_sched_s1] <= next_slot;
+        head_q[list_remove_sched_s4] <= next_slot;
       end
       if (!next_live) begin
-        tail_q[list_remove_sched_s1] <= prev_slot;
+        tail_q[list_remove_sched_s4] <= prev_slot;
       end
       if (!prev_live && !next_live) begin
-        live_q[list_remove_sched_s1] <= 1'b0;
+        live_q[list_remove_sched_s4] <= 1'b0;
       end
     end
   end
@@ -200,22 +172,24 @@ module mdo_recv_list (
     end
   end
 
-  // The visit in stage 1, or a removal of the slot the walk points at, moves
-  // the walk on to that slot's successor in the same cycle.
-  wire visit_here = list_valid_s1 & list_visit_s1;
-  wire removed_here = do_remove & walk_live_q & (list_remove_sched_s1 == walk_sched_q) &
-      (list_slot_s1 == walk_ptr_q);
+  // The visit in stage 4, or a removal of the slot the walk points at, moves
+  // the walk on to that slot's successor in the same cycle. A visit of a
+  // slot that the walk has already left by a removal moves nothing.
+  wire visit_here = list_valid_s4 & list_visit_s4 & walk_live_q & (list_slot_s4 == walk_ptr_q);
+  wire removed_here = do_remove & walk_live_q & (list_remove_sched_s4 == walk_sched_q) &
+      (list_slot_s4 == walk_ptr_q);
   wire step_here = walk_active_q & (visit_here | removed_here);
   wire cur_live = step_here ? next_live : walk_live_q;
   wire [MDO_SLOT_W-1:0] cur_slot = step_here ? next_slot : walk_ptr_q;
   wire walk_on = walk_active_q & abt_aborting[walk_sched_q];
 
-  assign walk_valid = walk_on & cur_live;
+  // Offer no slot while a visit is on its way to stage 4
+  assign walk_valid = walk_on & cur_live & ~list_visit_wait;
   assign walk_slot  = cur_slot;
 
-  // A new pass starts at the head as stage 1 leaves it in this cycle
-  wire start_removed = do_remove & (list_remove_sched_s1 == pick_sched);
-  wire start_appended = do_append & (list_append_sched_s1 == pick_sched) & ~append_live;
+  // A new pass starts at the head as stage 4 leaves it in this cycle
+  wire start_removed = do_remove & (list_remove_sched_s4 == pick_sched);
+  wire start_appended = do_append & (list_append_sched_s4 == pick_sched) & ~append_live;
   reg start_live;
   reg [MDO_SLOT_W-1:0] start_slot;
 
@@ -224,7 +198,7 @@ module mdo_recv_list (
     start_slot = head_q[pick_sched];
     if (start_appended) begin
       start_live = 1'b1;
-      start_slot = list_slot_s1;
+      start_slot = list_slot_s4;
     end else if (start_removed && !prev_live) begin
       start_live = next_live;
       start_slot = next_slot;
@@ -243,7 +217,7 @@ module mdo_recv_list (
       walk_live_q   <= pick_valid & start_live;
       walk_ptr_q    <= start_slot;
     end else begin
-      // a taken visit steps the walk on when it reaches stage 1
+      // a taken visit steps the walk on when it reaches stage 4
       walk_ptr_q <= cur_slot;
     end
   end

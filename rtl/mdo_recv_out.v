@@ -13,9 +13,12 @@ module mdo_recv_out (
     rcv_ctl_sched,
     rcv_ctl_data,
     ctl_done,
+    withdraw_count,
     withdraw_valid,
     withdraw_slot,
     withdraw_gen,
+    withdraw_found,
+    withdraw_rank,
     hold_valid,
     hold_slot,
     rcv_rankmap_rd_valid,
@@ -70,16 +73,19 @@ module mdo_recv_out (
   input wire ctl_push;
   input wire [CTL_W-1:0] ctl_word;
   output wire ctl_in_ready;
-  output wire [2:0] ctl_count;
+  output wire [3:0] ctl_count;
   output wire rcv_ctl_valid;
   input wire xp_rcv_ctl_ready;
   output wire [MDO_PEER_W-1:0] rcv_ctl_peer;
   output wire [MDO_SCHED_W-1:0] rcv_ctl_sched;
   output wire [MDO_CTL_DATA_W-1:0] rcv_ctl_data;
   output wire ctl_done;
+  output wire [3:0] withdraw_count;
   input wire withdraw_valid;
   input wire [MDO_SLOT_W-1:0] withdraw_slot;
   input wire [MDO_GEN_W-1:0] withdraw_gen;
+  output wire withdraw_found;
+  output wire [MDO_RANK_W-1:0] withdraw_rank;
   input wire hold_valid;
   input wire [MDO_SLOT_W-1:0] hold_slot;
   output wire rcv_rankmap_rd_valid;
@@ -89,7 +95,7 @@ module mdo_recv_out (
   input wire cpl_push;
   input wire [CPL_W-1:0] cpl_word;
   output wire cpl_in_ready;
-  output wire [2:0] cpl_count;
+  output wire [3:0] cpl_count;
   output wire rcv_cpl_valid;
   input wire rsv_rcv_cpl_ready;
   output wire [MDO_SCHED_W-1:0] rcv_cpl_sched;
@@ -97,14 +103,14 @@ module mdo_recv_out (
   input wire index_push;
   input wire [INDEX_W-1:0] index_in_word;
   output wire index_in_ready;
-  output wire [2:0] index_count;
+  output wire [3:0] index_count;
   output wire index_valid;
   input wire index_ready;
   output wire [INDEX_W-1:0] index_word;
   input wire unpost_push;
   input wire [UNPOST_W-1:0] unpost_word;
   output wire unpost_in_ready;
-  output wire [2:0] unpost_count;
+  output wire [3:0] unpost_count;
   output wire rcv_unpost_valid;
   input wire mat_unpost_ready;
   output wire [MDO_SLOT_W-1:0] rcv_unpost_slot;
@@ -130,8 +136,8 @@ module mdo_recv_out (
 
   mdo_fifo #(
       .WIDTH (CTL_W),
-      .DEPTH (4),
-      .ADDR_W(2)
+      .DEPTH (8),
+      .ADDR_W(3)
   ) u_ctl (
       .clk(clk),
       .rst_n(rst_n),
@@ -144,58 +150,69 @@ module mdo_recv_out (
       .fifo_count(ctl_count)
   );
 
-  // Track the RCV_RDY of a specific source in each queue entry. A start
-  // withdraws the RCV_RDY that its receive still has queued, because the
-  // message can wait here for control credit long after the start.
-  localparam QUEUE_DEPTH = 4;
+  // Track every RCV_RDY and ANY_SOURCE copy in the queue. A start or an
+  // unpost withdraws those of its receive, because they can wait here for
+  // control credit long after it, and learns the rank of the first one.
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_W = 3;
 
   wire ctl_in_push = ctl_push & ctl_in_ready;
   wire [MDO_MSG_TYPE_W-1:0] in_type = ctl_word[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W];
-  wire in_ready_msg = (in_type == MDO_MSG_RCV_RDY) & ~ctl_word[CTL_W-1];
-  reg [1:0] key_write_q;
-  reg [1:0] key_read_q;
+  wire in_ready_msg = (in_type == MDO_MSG_RCV_RDY);
+  wire [MDO_SLOT_W-1:0] in_slot = ctl_word[MDO_MSG_RCV_SLOT_LSB+:MDO_SLOT_W];
+  wire [MDO_GEN_W-1:0] in_gen = ctl_word[MDO_MSG_RCV_GEN_LSB+:MDO_GEN_W];
+  wire [MDO_RANK_W-1:0] in_rank = ctl_word[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W];
+  wire in_hit = withdraw_valid & in_ready_msg & (in_slot == withdraw_slot) & (in_gen == withdraw_gen);
+  reg [QUEUE_W-1:0] key_write_q;
+  reg [QUEUE_W-1:0] key_read_q;
   reg [QUEUE_DEPTH-1:0] key_live_q;
   reg [QUEUE_DEPTH-1:0] key_ready_q;
   reg [MDO_SLOT_W-1:0] key_slot_q[0:QUEUE_DEPTH-1];
   reg [MDO_GEN_W-1:0] key_gen_q[0:QUEUE_DEPTH-1];
+  reg [MDO_RANK_W-1:0] key_rank_q[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] key_match;
   reg [QUEUE_DEPTH-1:0] key_hit;
   integer entry;
 
   always @(*) begin
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
-      key_hit[entry] = withdraw_valid & key_ready_q[entry]
+      key_match[entry] = key_live_q[entry] & key_ready_q[entry]
           & (key_slot_q[entry] == withdraw_slot) & (key_gen_q[entry] == withdraw_gen);
+      key_hit[entry] = withdraw_valid & key_match[entry];
     end
   end
 
   // entries stay ordered with the queue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      key_write_q <= 2'd0;
-      key_read_q  <= 2'd0;
+      key_write_q <= {QUEUE_W{1'b0}};
+      key_read_q  <= {QUEUE_W{1'b0}};
       key_live_q  <= {QUEUE_DEPTH{1'b0}};
       key_ready_q <= {QUEUE_DEPTH{1'b0}};
     end else begin
       key_live_q <= key_live_q & ~key_hit;
-      if (ctl_in_push) begin
-        key_write_q <= key_write_q + 2'd1;
-        key_live_q[key_write_q] <= 1'b1;
-        key_ready_q[key_write_q] <= in_ready_msg;
-      end
       if (ctl_take) begin
-        key_read_q <= key_read_q + 2'd1;
+        key_read_q <= key_read_q + 1'b1;
+        key_live_q[key_read_q] <= 1'b0;
+      end
+      if (ctl_in_push) begin
+        key_write_q <= key_write_q + 1'b1;
+        key_live_q[key_write_q] <= ~in_hit;
+        key_ready_q[key_write_q] <= in_ready_msg;
       end
     end
   end
 
   always @(posedge clk) begin
     if (ctl_in_push) begin
-      key_slot_q[key_write_q] <= ctl_word[MDO_MSG_RCV_SLOT_LSB+:MDO_SLOT_W];
-      key_gen_q[key_write_q]  <= ctl_word[MDO_MSG_RCV_GEN_LSB+:MDO_GEN_W];
+      key_slot_q[key_write_q] <= in_slot;
+      key_gen_q[key_write_q]  <= in_gen;
+      key_rank_q[key_write_q] <= in_rank;
     end
   end
 
   wire head_live = key_live_q[key_read_q] & ~key_hit[key_read_q];
+  wire head_ready_msg = key_ready_q[key_read_q];
 
   // Look up the peer of an ANY_SOURCE copy or cancel as it leaves the queue.
   // The loader keeps the rank map port first, and the peer comes one cycle
@@ -209,7 +226,8 @@ module mdo_recv_out (
   reg [MDO_PEER_W-1:0] out_peer_q;
   reg [MDO_SCHED_W-1:0] out_sched_q;
   reg [255:0] out_data_q;
-  wire head_lookup = ctl_out[CTL_W-1];
+  // an entry withdrawn before this cycle needs no peer
+  wire head_lookup = ctl_out[CTL_W-1] & key_live_q[key_read_q];
 
   // Offer no RCV_RDY in the cycle that its receive starts, and drop one
   // that was withdrawn without an offer.
@@ -220,7 +238,20 @@ module mdo_recv_out (
   wire out_drop = out_valid_q & ~out_wait_q & ~out_live_q;
   wire out_free = ~out_valid_q | out_taken | out_drop;
   assign ctl_take = ctl_out_valid & out_free & (~head_lookup | ~ldr_rankmap_rd_valid);
-  assign ctl_done = out_taken | out_drop;
+  assign ctl_done = out_taken;
+
+  // Count the messages withdrawn in this cycle, which leave their
+  // schedule's holdings at once, because a withdrawn message may wait here
+  // behind others while control credit is exhausted.
+  wire out_kill = out_withdraw & out_valid_q & out_live_q;
+  reg [3:0] kill_count;
+  always @(*) begin
+    kill_count = {3'd0, out_kill} + {3'd0, in_hit & ctl_in_push};
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      kill_count = kill_count + {3'd0, key_hit[entry]};
+    end
+  end
+  assign withdraw_count = kill_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,7 +263,7 @@ module mdo_recv_out (
       if (ctl_take) begin
         out_valid_q <= 1'b1;
         out_live_q <= head_live;
-        out_ready_msg_q <= key_ready_q[key_read_q];
+        out_ready_msg_q <= head_ready_msg;
       end else if (out_free) begin
         out_valid_q <= 1'b0;
         out_live_q <= 1'b0;
@@ -256,6 +287,31 @@ module mdo_recv_out (
     end
   end
 
+  // Find the oldest withdrawn RCV_RDY: the one in the output register, then
+  // the queue from its head, then the one that enters the queue now.
+  wire out_match = out_valid_q & out_live_q & out_ready_msg_q & (out_slot_q == withdraw_slot)
+      & (out_gen_q == withdraw_gen);
+  reg queue_found;
+  reg [MDO_RANK_W-1:0] queue_rank;
+  reg [QUEUE_W-1:0] position;
+  integer offset;
+
+  always @(*) begin
+    queue_found = 1'b0;
+    queue_rank = in_rank;
+    for (offset = QUEUE_DEPTH - 1; offset >= 0; offset = offset - 1) begin
+      position = key_read_q + offset[QUEUE_W-1:0];
+      if (key_match[position]) begin
+        queue_found = 1'b1;
+        queue_rank  = key_rank_q[position];
+      end
+    end
+  end
+
+  assign withdraw_found = out_match | queue_found | (ctl_push & in_ready_msg & (in_slot == withdraw_slot)
+      & (in_gen == withdraw_gen));
+  assign withdraw_rank = out_match ? out_data_q[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W] : queue_rank;
+
   assign rcv_rankmap_rd_valid = ctl_take & head_lookup;
   assign rcv_rankmap_rd_index = ctl_out[CTL_W-2-:MDO_RANKMAP_W];
   assign rcv_ctl_valid = out_valid_q & ~out_wait_q & out_live_q & ~out_hold;
@@ -270,8 +326,8 @@ module mdo_recv_out (
 
   mdo_fifo #(
       .WIDTH (CPL_W),
-      .DEPTH (4),
-      .ADDR_W(2)
+      .DEPTH (8),
+      .ADDR_W(3)
   ) u_cpl (
       .clk(clk),
       .rst_n(rst_n),
@@ -292,8 +348,8 @@ module mdo_recv_out (
 
   mdo_fifo #(
       .WIDTH (INDEX_W),
-      .DEPTH (4),
-      .ADDR_W(2)
+      .DEPTH (8),
+      .ADDR_W(3)
   ) u_index (
       .clk(clk),
       .rst_n(rst_n),
@@ -314,8 +370,8 @@ module mdo_recv_out (
 
   mdo_fifo #(
       .WIDTH (UNPOST_W),
-      .DEPTH (4),
-      .ADDR_W(2)
+      .DEPTH (8),
+      .ADDR_W(3)
   ) u_unpost (
       .clk(clk),
       .rst_n(rst_n),

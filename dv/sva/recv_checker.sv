@@ -69,10 +69,24 @@ module recv_checker (
     input logic index_in_ready,
     input logic unpost_push,
     input logic unpost_in_ready,
-    input logic op_valid_s1,
-    input logic [3:0] op_s1,
-    input logic [11:0] slot_s1,
+    input logic op_valid_s4,
+    input logic [3:0] op_s4,
+    input logic [11:0] slot_s4,
+    input logic [330:0] word_new_s4,
     input logic do_withdraw,
+    input logic grant_post,
+    input logic grant_drain,
+    input logic [11:0] free_top_slot,
+    input logic [11:0] owe_head_slot,
+    input logic free_push_s5,
+    input logic owe_push_s5,
+    input logic issue_push_s5,
+    input logic issue_pick_take,
+    input logic [11:0] issue_pick_slot,
+    input logic [11:0] slot_s5,
+    input logic [12:0] free_count,
+    input logic [12:0] owe_count,
+    input logic [12:0] issue_count,
     input logic [2:0] old_st,
     input logic do_retire,
     input logic do_free,
@@ -87,6 +101,10 @@ module recv_checker (
   localparam logic [3:0] OP_POST = 4'd1;
   localparam logic [3:0] OP_START = 4'd3;
   localparam logic [2:0] ST_FREE = 3'd0;
+  localparam int SW_OWE = 3;
+  localparam int SW_WALK = 251;
+  localparam int SW_QUEUED = 330;
+  localparam int SLOT_COUNT = 4096;
 
   logic [31:0] init_cycles_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,9 +133,10 @@ module recv_checker (
   a_unpost_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_unpost_valid && !mat_unpost_ready |=> rcv_unpost_valid && $stable(rcv_unpost_slot));
-  // A RCV_RDY of a specific source may fall when its receive starts
+  // A RCV_RDY or ANY_SOURCE copy may fall when its receive starts or leaves
+  // the matcher
   logic ctl_specific_ready;
-  assign ctl_specific_ready = rcv_ctl_data[3:0] == 4'd2 && !rcv_ctl_data[5];
+  assign ctl_specific_ready = rcv_ctl_data[3:0] == 4'd2;
   a_ctl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_ctl_valid && !xp_rcv_ctl_ready && !ctl_specific_ready |=> rcv_ctl_valid && $stable(rcv_ctl_peer)
@@ -127,12 +146,12 @@ module recv_checker (
       rcv_ctl_valid && !xp_rcv_ctl_ready && ctl_specific_ready |=> !rcv_ctl_valid || ($stable(rcv_ctl_peer)
       && $stable(rcv_ctl_sched) && $stable(rcv_ctl_data)));
 
-  // no RCV_RDY of a specific source is offered once its receive has started
+  // no RCV_RDY is offered once its receive has started or left the matcher
   logic [4095:0] started_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) started_q <= '0;
-    else if (op_valid_s1 && op_s1 == OP_POST) started_q[slot_s1] <= 1'b0;
-    else if (op_valid_s1 && do_withdraw) started_q[slot_s1] <= 1'b1;
+    else if (op_valid_s4 && op_s4 == OP_POST) started_q[slot_s4] <= 1'b0;
+    else if (op_valid_s4 && do_withdraw) started_q[slot_s4] <= 1'b1;
   end
 
   a_no_ready_after_start :
@@ -205,15 +224,65 @@ module recv_checker (
   // a post takes a free slot, and the matcher only starts receives it holds
   a_post_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid_s1 && op_s1 == OP_POST |-> old_st == ST_FREE);
+      op_valid_s4 && op_s4 == OP_POST |-> old_st == ST_FREE);
   a_start_posted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid_s1 && op_s1 == OP_START |-> !do_retire);
+      op_valid_s4 && op_s4 == OP_START |-> !do_retire);
+
+  // A slot that owes a message, or still walks its cancels, is queued. The
+  // word written by stage 4 carries the queued mark.
+  a_owing_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s4 && (word_new_s4[SW_OWE+:2] != 2'd0 || word_new_s4[SW_WALK]) |-> word_new_s4[SW_QUEUED]);
+
+  // no queue of slot numbers passes 4,096 entries
+  a_free_count : assert property (@(posedge clk) disable iff (!rst_n) free_count <= 13'(SLOT_COUNT));
+  a_owe_count : assert property (@(posedge clk) disable iff (!rst_n) owe_count <= 13'(SLOT_COUNT));
+  a_issue_count : assert property (@(posedge clk) disable iff (!rst_n) issue_count <= 13'(SLOT_COUNT));
+
+  // Every slot starts free. A slot is pushed to the free stack only while
+  // it is out of it, and is taken from it only while it is in it.
+  logic [4095:0] in_free_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_free_q <= '1;
+    else begin
+      if (grant_post) in_free_q[free_top_slot] <= 1'b0;
+      if (free_push_s5) in_free_q[slot_s5] <= 1'b1;
+    end
+  end
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push_s5 |-> !in_free_q[slot_s5]);
+  a_post_from_free :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_post |-> in_free_q[free_top_slot]);
+
+  // A slot has at most one entry in the owe queue and in the issue queue
+  logic [4095:0] in_owe_q;
+  logic [4095:0] in_issue_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_owe_q <= '0;
+      in_issue_q <= '0;
+    end else begin
+      if (grant_drain) in_owe_q[owe_head_slot] <= 1'b0;
+      if (owe_push_s5) in_owe_q[slot_s5] <= 1'b1;
+      if (issue_pick_take) in_issue_q[issue_pick_slot] <= 1'b0;
+      if (issue_push_s5) in_issue_q[slot_s5] <= 1'b1;
+    end
+  end
+
+  a_owe_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owe_push_s5 |-> !in_owe_q[slot_s5]);
+  a_drain_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_drain |-> in_owe_q[owe_head_slot]);
+  a_issue_once :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_push_s5 |-> !in_issue_q[slot_s5]);
   a_decisions_follow_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
       (match_count - decision_count) <= 8'd8);
 
-  wire unused_checker = dsp_rcv_valid | xp_rcv_msg_valid | do_free;
+  wire unused_checker = dsp_rcv_valid | xp_rcv_msg_valid | do_free | issue_pick_take;
 
 endmodule
 

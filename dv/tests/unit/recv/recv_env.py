@@ -169,6 +169,11 @@ class Env:
         self.msg_taken = []
         # transport model
         self.ctl_ready_p = 0.7
+        # Control credit: None leaves only ctl_ready_p, a count takes one per
+        # message and returns it after ctl_credit_delay cycles (None keeps it).
+        self.ctl_credit = None
+        self.ctl_credit_delay = None
+        self.ctl_credit_due = []
         self.ctl = []
         self.rd_ready_p = 0.8
         self.credits = 24
@@ -310,7 +315,13 @@ class Env:
                 dut.mat_decision_id.value = result[4]
                 self.decisions.append((self.cycle, result[2], result[3], result[4]))
         # transport
-        dut.xp_rcv_ctl_ready.value = int(rng.random() < self.ctl_ready_p)
+        if self.ctl_credit is not None:
+            returned = [c for c in self.ctl_credit_due if c <= self.cycle]
+            for c in returned:
+                self.ctl_credit_due.remove(c)
+            self.ctl_credit += len(returned)
+        credit = self.ctl_credit is None or self.ctl_credit > 0
+        dut.xp_rcv_ctl_ready.value = int(credit and rng.random() < self.ctl_ready_p)
         dut.xp_rcv_rd_ready.value = int(self.rd_out < self.credits and rng.random() < self.rd_ready_p)
         dut.xp_rcv_rd_done_valid.value = 0
         ready = [p for p in self.rd_done_due if p["rd_due"] <= self.cycle]
@@ -450,6 +461,10 @@ class Env:
             m.update(cycle=cyc, peer=int(dut.rcv_ctl_peer.value), sched=int(dut.rcv_ctl_sched.value),
                      upper=int(dut.rcv_ctl_data.value) >> 256)
             self.ctl.append(m)
+            if self.ctl_credit is not None:
+                self.ctl_credit -= 1
+                if self.ctl_credit_delay is not None:
+                    self.ctl_credit_due.append(cyc + self.ctl_credit_delay)
         if int(dut.rcv_rd_valid.value) and int(dut.xp_rcv_rd_ready.value):
             piece = {k: int(getattr(dut, f"rcv_rd_{k}").value)
                      for k in ("peer", "sched", "slot", "remote_addr", "local_addr", "bytes", "reduce",
@@ -513,6 +528,12 @@ class Env:
         outcome = self.rules.announce(peer, m)
         await self.send_msg(message(kind, **fields), peer)
         return outcome
+
+    def set_ctl_credit(self, count, delay=None):
+        """Give the transport `count` control credits, each returned `delay` cycles after its message."""
+        self.ctl_credit = count
+        self.ctl_credit_delay = delay
+        self.ctl_credit_due = []
 
     def ctl_of(self, kind, slot=None, since=0):
         return [m for m in self.ctl

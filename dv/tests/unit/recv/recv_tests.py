@@ -347,6 +347,7 @@ async def test_abort_posted(dut):
     sent = env.ctl_of(D.MSG_RCV_RDY, pending.slot)
     cancels = env.ctl_of(D.MSG_RCV_CANCEL, pending.slot)
     assert len(cancels) == len(sent), "RCV_CANCEL must follow exactly a RCV_RDY that left"
+    assert not sent, "a RCV_RDY still queued for control credit left after its receive was unposted"
     for c, s in zip(cancels, sent):
         assert s["cycle"] < c["cycle"]
     assert any(u[1] == pending.slot for u in env.unposts)
@@ -642,22 +643,30 @@ async def test_any_source_copies_and_cancel(dut):
     env.comm_table[COMM] = (size, base)
     env.rankmap = {base + rank: 0x200 + 3 * rank for rank in range(size)}
 
-    # copies held back by the transport, so some are still owed at the start
-    env.ctl_ready_p = 0.0
+    # Three copies leave and the transport then holds its credit, so later
+    # copies wait in the engine when the receive starts and must never leave.
+    env.ctl_ready_p = 1.0
+    env.set_ctl_credit(3)
     w = recv(210, 0x31, 8192, 0x800000, sched=2, any_source=1, local_rank=local)
     await env.post(w)
+    await env.wait_for(lambda: len(copies_of(env, w)) == 3, what="three copies")
     await env.cycles(80)
     start_rank = 2
     outcome = await env.announce(0x200 + 3 * start_rank, **snd(50, 0xA0, 0x31, 5000, 0xA000, rank=start_rank,
                                                                 dst=local))
     assert outcome is w
+    # the receive has started once its first RDMA read is out
+    await env.wait_for(lambda: env.reads_of(w.slot), what="first read")
+    start_cycle = env.cycle
+    env.set_ctl_credit(None)
     env.ctl_ready_p = 0.8
     await finish_wild(env, w)
     await env.wait_for(lambda: not (env.busy >> 2) & 1, what="slot freed", limit=ABORT_BOUND)
     copies = copies_of(env, w)
     ranks = [m["src"] for m in copies]
     assert ranks == [rank for rank in range(len(ranks) + 1) if rank != local][:len(ranks)], ranks
-    assert 0 < len(ranks) < size - 1, f"{len(ranks)} copies left before the start"
+    assert len(ranks) == 3, f"{len(ranks)} copies left, expected the 3 that had credit before the start"
+    assert all(m["cycle"] < start_cycle for m in copies), "a copy queued at the start left after it"
     for m in copies:
         assert m["peer"] == env.rankmap[base + m["src"]] and m["flags"] == 3 and m["dst"] == local
         assert (m["comm"], m["tag"], m["sched"]) == (COMM, 0x31, 2)
@@ -679,7 +688,9 @@ async def test_any_source_copies_and_cancel(dut):
     await env.wait_for(lambda: not (env.busy >> 2) & 1, what="slot freed", limit=ABORT_BOUND)
     cancelled = sorted(m["peer"] for m in cancels_of(env, w2))
     assert cancelled == sorted(env.rankmap[base + r] for r in range(size) if r not in (local, last))
-    assert len(env.comm_reads) == 2 and len(env.rankmap_reads) == len(copies) + len(cancels) + size - 1 + size - 2
+    # the copy waiting in the output register at the start was looked up before it was withdrawn
+    assert len(env.comm_reads) == 2
+    assert len(env.rankmap_reads) == len(copies) + 1 + len(cancels) + size - 1 + size - 2
     no_aborts(env)
 
 
@@ -690,18 +701,22 @@ async def test_any_source_abort(dut):
     size, local, base = 9, 0, 64
     env.comm_table[COMM] = (size, base)
     env.rankmap = {base + rank: 0x300 + rank for rank in range(size)}
-    env.ctl_ready_p = 0.0
+    env.ctl_ready_p = 1.0
+    env.set_ctl_credit(3)
     w = recv(220, 0x41, 64, 0xA00000, sched=3, any_source=1, local_rank=local)
     await env.post(w)
+    await env.wait_for(lambda: len(copies_of(env, w)) == 3, what="three copies")
     await env.cycles(80)
     env.aborting = 1 << 3
+    await env.wait_for(lambda: any(u[1] == w.slot for u in env.unposts), what="unpost", limit=ABORT_BOUND)
     await env.cycles(40)
+    env.set_ctl_credit(None)
     env.ctl_ready_p = 0.8
     await env.wait_for(lambda: not (env.busy >> 3) & 1, what="busy low", limit=ABORT_BOUND)
     env.aborting = 0
     copies = copies_of(env, w)
     cancels = cancels_of(env, w)
-    assert 0 < len(copies) < size - 1
+    assert len(copies) == 3, f"{len(copies)} copies left, expected the 3 that had credit before the abort"
     assert sorted(m["peer"] for m in cancels) == sorted(m["peer"] for m in copies)
     assert max(m["cycle"] for m in copies) < min(m["cycle"] for m in cancels)
     assert any(u[1] == w.slot for u in env.unposts) and not env.cpls
@@ -796,4 +811,208 @@ async def test_abort_after_first_posts(dut):
     outcome = await env.announce(PEER, **snd(12, 0x71, 0xA2, 64, 0x6000))
     assert outcome is other
     await finish(env, other)
+    no_aborts(env)
+
+
+# Owed work meeting the owe queue's head check (review finding T-01)
+
+
+async def fill_control_queue(env, count, sched, vertex, tag):
+    """Post `count` receives of one schedule whose RCV_RDYs fill the engine's control queue."""
+    fillers = [recv(vertex + i, tag + i, 64, 0x2000_0000 + 0x1000 * i, sched=sched, rank=7) for i in range(count)]
+    for r in fillers:
+        await env.post(r)
+    await env.cycles(40)
+    return fillers
+
+
+@cocotb.test()
+async def test_fin_owed_around_head_check(dut):
+    """A FIN that becomes owed in each cycle around the head check of its slot's queued entry leaves once."""
+    env = await bench(dut, 30)
+    env.ctl_ready_p = 1.0
+    env.auto_complete = False
+    env.wr_delay = (24, 24)
+    offsets = list(range(-12, 13))
+    for index, offset in enumerate(offsets):
+        # With no control credit the queue fills, so R's RCV_RDY entry waits in the owe queue
+        env.set_ctl_credit(0)
+        await fill_control_queue(env, 9, 9, 3000 + 20 * index, 0x7000 + 0x20 * index)
+        r = recv(600 + index, 0x6000 + index, 256, 0x3000_0000 + 0x10000 * index, sched=8)
+        await env.post(r)
+        await env.cycles(20)
+        assert not env.ctl_of(D.MSG_RCV_RDY, r.slot, since=r.post_cycle)
+
+        # The start cancels the RCV_RDY but the entry stays queued. The write
+        # response that makes FIN owed comes at a known cycle, and control
+        # credit returns at that cycle plus the offset.
+        outcome = await env.announce(PEER, **snd(100 + index, 0x300 + index, 0x6000 + index, 256, 0x40000))
+        assert outcome is r
+        await env.wait_for(lambda: env.held_pieces, what="held read")
+        env.release_held(delay=2)
+        await env.wait_for(lambda: any("wr_due" in p for p in env.reads_of(r.slot, r.post_cycle)),
+                           what="write response scheduled")
+        (piece,) = env.reads_of(r.slot, r.post_cycle)
+        release = piece["wr_due"] + offset
+        assert release > env.cycle, "the sweep starts too late for its offset"
+        await env.cycles(release - env.cycle)
+        env.set_ctl_credit(None)
+        fin = await env.wait_fin(r)
+        dut._log.info("offset %+d: write response in cycle %d, credit back in %d, FIN left in %d",
+                      offset, piece["wr_due"], release, fin["cycle"])
+        assert not env.ctl_of(D.MSG_RCV_RDY, r.slot, since=r.post_cycle), "a cancelled RCV_RDY left"
+        env.check_transfer(r, fin, since=r.post_cycle)
+        count = len(env.cpls)
+        await env.fin_ack(r, fin)
+        await env.wait_for(lambda: len(env.cpls) > count, what="completion")
+        assert env.cpls[-1][1:] == (r.sched, r.vertex)
+        env.rules.finish(r)
+        await env.cycles(60)
+        assert len(env.ctl_of(D.MSG_FIN, r.slot, since=r.post_cycle)) == 1
+    await env.wait_for(lambda: not (env.busy >> 8) & 1, what="slots of schedule 8 freed")
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_abort_and_reuse_with_queued_entry(dut):
+    """Abort and reuse of a slot whose owe queue entry waits while control credit is exhausted."""
+    env = await bench(dut, 31)
+    env.ctl_ready_p = 1.0
+    env.set_ctl_credit(0)
+    await fill_control_queue(env, 9, 9, 4000, 0x7800)
+
+    # Each receive is aborted before its RCV_RDY can leave, and its slot is
+    # taken again at once by the next post.
+    owners = []
+    for round_index in range(3):
+        r = recv(700 + round_index, 0x6100 + round_index, 64, 0x3800_0000 + 0x1000 * round_index,
+                 sched=10 + round_index)
+        await env.post(r)
+        owners.append(r)
+        if owners[0] is not r:
+            assert r.slot == owners[0].slot, "the freed slot was expected back first"
+        await env.cycles(20)
+        env.aborting = 1 << r.sched
+        await env.wait_for(lambda: not (env.busy >> r.sched) & 1, what="abort with credit exhausted",
+                           limit=ABORT_BOUND)
+        env.aborting = 0
+        env.rules.unpost(r)
+        assert any(u[1] == r.slot for u in env.unposts)
+    dut._log.info("three aborts of slot %d with control credit exhausted", owners[0].slot)
+
+    # The slot's last owner is served by the entry that the first one queued
+    last = recv(710, 0x6200, 512, 0x3900_0000, sched=14)
+    await env.post(last)
+    assert last.slot == owners[0].slot
+    await env.cycles(20)
+    env.set_ctl_credit(None)
+    await env.wait_for(lambda: env.ctl_of(D.MSG_RCV_RDY, last.slot, since=last.post_cycle), what="RCV_RDY")
+    await env.cycles(100)
+    for r in owners:
+        assert not [m for m in env.ctl_of(D.MSG_RCV_RDY, r.slot) if m["cycle"] < last.post_cycle], \
+            "a RCV_RDY of an aborted owner left"
+        assert not env.ctl_of(D.MSG_RCV_CANCEL, r.slot), "an aborted owner whose RCV_RDY never left sent RCV_CANCEL"
+    (rdy,) = env.ctl_of(D.MSG_RCV_RDY, last.slot, since=last.post_cycle)
+    env.check_rcv_rdy(last, rdy["rgen"])
+    outcome = await env.announce(PEER, **snd(200, 0x333, 0x6200, 500, 0x50000))
+    assert outcome is last
+    await finish(env, last)
+    no_aborts(env)
+
+
+@cocotb.test()
+async def test_any_source_one_credit(dut):
+    """With one control credit, an ANY_SOURCE receive that starts stops its queued copies and cancels the rest."""
+    env = await bench(dut, 32)
+    size, local, base = 10, 4, 2000
+    env.comm_table[COMM] = (size, base)
+    env.rankmap = {base + rank: 0x400 + rank for rank in range(size)}
+    env.ctl_ready_p = 1.0
+    env.set_ctl_credit(1, delay=60)
+    for trial, (start_rank, wait_copies) in enumerate([(1, 2), (7, 5), (9, 1)]):
+        w = recv(800 + trial, 0x51 + trial, 4096, 0x4000_0000 + 0x10000 * trial, sched=15, any_source=1,
+                 local_rank=local)
+        await env.post(w)
+        await env.wait_for(lambda: len(copies_of(env, w)) == wait_copies, what=f"{wait_copies} copies")
+        outcome = await env.announce(env.rankmap[base + start_rank],
+                                     **snd(300 + trial, 0x400 + trial, 0x51 + trial, 2000, 0x60000, rank=start_rank,
+                                           dst=local))
+        assert outcome is w
+        await finish_wild(env, w)
+        await env.wait_for(lambda: not (env.busy >> 15) & 1, what="slot freed", limit=ABORT_BOUND)
+        first_read = min(p["cycle"] for p in env.reads_of(w.slot, w.post_cycle))
+        copies = copies_of(env, w)
+        ranks = [m["src"] for m in copies]
+        assert ranks == [rank for rank in range(size) if rank != local][:len(ranks)], ranks
+        assert len(ranks) < size - 1, "every copy left, so the case tested nothing"
+        assert all(m["cycle"] < first_read for m in copies), "a copy left after its receive started"
+        cancels = cancels_of(env, w)
+        assert sorted(m["peer"] for m in cancels) == sorted(env.rankmap[base + r] for r in ranks if r != start_rank)
+        assert max(m["cycle"] for m in copies) < min([m["cycle"] for m in cancels] + [1 << 40])
+        dut._log.info("start by rank %d after %d copies: %d copies left, %d cancels", start_rank, wait_copies,
+                      len(copies), len(cancels))
+    no_aborts(env)
+
+
+# Intake rate
+
+
+def intake_rate(env, since, label):
+    events = sorted([c for c, _ in env.dsp_taken if c >= since] + [m[0] for m in env.msg_taken if m[0] >= since])
+    rate = (len(events) - 1) / (events[-1] - events[0])
+    env.dut._log.info("%s: %d intakes in %d cycles, %.3f per cycle", label, len(events), events[-1] - events[0], rate)
+    return rate
+
+
+@cocotb.test()
+async def test_sustained_intake(dut):
+    """Posts, SND_RDYs and FIN_ACKs taken back to back, one every 4 cycles or better in each stage."""
+    env = await bench(dut, 33)
+    env.ctl_ready_p = env.rd_ready_p = env.cpl_ready_p = env.chunk_ready_p = 1.0
+    env.loader_busy_p = 0.0
+    env.mat_gap = 1
+    count = 192
+    rates = {}
+
+    def batch(first, sgen):
+        return [(recv(1000 + first + i, 0x9000 + first + i, 64, 0x5000_0000 + 0x100 * (first + i), sched=i % 8,
+                      rank=i % 8), dict(sslot=i, sgen=sgen)) for i in range(count)]
+
+    def snd_rdy(r, s):
+        return (message(D.MSG_SND_RDY, comm=COMM, src=r.rank, dst=9, tag=r.tag, sslot=s["sslot"], sgen=s["sgen"],
+                        length=64, addr=0x70000 + 0x40 * s["sslot"]), PEER)
+
+    # posts alone
+    first, second = batch(0, 0x110), batch(count, 0x220)
+    since = env.cycle
+    for r, _ in first:
+        env.dsp_queue.append(r)
+    await env.wait_for(lambda: len(env.post_dones) >= count, limit=20 * count, what="first posts")
+    rates["posts"] = intake_rate(env, since, "posts")
+
+    # an SND_RDY for every posted receive, with a second batch of posts
+    since = env.cycle
+    for (r, s), (r2, _) in zip(first, second):
+        env.msg_queue.append(snd_rdy(r, s))
+        env.dsp_queue.append(r2)
+    await env.wait_for(lambda: len(env.ctl_of(D.MSG_FIN)) >= count and len(env.post_dones) >= 2 * count,
+                       limit=40 * count, what="first FINs and second posts")
+    rates["SND_RDY and posts"] = intake_rate(env, since, "SND_RDY and posts")
+
+    # FIN_ACK for the first batch, with SND_RDYs for the second
+    since = env.cycle
+    fins = env.ctl_of(D.MSG_FIN)
+    for fin, (r2, s2) in zip(fins, second):
+        env.msg_queue.append((message(D.MSG_FIN_ACK, comm=fin["comm"], src=fin["src"], dst=fin["dst"], tag=fin["tag"],
+                                      sslot=fin["sslot"], sgen=fin["sgen"], rslot=fin["rslot"], rgen=fin["rgen"]),
+                              PEER))
+        env.msg_queue.append(snd_rdy(r2, s2))
+    await env.wait_for(lambda: len(env.cpls) >= count and len(env.ctl_of(D.MSG_FIN)) >= 2 * count,
+                       limit=40 * count, what="completions and second FINs")
+    rates["FIN_ACK and SND_RDY"] = intake_rate(env, since, "FIN_ACK and SND_RDY")
+
+    assert sorted(c[2] for c in env.cpls) == sorted(r.vertex for r, _ in first)
+    assert env.stale == 0 and env.unmatched == 0
+    for label, rate in rates.items():
+        assert rate >= 0.25, f"{label}: {rate:.3f} intakes per cycle, below one every 4 cycles"
     no_aborts(env)
