@@ -341,12 +341,23 @@ Receive engine
 --------------
 
 The receive engine (``mdo_recv``) runs every slot operation through a
-two-stage slot pipeline. Stage 0 picks one operation per cycle (a post, a
-matcher result, a start, a FIN_ACK, a read completion, a write response, a
-drain of pending work or an abort visit) and reads the slot word. Stage 1
-(``mdo_recv_update``) computes the new word, writes it back and forwards it
-to the next operation, so two operations on one slot in consecutive cycles
-see each other's effect. Its other files hold one stage or table each.
+six-stage slot pipeline, one operation per cycle. Stage 0 picks the
+operation (a post, a matcher result, a start, a FIN_ACK, a read completion, a
+write response, the end of a transfer's pieces, a head check of the owe queue
+or an abort visit). Stage 1 holds the slot number in flops and asks the slot
+table and the two link tables for the slot's words. The words come back in
+stage 4, where ``mdo_recv_update`` applies the receiver rules, and every
+result of stage 4 is registered in stage 5 before it reaches a queue, a
+table or a counter.
+
+Each of the three tables (``mdo_recv_table``) is two single-port copies with
+a live-value table of 4,096 bits. The copy holding a slot's newest word is
+looked up in stage 1, so the macros take their address, write data and
+enables from flops, and their read data is registered before stage 4 uses
+it. A read leaves the macros one cycle after it is asked for, and the word
+returns three cycles after that. The three writes asked for in between are
+forwarded into stage 4, so an operation always sees every earlier operation
+on its slot, however close behind it follows.
 
 .. list-table::
    :header-rows: 1
@@ -357,17 +368,57 @@ see each other's effect. Its other files hold one stage or table each.
    * - ``mdo_recv_front``
      - Inbound SND_RDY, ACK and FIN_ACK, the started index, matcher requests
    * - ``mdo_recv_update``
-     - Stage 1: slot states, pending work, FIN and abort rules, message build
+     - Stage 4: slot states, pending work, the queued mark, FIN and abort
+       rules, message build
+   * - ``mdo_recv_table``
+     - One table of the pipeline: two single-port copies, the live-value
+       table and the forwarding
    * - ``mdo_recv_list``
      - Slot lists per schedule and the abort walk
    * - ``mdo_recv_out``
      - Queues of control messages, completions, index updates and unposts,
-       and the rank map lookup of outgoing copies
+       the withdrawal of queued RCV_RDYs, and the rank map lookup of
+       outgoing copies
+   * - ``mdo_recv_stack``
+     - Free slot stack
+   * - ``mdo_recv_queue``
+     - Queues of slot numbers: slots that owe a message, transfers to
+       sequence
    * - ``mdo_recv_xfer``
      - Transfer words, the piece sequencer (``mdo_recv_issue``) and the
        operand prefetch (``mdo_recv_prefetch``)
-   * - ``mdo_recv_bitmap``
-     - Free slots, slots that owe a message, transfers to sequence
+
+Free slots are kept in a stack. Its top eight entries sit in a ring of
+flops and the rest in a single-port RAM, which the ring spills to when it
+holds six and refills from when it holds fewer than three. The RAM is
+written with every slot number while the slot table is cleared after reset,
+so the first posts take slots 0, 1, 2 and so on. A post pops the top, and a
+slot is pushed back only by the stage 5 write that frees it, so no slot is
+ever free twice. The slot freed last is taken first.
+
+Slots that owe a control message wait in the owe queue, and started
+transfers wait for the piece sequencer in the issue queue. Each queue is a
+single-port RAM of 4,096 slot numbers behind a head queue of four entries in
+flops. A write takes the port before a read, and a push goes straight to the
+head queue while the RAM is empty. No cycle looks at more than eight
+entries of either queue.
+
+A slot enters the owe queue at most once. Its slot word carries a queued
+mark, which stage 4 sets when an operation leaves the slot owing a message
+and the mark is clear, and the slot number is pushed in stage 5. A head check
+pops the slot at stage 0 and reads the slot word like any other operation.
+It sends one owed message, and puts the slot back at the tail when the slot
+still owes another (a further ANY_SOURCE copy or RCV_CANCEL), or clears the
+mark when it owes nothing. A FIN that becomes owed while the head check of
+its slot is in the pipeline is therefore seen by the head check, or it finds
+the mark cleared and queues the slot again. The queued mark is kept when a
+slot is freed and posted again, so an entry left in the queue serves
+whoever holds the slot when it reaches the head, and a slot is never queued
+twice.
+
+An operation that may push a control message, a completion, an index update
+or an unpost is granted only while that queue has room for every such
+operation between stages 1 and 5. The queues hold eight entries each.
 
 A receive with ANY_SOURCE or ANY_TAG is posted to the matcher with its flags,
 like any other. An ANY_SOURCE post also reads the size and rank map base of
@@ -381,24 +432,37 @@ copy is read from the rank map as the message leaves the output queue, on
 the loader's port when the loader leaves it free, one cycle before the
 message is offered to the transport interface.
 
-When an ANY_SOURCE receive starts, the copies that have not left stop, and a
-cancel walk begins over the ranks below the copy cursor, less the local rank
-and the rank whose announcement started it. Each drain sends one RCV_CANCEL
+When an ANY_SOURCE receive starts, the copies that have not left stop. A copy
+that is already in the control queue, waiting for control credit, is
+withdrawn there and never offered to the transport interface, and the copy
+cursor is set back to the rank of the first withdrawn copy. A cancel walk
+then begins over the ranks below the copy cursor, less the local rank and
+the rank whose announcement started it. Each drain sends one RCV_CANCEL
 with its peer looked up as for a copy. FIN and the walk drain in any order.
 A receive whose FIN_ACK arrives before the walk ends completes and is held
 in a closing state until the walk ends, and only then is the slot freed.
-An aborted ANY_SOURCE receive walks the same way over every copy that left.
+An aborted ANY_SOURCE receive withdraws its queued copies in the same way
+and walks over every copy that left. A receive of a specific source whose
+RCV_RDY is still queued at its start or its unpost withdraws it too, so an
+aborted receive whose RCV_RDY never left is freed at once. A withdrawn
+message leaves its schedule's holdings when it is withdrawn, not when the
+queue reaches it, so an abort does not wait for control credit that another
+schedule holds. During the withdrawal the RCV_RDY in the queue's output
+register is not offered.
 
 Each schedule's slots form a doubly linked list, with the head and tail in
 flops and the previous and next links in two tables of 4,096 entries. A post
-appends its slot, and a free unlinks it, in stage 1 of the operation
+appends its slot, and a free unlinks it, in stage 4 of the operation
 concerned. The next link of a tail is never read, so each operation writes
-each table at most once. An abort walks its schedule's list at one slot per
-cycle, in the pipeline's idle cycles, and repeats the pass while the
-schedule is still aborting, because a visit can find a queue full and leave
-the slot for the next pass. A free of the slot that the walk points at moves
-the walk on to that slot's successor in the same cycle. Aborting schedules
-are walked in turn.
+each table at most once. An abort walks its schedule's list. A visit is
+granted only with room in the unpost and index queues, so no visit is
+wasted, and the next visit waits until the last one reaches stage 4 and
+finds its successor, which gives one visit every 4 cycles, the matcher's
+unpost rate. Only a visit applies an abort to a posted receive or to one
+waiting for FIN_ACK, and the pass repeats while the schedule is still
+aborting and has slots. A free of the slot that the walk points at moves the
+walk on to that slot's successor in the same cycle. Aborting schedules are
+walked in turn.
 
 .. list-table::
    :header-rows: 1
@@ -408,11 +472,25 @@ are walked in turn.
      - Cycles
      - Bound
    * - 4,096 posted receives of one schedule
-     - 16,392
+     - 16,403
      - One matcher unpost every 4 cycles
    * - 8 posted receives beside 4,088 of another schedule
-     - 40
+     - 51
      - Own slots only
+
+The intake is measured in the unit bench with a matcher model that takes a
+request every 2 cycles, so that the matcher does not set the rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 18 32
+
+   * - Sustained intake (unit bench ``dv/tests/unit/recv``)
+     - Measured
+     - Test
+   * - Posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each
+     - 0.500, 0.383 and 0.346 per cycle
+     - ``test_sustained_intake``
 
 Matching
 --------
@@ -988,9 +1066,24 @@ instance of the engine, 125 in all, which map to 681 macros.
      - 2 ``fakeram7_2048x39``
    * - ``u_recv.u_slots.u_copy*``
      - 2
-     - 4,096 x 330
+     - 4,096 x 331
      - 1RW
      - 18 ``fakeram7_2048x39``
+   * - ``u_recv.u_free.u_ram``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_owe.u_ram``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_issue.u_ram``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
    * - ``u_recv.u_xfer.u_desc``
      - 1
      - 4,096 x 142

@@ -6,8 +6,9 @@ The plan was reviewed before any design work by reviewers who had no part in
 it and worked only from the requirements and the plan. Each finding below is
 a concrete case that broke the plan, with its severity, the fix that the
 design now carries and the test or run that covers it. Rows DR-01 to DR-17
-come from the first review and rows R2-01 to R2-06 from a second review of
-the fixed plan. A covering test marked planned is not written yet. Test files
+come from the first review, rows R2-01 to R2-06 from a second review of
+the fixed plan, and row T-01 from the review of the timing changes (free
+lists and queues of slot numbers in place of bitmaps). A covering test marked planned is not written yet. Test files
 are under ``dv/tests`` and run with ``make test``. The protocol model runs
 with ``make model``.
 
@@ -301,3 +302,31 @@ with ``make model``.
      - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
        never complete hold the 192 bulk tags, and credits clamped to
        the pools.
+   * - T-01
+     - A slot's owed work moves into RAM, with a queued mark and queues
+       whose stale entries are skipped at the head. A FIN that becomes owed
+       while the head check reads the same slot sees the mark set and
+       queues nothing, and the head check's write then clears the mark or
+       the owed FIN, so FIN never leaves and both runs time out. A slot
+       freed and reused while its stale entry is queued is queued twice or
+       skipped. A free list hands a slot freed twice to two owners.
+     - High
+     - Every setter of owed work and the head check are operations of one
+       read-modify-write pipeline of the slot word, with the three writes
+       that a read cannot see forwarded into its update stage. The queued
+       mark survives a free and a reuse, an entry serves whoever holds the
+       slot when it reaches the head, and a head check requeues its slot
+       while the slot still owes. A slot returns to the free stack only
+       from the write that frees it.
+     - ``dv/tests/unit/recv``: ``test_fin_owed_around_head_check`` (the
+       last write response, which makes FIN owed, at offsets of -12 to
+       +12 cycles from the return of control credit that lets the head
+       check run), ``test_abort_and_reuse_with_queued_entry`` (three aborts
+       and reuses of a slot whose entry waits with no control credit, then
+       one RCV_RDY for its last owner). Assertions in
+       ``dv/sva/recv_checker.sv``: an owing slot is queued
+       (``a_owing_queued``), a slot is queued at most once
+       (``a_owe_once``, ``a_drain_queued``, ``a_issue_once``), no queue
+       passes 4,096 entries (``a_free_count``, ``a_owe_count``,
+       ``a_issue_count``), and no slot is free twice (``a_free_once``,
+       ``a_post_from_free``).

@@ -191,7 +191,8 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Matcher header-to-decision latency, the same condition | at most 24 cycles | 5 to 8 cycles; at most 16 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
 | Ordered store high-water mark under that churn | at most 512 | 406 | `make test`, `dv/tests/unit/matcher` (`churn_with_wildcards`) |
 | Send engine intake: posts, RCV_RDY and FIN, on 8 peers and on one peer | one every 4 cycles | one every 4.00 cycles in each stream | `make test`, `dv/tests/unit/send` (`sustained_rate_many_peers`, `sustained_rate_one_peer`) |
-| Abort of a schedule holding 4,096 posted receives | (no target) | 16,392 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 40 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
+| Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
+| Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.383 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.959 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.959; first beat accepted 0 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` |
@@ -214,8 +215,8 @@ found by a test, a probe or by reading. None of them fails CI.
 | Area | Issue | Reason |
 | --- | --- | --- |
 | Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
-| Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
-| Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
+| Receive engine | `mdo_recv.v` is 1,316 lines, 433 of them outside declarations, port lists and port connections. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
+| Receive engine | The owe and issue queues read their RAM only in cycles without a push, so a push in every cycle keeps a queue's head empty until the pushes pause. The abort walk visits one slot every 4 cycles, and only a visit applies an abort to a posted receive or to one waiting for FIN_ACK | Found by reading. Pushes come from the slot pipeline, which also serves the head checks, so the pushes pause; the matcher takes one unpost every 4 cycles |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
 | Resolver | While another schedule loads, runs go at half rate; up to about 4 edges past the walker can still release vertices after an abort starts | Loader writes share the counter banks |
