@@ -518,8 +518,11 @@ async def _duplicate(dut, name, by_ack):
     await ClockCycles(bench.clock, 200)
     posted = [message.recv_key for message in bench.outbound(RCV_RDY)]
 
-    # Keep s_axis_ctl free of gaps so that the copies arrive on consecutive cycles
+    # Keep s_axis_ctl free of gaps so that the copies arrive on consecutive
+    # cycles. Clearing the generator leaves its last pause value in place, so
+    # the pause is released as well.
     bench.env.ctl_source.clear_pause_generator()
+    bench.env.ctl_source.pause = False
     if by_ack:
         message = bench.emit(ACK, "S1")
         bench.emit(SND_RDY, "S1")
