@@ -250,9 +250,8 @@ module mdo_recv (
     end
   end
 
-  // Report ready while the last slot word is cleared. Its write completes
-  // before any slot operation is granted, because grants wait for the
-  // sweep to end.
+  // Report ready while the last slot word is cleared. The operations granted
+  // after it follow it down the slot pipeline and see its write.
   wire init_last = init_active_q & (init_index_q == {MDO_SLOT_W{1'b1}});
   wire ready_all = (~init_active_q | init_last) & front_init_done;
   assign rcv_init_done = ready_all;
@@ -532,7 +531,8 @@ module mdo_recv (
     begin
       class_of[0] = valid & (op == OP_DRAIN);
       class_of[1] = valid & (op == OP_FIN_ACK);
-      class_of[2] = valid & ((op == OP_START) | (op == OP_FIN_ACK) | (op == OP_DRAIN) | (op == OP_SWEEP));
+      class_of[2] = valid & ((op == OP_START) | (op == OP_FIN_ACK) | (op == OP_DRAIN)
+          | (op == OP_SWEEP));
       class_of[3] = valid & (op == OP_SWEEP);
     end
   endfunction
@@ -552,10 +552,18 @@ module mdo_recv (
     end
   endfunction
 
-  wire [3:0] ctl_flight = in_flight({class_s1[0], class_s2[0], class_s3[0], class_s4[0], class_s5[0]});
-  wire [3:0] cpl_flight = in_flight({class_s1[1], class_s2[1], class_s3[1], class_s4[1], class_s5[1]});
-  wire [3:0] index_flight = in_flight({class_s1[2], class_s2[2], class_s3[2], class_s4[2], class_s5[2]});
-  wire [3:0] unpost_flight = in_flight({class_s1[3], class_s2[3], class_s3[3], class_s4[3], class_s5[3]});
+  wire [3:0] ctl_flight = in_flight(
+      {class_s1[0], class_s2[0], class_s3[0], class_s4[0], class_s5[0]}
+  );
+  wire [3:0] cpl_flight = in_flight(
+      {class_s1[1], class_s2[1], class_s3[1], class_s4[1], class_s5[1]}
+  );
+  wire [3:0] index_flight = in_flight(
+      {class_s1[2], class_s2[2], class_s3[2], class_s4[2], class_s5[2]}
+  );
+  wire [3:0] unpost_flight = in_flight(
+      {class_s1[3], class_s2[3], class_s3[3], class_s4[3], class_s5[3]}
+  );
   wire ctl_room = (ctl_count + ctl_flight) < 4'd8;
   wire cpl_room = (cpl_count + cpl_flight) < 4'd8;
   wire index_room = (index_count + index_flight) < 4'd8;
@@ -1292,8 +1300,8 @@ module mdo_recv (
             - {{MDO_SLOT_W{1'b0}}, free_push_s5 && (sched_s5 == s[MDO_SCHED_W-1:0])}
             - {{MDO_SLOT_W{1'b0}}, ctl_pop && (rcv_ctl_sched == s[MDO_SCHED_W-1:0])}
             - {{MDO_SLOT_W{1'b0}}, cpl_pop && (rcv_cpl_sched == s[MDO_SCHED_W-1:0])}
-            - ((withdraw_sched_q == s[MDO_SCHED_W-1:0]) ? {{(MDO_SLOT_W - 3) {1'b0}}, withdraw_count_q} :
-               {(MDO_SLOT_W + 1) {1'b0}});
+            - ((withdraw_sched_q == s[MDO_SCHED_W-1:0]) ?
+               {{(MDO_SLOT_W - 3) {1'b0}}, withdraw_count_q} : {(MDO_SLOT_W + 1) {1'b0}});
       end
     end
   end

@@ -162,7 +162,8 @@ module mdo_recv_out (
   wire [MDO_SLOT_W-1:0] in_slot = ctl_word[MDO_MSG_RCV_SLOT_LSB+:MDO_SLOT_W];
   wire [MDO_GEN_W-1:0] in_gen = ctl_word[MDO_MSG_RCV_GEN_LSB+:MDO_GEN_W];
   wire [MDO_RANK_W-1:0] in_rank = ctl_word[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W];
-  wire in_hit = withdraw_valid & in_ready_msg & (in_slot == withdraw_slot) & (in_gen == withdraw_gen);
+  wire in_match = in_ready_msg & (in_slot == withdraw_slot) & (in_gen == withdraw_gen);
+  wire in_hit = withdraw_valid & in_match;
   reg [QUEUE_W-1:0] key_write_q;
   reg [QUEUE_W-1:0] key_read_q;
   reg [QUEUE_DEPTH-1:0] key_live_q;
@@ -308,8 +309,7 @@ module mdo_recv_out (
     end
   end
 
-  assign withdraw_found = out_match | queue_found | (ctl_push & in_ready_msg & (in_slot == withdraw_slot)
-      & (in_gen == withdraw_gen));
+  assign withdraw_found = out_match | queue_found | (ctl_push & in_match);
   assign withdraw_rank = out_match ? out_data_q[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W] : queue_rank;
 
   assign rcv_rankmap_rd_valid = ctl_take & head_lookup;
