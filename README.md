@@ -201,7 +201,7 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
 | `.ci/run` on 8 cores, one run | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
-| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
+| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -222,7 +222,8 @@ found by a test, a probe or by reading. None of them fails CI.
 | Resolver | While another schedule loads, runs go at half rate; up to about 4 edges past the walker can still release vertices after an abort starts | Loader writes share the counter banks |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A and -6,251.8 ps on COE-H. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement, and these paths are not pipelined yet |
+| Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A and -6,251.8 ps on COE-H. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps, on the tree before the receive engine's bitmaps were replaced by a free slot stack and queues in RAM, which removed that path; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement, and these paths are not pipelined yet |
+| Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
 | Timing | `make synth` of the whole engine takes 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module. Both runs were made on the tree before the last host queue fixes (`mdo_hostq`, `mdo_hostq_cpl` and their wiring in `mdo_coe_top`), not on the final commit. `mdo_reduce` and `mdo_dispatch` are not synthesized as blocks of their own, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
