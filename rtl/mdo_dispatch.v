@@ -92,16 +92,18 @@ module mdo_dispatch (
   localparam QUEUE_W = KIND_W + MDO_SCHED_W;
   localparam QUEUE_COUNT = KIND_COUNT * MDO_SCHED_COUNT;
 
-  // hand-back stacks link a flag for a further entry beside the vertex
-  localparam BACK_LINK_W = MDO_VERTEX_W + 1;
+  // queue entries carry the run of the schedule that released them
+  localparam RUN_W = 4;
+  localparam ENTRY_W = RUN_W + MDO_VERTEX_W;
+  localparam BACK_LINK_W = 1 + ENTRY_W;
 
   // output buffers
-  localparam OUT_DEPTH = 4;
-  localparam OUT_ADDR_W = 2;
-  localparam CPL_DEPTH = 4;
-  localparam CPL_ADDR_W = 2;
+  localparam OUT_DEPTH = 8;
+  localparam OUT_ADDR_W = 3;
+  localparam CPL_DEPTH = 8;
+  localparam CPL_ADDR_W = 3;
   localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
-  localparam HELD_W = 5;
+  localparam HELD_W = 6;
 
   // transfer counts
   localparam COUNT_W = MDO_SQE_LIMIT_W;
@@ -111,6 +113,7 @@ module mdo_dispatch (
   integer k;
   genvar gk;
   genvar gs;
+  genvar gq;
 
   function [KIND_W-1:0] kind_of;
     input [MDO_OPC_W-1:0] opcode;
@@ -146,26 +149,55 @@ module mdo_dispatch (
   endfunction
 
   // ---------------------------------------------------------------
+  // Aborting flags and run numbers
+  // ---------------------------------------------------------------
+
+  // Every decision below uses this one registered copy of the flags. The
+  // run number advances as the copy rises, so entries of the aborted run
+  // that still reach a queue are known as stale when they are popped.
+  reg [MDO_SCHED_COUNT-1:0] aborting_q;
+  reg [RUN_W-1:0] run_q[0:MDO_SCHED_COUNT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborting_q <= {MDO_SCHED_COUNT{1'b0}};
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        run_q[i] <= {RUN_W{1'b0}};
+      end
+    end else begin
+      aborting_q <= abt_aborting;
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        if (abt_aborting[i] & !aborting_q[i]) begin
+          run_q[i] <= run_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------
   // Loader writes
   // ---------------------------------------------------------------
 
+  // Take a loader write at most every other cycle. Copy A of the kind table
+  // is written in the first cycle after the write and copy B in the second,
+  // so a release can always read one of them. The operation RAM is written
+  // in the third, and the pick leaves that cycle free.
   wire op_write = ldr_op_wr_valid & dsp_op_wr_ready;
+  reg ldr_first_q;
   reg ldr_second_q;
   reg [MDO_VERTEX_W-1:0] ldr_vertex_q;
   reg [KIND_W-1:0] ldr_kind_q;
   reg [MDO_OPR_W-1:0] ldr_data_q;
 
-  // Take a loader write at most every other cycle. The kind table has two
-  // copies, written one after the other, so a release can always read one.
-  // The operation RAM is written in the second cycle, when the pick has
-  // left its port free.
-  assign dsp_op_wr_ready = !ldr_second_q;
+  assign dsp_op_wr_ready = !ldr_first_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ldr_first_q  <= 1'b0;
       ldr_second_q <= 1'b0;
     end else begin
-      ldr_second_q <= op_write;
+      ldr_first_q  <= op_write;
+      ldr_second_q <= ldr_first_q;
     end
   end
 
@@ -178,14 +210,42 @@ module mdo_dispatch (
   end
 
   // ---------------------------------------------------------------
-  // Release pipeline: R0 kind read, R1 enqueue and tail read, R2 link
-  // and tail write
+  // Release pipeline: R1 kind read, R2 kind out, R3 append, R4 link write
   // ---------------------------------------------------------------
+
+  // load the kind RAM ports a cycle ahead
+  reg kind_a_en_q;
+  reg kind_a_we_q;
+  reg [MDO_VERTEX_W-1:0] kind_a_addr_q;
+  reg [KIND_W-1:0] kind_a_wdata_q;
+  reg kind_b_en_q;
+  reg kind_b_we_q;
+  reg [MDO_VERTEX_W-1:0] kind_b_addr_q;
+  reg [KIND_W-1:0] kind_b_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_a_en_q <= 1'b0;
+      kind_a_we_q <= 1'b0;
+      kind_b_en_q <= 1'b0;
+      kind_b_we_q <= 1'b0;
+    end else begin
+      kind_a_en_q <= op_write | rsv_release_valid;
+      kind_a_we_q <= op_write;
+      kind_b_en_q <= ldr_first_q | (rsv_release_valid & op_write);
+      kind_b_we_q <= ldr_first_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    kind_a_addr_q  <= op_write ? ldr_op_wr_vertex : rsv_release_vertex;
+    kind_a_wdata_q <= kind_of(ldr_op_wr_data[MDO_OPR_OPCODE_LSB+:MDO_OPC_W]);
+    kind_b_addr_q  <= ldr_first_q ? ldr_vertex_q : rsv_release_vertex;
+    kind_b_wdata_q <= ldr_kind_q;
+  end
 
   wire [KIND_W-1:0] kind_a_rdata;
   wire [KIND_W-1:0] kind_b_rdata;
-  wire kind_a_en = op_write | rsv_release_valid;
-  wire kind_b_en = ldr_second_q | (rsv_release_valid & op_write);
 
   mdo_ram_sp #(
       .WIDTH (KIND_W),
@@ -193,10 +253,10 @@ module mdo_dispatch (
       .ADDR_W(MDO_VERTEX_W)
   ) u_kind_a (
       .clk(clk),
-      .ram_en(kind_a_en),
-      .ram_we(op_write),
-      .ram_addr(op_write ? ldr_op_wr_vertex : rsv_release_vertex),
-      .ram_wdata(kind_of(ldr_op_wr_data[MDO_OPR_OPCODE_LSB+:MDO_OPC_W])),
+      .ram_en(kind_a_en_q),
+      .ram_we(kind_a_we_q),
+      .ram_addr(kind_a_addr_q),
+      .ram_wdata(kind_a_wdata_q),
       .ram_rdata(kind_a_rdata)
   );
 
@@ -206,10 +266,10 @@ module mdo_dispatch (
       .ADDR_W(MDO_VERTEX_W)
   ) u_kind_b (
       .clk(clk),
-      .ram_en(kind_b_en),
-      .ram_we(ldr_second_q),
-      .ram_addr(ldr_second_q ? ldr_vertex_q : rsv_release_vertex),
-      .ram_wdata(ldr_kind_q),
+      .ram_en(kind_b_en_q),
+      .ram_we(kind_b_we_q),
+      .ram_addr(kind_b_addr_q),
+      .ram_wdata(kind_b_wdata_q),
       .ram_rdata(kind_b_rdata)
   );
 
@@ -217,49 +277,70 @@ module mdo_dispatch (
   reg r1_from_b_q;
   reg [MDO_SCHED_W-1:0] r1_sched_q;
   reg [MDO_VERTEX_W-1:0] r1_vertex_q;
+  reg r2_valid_q;
+  reg r2_from_b_q;
+  reg [MDO_SCHED_W-1:0] r2_sched_q;
+  reg [ENTRY_W-1:0] r2_entry_q;
+  reg r3_valid_q;
+  reg r3_from_b_q;
+  reg [MDO_SCHED_W-1:0] r3_sched_q;
+  reg [ENTRY_W-1:0] r3_entry_q;
+  reg [KIND_W-1:0] r3_kind_a_q;
+  reg [KIND_W-1:0] r3_kind_b_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid_q <= 1'b0;
+      r2_valid_q <= 1'b0;
+      r3_valid_q <= 1'b0;
     end else begin
       r1_valid_q <= rsv_release_valid;
+      r2_valid_q <= r1_valid_q;
+      r3_valid_q <= r2_valid_q;
     end
   end
 
+  // tag the release with its run in R1
   always @(posedge clk) begin
     if (rsv_release_valid) begin
       r1_from_b_q <= op_write;
       r1_sched_q  <= rsv_release_sched;
       r1_vertex_q <= rsv_release_vertex;
     end
+    if (r1_valid_q) begin
+      r2_from_b_q <= r1_from_b_q;
+      r2_sched_q  <= r1_sched_q;
+      r2_entry_q  <= {run_q[r1_sched_q], r1_vertex_q};
+    end
+    if (r2_valid_q) begin
+      r3_from_b_q <= r2_from_b_q;
+      r3_sched_q  <= r2_sched_q;
+      r3_entry_q  <= r2_entry_q;
+      r3_kind_a_q <= kind_a_rdata;
+      r3_kind_b_q <= kind_b_rdata;
+    end
   end
 
-  wire [KIND_W-1:0] r1_kind = r1_from_b_q ? kind_b_rdata : kind_a_rdata;
-  wire [QUEUE_W-1:0] r1_queue = {r1_kind, r1_sched_q};
-  wire r1_take = r1_valid_q & !abt_aborting[r1_sched_q];
+  wire [KIND_W-1:0] r3_kind = r3_from_b_q ? r3_kind_b_q : r3_kind_a_q;
+  wire [QUEUE_W-1:0] r3_queue = {r3_kind, r3_sched_q};
+  wire [MDO_VERTEX_W-1:0] r3_vertex = r3_entry_q[MDO_VERTEX_W-1:0];
+  wire r3_take = r3_valid_q & !aborting_q[r3_sched_q];
 
   // ---------------------------------------------------------------
   // Queue state
   // ---------------------------------------------------------------
 
-  // Each queue is a list through the link RAM. Its head sits in one of two
-  // head RAMs, the pop copy or the append copy, and head_in_b_q tells which
-  // one was written last. Its tail sits in two copies, one read by the
-  // release pipeline and one by the pick.
+  // Each queue is a list through the link RAM, with its head (run and
+  // vertex) and tail in flops. in_flight_q marks a queue whose pop is
+  // between the pick and its head write.
   reg [QUEUE_COUNT-1:0] nonempty_q;
-  reg [QUEUE_COUNT-1:0] pending_q;
-  reg [QUEUE_COUNT-1:0] head_in_b_q;
+  reg [QUEUE_COUNT-1:0] in_flight_q;
+  wire [QUEUE_COUNT*ENTRY_W-1:0] head_flat;
+  wire [QUEUE_COUNT*MDO_VERTEX_W-1:0] tail_flat;
 
-  // hand-back stacks, one per schedule, ahead of its receive queue
-  reg [MDO_SCHED_COUNT-1:0] back_nonempty_q;
-  reg [MDO_VERTEX_W-1:0] back_head_q[0:MDO_SCHED_COUNT-1];
-
-  reg r2_valid_q;
-  reg r2_link_q;
-  reg [QUEUE_W-1:0] r2_queue_q;
-  reg [MDO_VERTEX_W-1:0] r2_vertex_q;
-  reg r2_tail_fwd_q;
-  reg [MDO_VERTEX_W-1:0] r2_tail_fwd_vertex_q;
+  wire r3_empty = !nonempty_q[r3_queue];
+  wire r3_append_behind = r3_take & !r3_empty;
+  wire [MDO_VERTEX_W-1:0] r3_tail = tail_flat[r3_queue*MDO_VERTEX_W+:MDO_VERTEX_W];
 
   // schedule settings
   reg [MDO_SQE_WEIGHT_W-1:0] weight_q[0:MDO_SCHED_COUNT-1];
@@ -279,11 +360,15 @@ module mdo_dispatch (
   end
 
   // ---------------------------------------------------------------
-  // Hand-back register
+  // Hand-back stacks
   // ---------------------------------------------------------------
 
   // A hand-back is pushed on its schedule's stack in the cycle after it
   // arrives, whatever else happens, so it needs no buffer and no ready.
+  // The top two entries of each stack sit in flops and the rest in the
+  // back link RAM. A pop takes the top at once and refills the second
+  // entry from the RAM three cycles later; a push in between supplies the
+  // second entry itself, and the refill is then ignored.
   reg b1_valid_q;
   reg [MDO_SCHED_W-1:0] b1_sched_q;
   reg [MDO_VERTEX_W-1:0] b1_vertex_q;
@@ -303,7 +388,154 @@ module mdo_dispatch (
     end
   end
 
-  wire b1_take = b1_valid_q & !abt_aborting[b1_sched_q];
+  wire b1_take = b1_valid_q & !aborting_q[b1_sched_q];
+  wire [ENTRY_W-1:0] b1_entry = {run_q[b1_sched_q], b1_vertex_q};
+
+  wire [MDO_SCHED_COUNT-1:0] back_top_valid;
+  wire [MDO_SCHED_COUNT-1:0] back_below_valid;
+  wire [MDO_SCHED_COUNT-1:0] back_pending;
+  wire [MDO_SCHED_COUNT-1:0] back_mid_valid;
+  wire [MDO_SCHED_COUNT*ENTRY_W-1:0] back_top_flat;
+  wire [MDO_SCHED_COUNT*ENTRY_W-1:0] back_below_flat;
+  wire [MDO_SCHED_COUNT*ENTRY_W-1:0] back_mid_flat;
+
+  // pop pipeline signals used by the stacks
+  reg p1_valid_q;
+  reg p1_back_q;
+  reg [KIND_W-1:0] p1_kind_q;
+  reg [MDO_SCHED_W-1:0] p1_sched_q;
+  reg p4_valid_q;
+  reg p4_back_q;
+  reg [MDO_SCHED_W-1:0] p4_sched_q;
+  reg p4_kill_q;
+  reg [BACK_LINK_W-1:0] p4_back_link_q;
+
+  wire p1_live = p1_valid_q & !aborting_q[p1_sched_q];
+  wire p1_back_pop = p1_live & p1_back_q;
+  wire p4_live = p4_valid_q & !p4_kill_q & !aborting_q[p4_sched_q];
+  wire p4_back_refill = p4_live & p4_back_q;
+
+  generate
+    for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_back
+      reg top_valid_q;
+      reg below_valid_q;
+      reg pending_q;
+      reg [ENTRY_W-1:0] top_q;
+      reg [ENTRY_W-1:0] below_q;
+
+      wire push = b1_take & (b1_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire pop = p1_back_pop & (p1_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire refill = p4_back_refill & (p4_sched_q == gs[MDO_SCHED_W-1:0]) & pending_q;
+
+      // the top as a push in this cycle finds it, after a pop in this cycle
+      wire mid_valid = pop ? below_valid_q : top_valid_q;
+      wire [ENTRY_W-1:0] mid = pop ? below_q : top_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          top_valid_q   <= 1'b0;
+          below_valid_q <= 1'b0;
+          pending_q     <= 1'b0;
+        end else if (aborting_q[gs]) begin
+          top_valid_q   <= 1'b0;
+          below_valid_q <= 1'b0;
+          pending_q     <= 1'b0;
+        end else if (push) begin
+          top_valid_q   <= 1'b1;
+          below_valid_q <= mid_valid;
+          pending_q     <= 1'b0;
+        end else if (pop) begin
+          top_valid_q   <= below_valid_q;
+          below_valid_q <= 1'b0;
+          pending_q     <= below_valid_q;
+        end else if (refill) begin
+          below_valid_q <= p4_back_link_q[ENTRY_W];
+          pending_q     <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push) begin
+          top_q   <= b1_entry;
+          below_q <= mid;
+        end else if (pop) begin
+          top_q <= below_q;
+        end else if (refill) begin
+          below_q <= p4_back_link_q[ENTRY_W-1:0];
+        end
+      end
+
+      assign back_top_valid[gs] = top_valid_q;
+      assign back_below_valid[gs] = below_valid_q;
+      assign back_pending[gs] = pending_q;
+      assign back_mid_valid[gs] = mid_valid;
+      assign back_top_flat[gs*ENTRY_W+:ENTRY_W] = top_q;
+      assign back_below_flat[gs*ENTRY_W+:ENTRY_W] = below_q;
+      assign back_mid_flat[gs*ENTRY_W+:ENTRY_W] = mid;
+    end
+  endgenerate
+
+  // The push writes its link word two cycles after B1. A pick from a stack
+  // waits while B1 holds a hand-back, which keeps the refill read of that
+  // pick and the write of this hand-back on different cycles of the single
+  // port. The receive queue of the schedule in B1 waits as well, so that
+  // the hand-back goes out first.
+  reg b2_push_q;
+  reg [MDO_VERTEX_W-1:0] b2_vertex_q;
+  reg [BACK_LINK_W-1:0] b2_link_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b2_push_q <= 1'b0;
+    end else begin
+      b2_push_q <= b1_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b1_take) begin
+      b2_vertex_q <= b1_vertex_q;
+      b2_link_q <= {back_mid_valid[b1_sched_q], back_mid_flat[b1_sched_q*ENTRY_W+:ENTRY_W]};
+    end
+  end
+
+  // load the back link RAM port a cycle ahead
+  wire p1_refill_read = p1_back_pop & back_below_valid[p1_sched_q];
+  wire [MDO_VERTEX_W-1:0] p1_below_vertex = back_below_flat[p1_sched_q*ENTRY_W+:MDO_VERTEX_W];
+  reg back_en_q;
+  reg back_we_q;
+  reg [MDO_VERTEX_W-1:0] back_addr_q;
+  reg [BACK_LINK_W-1:0] back_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_en_q <= 1'b0;
+      back_we_q <= 1'b0;
+    end else begin
+      back_en_q <= b2_push_q | p1_refill_read;
+      back_we_q <= b2_push_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    back_addr_q  <= b2_push_q ? b2_vertex_q : p1_below_vertex;
+    back_wdata_q <= b2_link_q;
+  end
+
+  wire [BACK_LINK_W-1:0] back_link_rdata;
+
+  mdo_ram_sp #(
+      .WIDTH (BACK_LINK_W),
+      .DEPTH (MDO_VERTEX_PHYS),
+      .ADDR_W(MDO_VERTEX_W)
+  ) u_back_link (
+      .clk(clk),
+      .ram_en(back_en_q),
+      .ram_we(back_we_q),
+      .ram_addr(back_addr_q),
+      .ram_wdata(back_wdata_q),
+      .ram_rdata(back_link_rdata)
+  );
 
   // ---------------------------------------------------------------
   // Pick (P0): weighted round-robin per kind, round-robin across kinds
@@ -317,18 +549,14 @@ module mdo_dispatch (
     for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_kind_ready
       for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_sched_ready
         if (gk == KIND_RECV) begin : g_recv
-          // The back stack's RAM is busy in the cycle after a hand-back
-          // arrives, and a landing hand-back goes ahead of the queue.
-          wire back_landing = (rcv_back_valid & (rcv_back_sched == gs))
-              | (b1_valid_q & (b1_sched_q == gs));
           assign queue_ready[gk*MDO_SCHED_COUNT+gs] = (nonempty_q[gk*MDO_SCHED_COUNT+gs]
-              | back_nonempty_q[gs]) & !abt_aborting[gs] & under_limit_q[gs];
-          assign queue_block[gk*MDO_SCHED_COUNT+gs] = pending_q[gk*MDO_SCHED_COUNT+gs]
-              | back_landing | (back_nonempty_q[gs] & rcv_back_valid);
+              | back_top_valid[gs]) & !aborting_q[gs] & under_limit_q[gs];
+          assign queue_block[gk*MDO_SCHED_COUNT+gs] = in_flight_q[gk*MDO_SCHED_COUNT+gs]
+              | (b1_valid_q & (back_top_valid[gs] | (b1_sched_q == gs[MDO_SCHED_W-1:0])));
         end else begin : g_other
           assign queue_ready[gk*MDO_SCHED_COUNT+gs] = nonempty_q[gk*MDO_SCHED_COUNT+gs]
-              & !abt_aborting[gs] & ((gk == KIND_NOP) | under_limit_q[gs]);
-          assign queue_block[gk*MDO_SCHED_COUNT+gs] = pending_q[gk*MDO_SCHED_COUNT+gs];
+              & !aborting_q[gs] & ((gk == KIND_NOP) | under_limit_q[gs]);
+          assign queue_block[gk*MDO_SCHED_COUNT+gs] = in_flight_q[gk*MDO_SCHED_COUNT+gs];
         end
       end
     end
@@ -342,6 +570,8 @@ module mdo_dispatch (
   reg [MDO_SQE_WEIGHT_W-1:0] ptr_weight;
   reg [MDO_SCHED_COUNT-1:0] kind_vec;
 
+  // The operation RAM is written in the cycle in which a pick made now
+  // would read it.
   always @(*) begin
     for (k = 0; k < KIND_COUNT; k = k + 1) begin
       kind_vec = queue_ready[k*MDO_SCHED_COUNT+:MDO_SCHED_COUNT];
@@ -350,7 +580,7 @@ module mdo_dispatch (
       wrr_stay[k] = kind_vec[wrr_ptr_q[k]] & (wrr_used_q[k] < ptr_weight);
       wrr_cand[k] = wrr_stay[k] ? wrr_ptr_q[k] : first_after(kind_vec, wrr_ptr_q[k]);
       kind_go[k] = (|kind_vec) & !queue_block[{k[KIND_W-1:0], wrr_cand[k]}] & out_credit[k]
-          & !op_write;
+          & !ldr_first_q;
     end
   end
 
@@ -385,8 +615,7 @@ module mdo_dispatch (
 
   wire [MDO_SCHED_W-1:0] sel_sched = wrr_cand[sel_kind];
   wire [QUEUE_W-1:0] sel_queue = {sel_kind, sel_sched};
-  wire sel_back = (sel_kind == KIND_RECV) & back_nonempty_q[sel_sched];
-  wire sel_main = commit & !sel_back;
+  wire sel_back = (sel_kind == KIND_RECV) & back_top_valid[sel_sched];
   wire sel_transfer = commit & (sel_kind != KIND_NOP);
 
   // advance the weighted round-robin of the granted kind
@@ -407,288 +636,262 @@ module mdo_dispatch (
   end
 
   // ---------------------------------------------------------------
-  // Head and tail RAMs
+  // Pop pipeline: P1 head, P2 RAM reads, P3 RAM out, P4 head write and
+  // hand-out
   // ---------------------------------------------------------------
 
-  wire [MDO_VERTEX_W-1:0] head_a_rdata;
-  wire [MDO_VERTEX_W-1:0] head_b_rdata;
-  wire [MDO_VERTEX_W-1:0] tail_pick_rdata;
-  wire [MDO_VERTEX_W-1:0] tail_append_rdata;
-
-  reg p1_valid_q;
-  reg p1_back_q;
-  reg [KIND_W-1:0] p1_kind_q;
-  reg [MDO_SCHED_W-1:0] p1_sched_q;
-  reg p1_in_b_q;
-  reg p1_head_fwd_q;
-  reg [MDO_VERTEX_W-1:0] p1_head_fwd_vertex_q;
-  reg p1_tail_fwd_q;
-  reg [MDO_VERTEX_W-1:0] p1_tail_fwd_vertex_q;
-
+  // The next head of a queue is known only in P4, so a queue is not picked
+  // again before its pop has passed P3. An append behind a popped head
+  // that the link read in P2 cannot see is forwarded to the pop as its
+  // next head, and every stage compares its head with the tail that R3
+  // appends behind.
   reg p2_valid_q;
   reg p2_back_q;
-  reg p2_update_q;
   reg [KIND_W-1:0] p2_kind_q;
   reg [MDO_SCHED_W-1:0] p2_sched_q;
-  reg [MDO_VERTEX_W-1:0] p2_vertex_q;
-  reg p2_link_fwd_q;
-  reg [MDO_VERTEX_W-1:0] p2_link_fwd_vertex_q;
+  reg [ENTRY_W-1:0] p2_entry_q;
+  reg p2_last_q;
+  reg p2_forward_q;
+  reg [ENTRY_W-1:0] p2_forward_entry_q;
+  reg p2_kill_q;
 
+  reg p3_valid_q;
+  reg p3_back_q;
+  reg [KIND_W-1:0] p3_kind_q;
+  reg [MDO_SCHED_W-1:0] p3_sched_q;
+  reg [ENTRY_W-1:0] p3_entry_q;
+  reg p3_last_q;
+  reg p3_forward_q;
+  reg [ENTRY_W-1:0] p3_forward_entry_q;
+  reg p3_kill_q;
+
+  reg [KIND_W-1:0] p4_kind_q;
+  reg [ENTRY_W-1:0] p4_entry_q;
+  reg p4_last_q;
+  reg p4_forward_q;
+  reg [ENTRY_W-1:0] p4_forward_entry_q;
+  reg p4_held_q;
+  reg [ENTRY_W-1:0] p4_link_q;
+  reg [MDO_OPR_W-1:0] p4_op_q;
+  wire [ENTRY_W-1:0] link_rdata;
+  wire [MDO_OPR_W-1:0] op_rdata;
+
+  wire [QUEUE_W-1:0] p1_queue = {p1_kind_q, p1_sched_q};
   wire [QUEUE_W-1:0] p2_queue = {p2_kind_q, p2_sched_q};
-  wire [MDO_VERTEX_W-1:0] link_rdata;
-  wire [MDO_VERTEX_W-1:0] p2_next = p2_link_fwd_q ? p2_link_fwd_vertex_q : link_rdata;
+  wire [QUEUE_W-1:0] p3_queue = {p3_kind_q, p3_sched_q};
+  wire [QUEUE_W-1:0] p4_queue = {p4_kind_q, p4_sched_q};
 
-  // appends into an empty queue write the append copy
-  wire r1_meets_last;
-  wire r1_empty = !nonempty_q[r1_queue] | r1_meets_last;
-  wire r1_head_write = r1_take & r1_empty;
+  // P1: read the head from flops, and check it against the tail
+  wire [ENTRY_W-1:0] p1_entry = p1_back_q ? back_top_flat[p1_sched_q*ENTRY_W+:ENTRY_W] :
+      head_flat[p1_queue*ENTRY_W+:ENTRY_W];
+  wire [MDO_VERTEX_W-1:0] p1_tail = tail_flat[p1_queue*MDO_VERTEX_W+:MDO_VERTEX_W];
+  wire p1_catch = !p1_back_q & r3_append_behind & (r3_queue == p1_queue)
+      & (r3_tail == p1_entry[MDO_VERTEX_W-1:0]);
+  wire p1_last = !p1_back_q & (p1_tail == p1_entry[MDO_VERTEX_W-1:0]) & !p1_catch;
 
-  mdo_ram_1r1w #(
-      .WIDTH (MDO_VERTEX_W),
-      .DEPTH (QUEUE_COUNT),
-      .ADDR_W(QUEUE_W)
-  ) u_head_a (
-      .clk(clk),
-      .ram_rd_en(sel_main),
-      .ram_rd_addr(sel_queue),
-      .ram_rd_data(head_a_rdata),
-      .ram_wr_en(p2_update_q),
-      .ram_wr_addr(p2_queue),
-      .ram_wr_data(p2_next)
-  );
+  // P2 to P4: catch an append behind the head
+  wire p2_catch = p2_valid_q & !p2_back_q & p2_last_q & r3_append_behind & (r3_queue == p2_queue);
+  wire p3_catch = p3_valid_q & !p3_back_q & p3_last_q & r3_append_behind & (r3_queue == p3_queue);
+  wire p4_catch = p4_valid_q & !p4_back_q & p4_last_q & r3_append_behind & (r3_queue == p4_queue);
 
-  mdo_ram_1r1w #(
-      .WIDTH (MDO_VERTEX_W),
-      .DEPTH (QUEUE_COUNT),
-      .ADDR_W(QUEUE_W)
-  ) u_head_b (
-      .clk(clk),
-      .ram_rd_en(sel_main),
-      .ram_rd_addr(sel_queue),
-      .ram_rd_data(head_b_rdata),
-      .ram_wr_en(r1_head_write),
-      .ram_wr_addr(r1_queue),
-      .ram_wr_data(r1_vertex_q)
-  );
-
-  mdo_ram_1r1w #(
-      .WIDTH (MDO_VERTEX_W),
-      .DEPTH (QUEUE_COUNT),
-      .ADDR_W(QUEUE_W)
-  ) u_tail_pick (
-      .clk(clk),
-      .ram_rd_en(sel_main),
-      .ram_rd_addr(sel_queue),
-      .ram_rd_data(tail_pick_rdata),
-      .ram_wr_en(r2_valid_q),
-      .ram_wr_addr(r2_queue_q),
-      .ram_wr_data(r2_vertex_q)
-  );
-
-  mdo_ram_1r1w #(
-      .WIDTH (MDO_VERTEX_W),
-      .DEPTH (QUEUE_COUNT),
-      .ADDR_W(QUEUE_W)
-  ) u_tail_append (
-      .clk(clk),
-      .ram_rd_en(r1_take),
-      .ram_rd_addr(r1_queue),
-      .ram_rd_data(tail_append_rdata),
-      .ram_wr_en(r2_valid_q),
-      .ram_wr_addr(r2_queue_q),
-      .ram_wr_data(r2_vertex_q)
-  );
-
-  // ---------------------------------------------------------------
-  // Pop (P1): head and tail known, link and operation reads
-  // ---------------------------------------------------------------
+  // Leave the queue to the next pick after P3, unless its head is still
+  // its tail, in which case P4 decides whether it empties.
+  wire p3_dead = p3_kill_q | aborting_q[p3_sched_q];
+  wire p3_release = p3_valid_q & !p3_dead & (p3_back_q | !p3_last_q | p3_catch);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p4_valid_q <= 1'b0;
     end else begin
       p1_valid_q <= commit;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+      p4_valid_q <= p3_valid_q;
     end
   end
 
-  // Forward the tail written by the append in R2 and the head written by
-  // the pop in P2, because a RAM read of the word written in the same
-  // cycle is undefined.
   always @(posedge clk) begin
     if (commit) begin
-      p1_back_q <= sel_back;
-      p1_kind_q <= sel_kind;
+      p1_back_q  <= sel_back;
+      p1_kind_q  <= sel_kind;
       p1_sched_q <= sel_sched;
-      p1_in_b_q <= head_in_b_q[sel_queue];
-      p1_head_fwd_q <= p2_update_q & (p2_queue == sel_queue);
-      p1_head_fwd_vertex_q <= sel_back ? back_head_q[sel_sched] : p2_next;
-      p1_tail_fwd_q <= r2_valid_q & (r2_queue_q == sel_queue);
-      p1_tail_fwd_vertex_q <= r2_vertex_q;
     end
-  end
-
-  wire [QUEUE_W-1:0] p1_queue = {p1_kind_q, p1_sched_q};
-  wire [MDO_VERTEX_W-1:0] p1_head = (p1_back_q | p1_head_fwd_q) ? p1_head_fwd_vertex_q :
-      p1_in_b_q ? head_b_rdata : head_a_rdata;
-  wire [MDO_VERTEX_W-1:0] p1_tail = p1_tail_fwd_q ? p1_tail_fwd_vertex_q : tail_pick_rdata;
-
-  // An append linked in this cycle means the head has a successor.
-  wire p1_append_behind = r2_link_q & (r2_queue_q == p1_queue);
-  wire p1_last = p1_valid_q & !p1_back_q & (p1_head == p1_tail) & !p1_append_behind;
-  wire p1_link_read = p1_valid_q & !p1_back_q & !p1_last;
-
-  // a release that meets the pop of the last entry of its own queue
-  assign r1_meets_last = p1_last & (p1_queue == r1_queue);
-
-  // ---------------------------------------------------------------
-  // Link RAMs
-  // ---------------------------------------------------------------
-
-  wire [MDO_VERTEX_W-1:0] r2_tail = r2_tail_fwd_q ? r2_tail_fwd_vertex_q : tail_append_rdata;
-
-  mdo_ram_1r1w #(
-      .WIDTH (MDO_VERTEX_W),
-      .DEPTH (MDO_VERTEX_PHYS),
-      .ADDR_W(MDO_VERTEX_W)
-  ) u_link (
-      .clk(clk),
-      .ram_rd_en(p1_link_read),
-      .ram_rd_addr(p1_head),
-      .ram_rd_data(link_rdata),
-      .ram_wr_en(r2_link_q),
-      .ram_wr_addr(r2_tail),
-      .ram_wr_data(r2_vertex_q)
-  );
-
-  // The pick leaves the back stack's RAM to a landing hand-back, so the
-  // push and the pop never meet on its single port.
-  wire [BACK_LINK_W-1:0] back_link_rdata;
-  wire p2_back_more = back_link_rdata[MDO_VERTEX_W];
-  wire [MDO_VERTEX_W-1:0] p2_back_next = back_link_rdata[MDO_VERTEX_W-1:0];
-  wire b1_meets_pop = p2_valid_q & p2_back_q & (p2_sched_q == b1_sched_q);
-  wire [BACK_LINK_W-1:0] b1_link = b1_meets_pop ? back_link_rdata :
-      {back_nonempty_q[b1_sched_q], back_head_q[b1_sched_q]};
-  wire p1_back_read = p1_valid_q & p1_back_q;
-
-  mdo_ram_sp #(
-      .WIDTH (BACK_LINK_W),
-      .DEPTH (MDO_VERTEX_PHYS),
-      .ADDR_W(MDO_VERTEX_W)
-  ) u_back_link (
-      .clk(clk),
-      .ram_en(b1_take | p1_back_read),
-      .ram_we(b1_take),
-      .ram_addr(b1_take ? b1_vertex_q : p1_head),
-      .ram_wdata(b1_link),
-      .ram_rdata(back_link_rdata)
-  );
-
-  // ---------------------------------------------------------------
-  // Queue updates
-  // ---------------------------------------------------------------
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p2_valid_q <= 1'b0;
-      p2_update_q <= 1'b0;
-      r2_valid_q <= 1'b0;
-      r2_link_q <= 1'b0;
-    end else begin
-      p2_valid_q <= p1_valid_q;
-      p2_update_q <= p1_link_read;
-      r2_valid_q <= r1_take;
-      r2_link_q <= r1_take & !r1_empty;
-    end
-  end
-
-  always @(posedge clk) begin
     if (p1_valid_q) begin
       p2_back_q <= p1_back_q;
       p2_kind_q <= p1_kind_q;
       p2_sched_q <= p1_sched_q;
-      p2_vertex_q <= p1_head;
-      p2_link_fwd_q <= r2_link_q & (r2_tail == p1_head);
-      p2_link_fwd_vertex_q <= r2_vertex_q;
+      p2_entry_q <= p1_entry;
+      p2_last_q <= p1_last;
+      p2_forward_q <= p1_catch;
+      p2_forward_entry_q <= r3_entry_q;
+      p2_kill_q <= !p1_live;
     end
-    if (r1_valid_q) begin
-      r2_queue_q <= r1_queue;
-      r2_vertex_q <= r1_vertex_q;
-      r2_tail_fwd_q <= r2_valid_q & (r2_queue_q == r1_queue);
-      r2_tail_fwd_vertex_q <= r2_vertex_q;
+    if (p2_valid_q) begin
+      p3_back_q <= p2_back_q;
+      p3_kind_q <= p2_kind_q;
+      p3_sched_q <= p2_sched_q;
+      p3_entry_q <= p2_entry_q;
+      p3_last_q <= p2_last_q & !p2_catch;
+      p3_forward_q <= p2_forward_q | p2_catch;
+      p3_forward_entry_q <= p2_forward_q ? p2_forward_entry_q : r3_entry_q;
+      p3_kill_q <= p2_kill_q | aborting_q[p2_sched_q];
     end
+    if (p3_valid_q) begin
+      p4_back_q <= p3_back_q;
+      p4_kind_q <= p3_kind_q;
+      p4_sched_q <= p3_sched_q;
+      p4_entry_q <= p3_entry_q;
+      p4_last_q <= p3_last_q & !p3_catch;
+      p4_forward_q <= p3_forward_q | p3_catch;
+      p4_forward_entry_q <= p3_forward_q ? p3_forward_entry_q : r3_entry_q;
+      p4_kill_q <= p3_dead;
+      p4_held_q <= !p3_release;
+    end
+    p4_link_q <= link_rdata;
+    p4_op_q <= op_rdata;
+    p4_back_link_q <= back_link_rdata;
   end
+
+  // P4: the queue empties only if its popped head is still its tail
+  wire [ENTRY_W-1:0] p4_next = p4_forward_q ? p4_forward_entry_q : p4_catch ? r3_entry_q : p4_link_q;
+  wire p4_main = p4_live & !p4_back_q;
+  wire p4_empty = p4_main & p4_last_q & !p4_catch;
+  wire p4_advance = p4_main & !p4_empty;
+
+  // hand out only entries of the current run
+  wire p4_keep = p4_live & (p4_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[p4_sched_q]);
+  wire p4_drop = p4_valid_q & !p4_keep;
+  wire [MDO_VERTEX_W-1:0] p4_vertex = p4_entry_q[MDO_VERTEX_W-1:0];
+
+  // ---------------------------------------------------------------
+  // Head and tail flops
+  // ---------------------------------------------------------------
+
+  generate
+    for (gq = 0; gq < QUEUE_COUNT; gq = gq + 1) begin : g_queue
+      reg [ENTRY_W-1:0] head_q;
+      reg [MDO_VERTEX_W-1:0] tail_q;
+
+      always @(posedge clk) begin
+        if (r3_take & r3_empty & (r3_queue == gq[QUEUE_W-1:0])) begin
+          head_q <= r3_entry_q;
+        end else if (p4_advance & (p4_queue == gq[QUEUE_W-1:0])) begin
+          head_q <= p4_next;
+        end
+        if (r3_take & (r3_queue == gq[QUEUE_W-1:0])) begin
+          tail_q <= r3_vertex;
+        end
+      end
+
+      assign head_flat[gq*ENTRY_W+:ENTRY_W] = head_q;
+      assign tail_flat[gq*MDO_VERTEX_W+:MDO_VERTEX_W] = tail_q;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nonempty_q <= {QUEUE_COUNT{1'b0}};
-      pending_q <= {QUEUE_COUNT{1'b0}};
-      head_in_b_q <= {QUEUE_COUNT{1'b0}};
-      back_nonempty_q <= {MDO_SCHED_COUNT{1'b0}};
+      nonempty_q  <= {QUEUE_COUNT{1'b0}};
+      in_flight_q <= {QUEUE_COUNT{1'b0}};
     end else begin
-      // mark the picked queue until its head is known
+      // mark the picked queue until its pop passes P3 or P4
       if (commit) begin
-        pending_q[sel_queue] <= 1'b1;
+        in_flight_q[sel_queue] <= 1'b1;
+      end
+      if (p3_release) begin
+        in_flight_q[p3_queue] <= 1'b0;
+      end
+      if (p4_valid_q & p4_held_q) begin
+        in_flight_q[p4_queue] <= 1'b0;
       end
 
-      // pop from a queue: empty it, or free it for the next pick, which
-      // takes the new head from the forward path
-      if (p1_last) begin
-        nonempty_q[p1_queue] <= 1'b0;
-        pending_q[p1_queue]  <= 1'b0;
+      // pop the last entry, append a release
+      if (p4_empty) begin
+        nonempty_q[p4_queue] <= 1'b0;
       end
-      if (p1_link_read) begin
-        pending_q[p1_queue] <= 1'b0;
-      end
-      if (p2_update_q) begin
-        head_in_b_q[p2_queue] <= 1'b0;
-      end
-
-      // pop from a hand-back stack
-      if (p2_valid_q & p2_back_q) begin
-        back_nonempty_q[p2_sched_q] <= p2_back_more;
-        pending_q[{KIND_RECV, p2_sched_q}] <= 1'b0;
-      end
-
-      // append a release
-      if (r1_take) begin
-        nonempty_q[r1_queue] <= 1'b1;
-      end
-      if (r1_head_write) begin
-        head_in_b_q[r1_queue] <= 1'b1;
-      end
-
-      // push a hand-back
-      if (b1_take) begin
-        back_nonempty_q[b1_sched_q] <= 1'b1;
+      if (r3_take) begin
+        nonempty_q[r3_queue] <= 1'b1;
       end
 
       // drop every queue of an aborting schedule
       for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
-        if (abt_aborting[i]) begin
+        if (aborting_q[i]) begin
           for (k = 0; k < KIND_COUNT; k = k + 1) begin
             nonempty_q[k*MDO_SCHED_COUNT+i] <= 1'b0;
-            pending_q[k*MDO_SCHED_COUNT+i]  <= 1'b0;
           end
-          back_nonempty_q[i] <= 1'b0;
         end
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (p2_valid_q & p2_back_q) begin
-      back_head_q[p2_sched_q] <= p2_back_next;
-    end
-    if (b1_take) begin
-      back_head_q[b1_sched_q] <= b1_vertex_q;
+  // ---------------------------------------------------------------
+  // Link RAM
+  // ---------------------------------------------------------------
+
+  reg r4_link_q;
+  reg [MDO_VERTEX_W-1:0] r4_tail_q;
+  reg [ENTRY_W-1:0] r4_entry_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r4_link_q <= 1'b0;
+    end else begin
+      r4_link_q <= r3_append_behind;
     end
   end
 
+  always @(posedge clk) begin
+    if (r3_append_behind) begin
+      r4_tail_q  <= r3_tail;
+      r4_entry_q <= r3_entry_q;
+    end
+  end
+
+  // A read of the word written in the same cycle is undefined. It happens
+  // only when the append was caught by the pop, which then ignores it.
+
+  mdo_ram_1r1w #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (MDO_VERTEX_PHYS),
+      .ADDR_W(MDO_VERTEX_W)
+  ) u_link (
+      .clk(clk),
+      .ram_rd_en(p2_valid_q & !p2_back_q),
+      .ram_rd_addr(p2_entry_q[MDO_VERTEX_W-1:0]),
+      .ram_rd_data(link_rdata),
+      .ram_wr_en(r4_link_q),
+      .ram_wr_addr(r4_tail_q),
+      .ram_wr_data(r4_entry_q)
+  );
+
   // ---------------------------------------------------------------
-  // Operation RAM and descriptor build (P2)
+  // Operation RAM and descriptor build
   // ---------------------------------------------------------------
 
-  wire [MDO_OPR_W-1:0] op_rdata;
+  // load the operation RAM port a cycle ahead
+  reg op_en_q;
+  reg op_we_q;
+  reg [MDO_VERTEX_W-1:0] op_addr_q;
+  reg [MDO_OPR_W-1:0] op_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_en_q <= 1'b0;
+      op_we_q <= 1'b0;
+    end else begin
+      op_en_q <= ldr_second_q | p1_valid_q;
+      op_we_q <= ldr_second_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    op_addr_q <= ldr_second_q ? ldr_vertex_q : p1_entry[MDO_VERTEX_W-1:0];
+    if (ldr_second_q) begin
+      op_wdata_q <= ldr_data_q;
+    end
+  end
 
   mdo_ram_sp #(
       .WIDTH (MDO_OPR_W),
@@ -696,41 +899,40 @@ module mdo_dispatch (
       .ADDR_W(MDO_VERTEX_W)
   ) u_op_ram (
       .clk(clk),
-      .ram_en(ldr_second_q | p1_valid_q),
-      .ram_we(ldr_second_q),
-      .ram_addr(ldr_second_q ? ldr_vertex_q : p1_head),
-      .ram_wdata(ldr_data_q),
+      .ram_en(op_en_q),
+      .ram_we(op_we_q),
+      .ram_addr(op_addr_q),
+      .ram_wdata(op_wdata_q),
       .ram_rdata(op_rdata)
   );
 
   // build the descriptor
-  wire [MDO_DSC_W-1:0] p2_desc;
-  assign p2_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W] = p2_sched_q;
-  assign p2_desc[MDO_DSC_VERTEX_LSB+:MDO_VERTEX_W] = p2_vertex_q;
-  assign p2_desc[MDO_DSC_OPCODE_LSB+:MDO_OPC_W] = op_rdata[MDO_OPR_OPCODE_LSB+:MDO_OPC_W];
-  assign p2_desc[MDO_DSC_FORMAT_LSB+:MDO_FMT_W] = op_rdata[MDO_OPR_FORMAT_LSB+:MDO_FMT_W];
-  assign p2_desc[MDO_DSC_OPERATOR_LSB+:MDO_ROP_W] = op_rdata[MDO_OPR_OPERATOR_LSB+:MDO_ROP_W];
-  assign p2_desc[MDO_DSC_SATURATE_BIT] = op_rdata[MDO_OPR_SATURATE_BIT];
-  assign p2_desc[MDO_DSC_ANY_SOURCE_BIT] = op_rdata[MDO_OPR_ANY_SOURCE_BIT];
-  assign p2_desc[MDO_DSC_ANY_TAG_BIT] = op_rdata[MDO_OPR_ANY_TAG_BIT];
-  assign p2_desc[MDO_DSC_COMM_LSB+:MDO_COMM_W] = op_rdata[MDO_OPR_COMM_LSB+:MDO_COMM_W];
-  assign p2_desc[MDO_DSC_RANK_LSB+:MDO_RANK_W] = op_rdata[MDO_OPR_RANK_LSB+:MDO_RANK_W];
-  assign p2_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W] = op_rdata[MDO_OPR_PEER_LSB+:MDO_PEER_W];
-  assign p2_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W] = op_rdata[MDO_OPR_TAG_LSB+:MDO_TAG_W];
-  assign p2_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W] = op_rdata[MDO_OPR_LENGTH_LSB+:MDO_LEN_W];
-  assign p2_desc[MDO_DSC_ADDR_A_LSB+:MDO_ADDR_W] = {
-    op_rdata[MDO_OPR_ADDR_A_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
+  wire [MDO_DSC_W-1:0] p4_desc;
+  assign p4_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W] = p4_sched_q;
+  assign p4_desc[MDO_DSC_VERTEX_LSB+:MDO_VERTEX_W] = p4_vertex;
+  assign p4_desc[MDO_DSC_OPCODE_LSB+:MDO_OPC_W] = p4_op_q[MDO_OPR_OPCODE_LSB+:MDO_OPC_W];
+  assign p4_desc[MDO_DSC_FORMAT_LSB+:MDO_FMT_W] = p4_op_q[MDO_OPR_FORMAT_LSB+:MDO_FMT_W];
+  assign p4_desc[MDO_DSC_OPERATOR_LSB+:MDO_ROP_W] = p4_op_q[MDO_OPR_OPERATOR_LSB+:MDO_ROP_W];
+  assign p4_desc[MDO_DSC_SATURATE_BIT] = p4_op_q[MDO_OPR_SATURATE_BIT];
+  assign p4_desc[MDO_DSC_ANY_SOURCE_BIT] = p4_op_q[MDO_OPR_ANY_SOURCE_BIT];
+  assign p4_desc[MDO_DSC_ANY_TAG_BIT] = p4_op_q[MDO_OPR_ANY_TAG_BIT];
+  assign p4_desc[MDO_DSC_COMM_LSB+:MDO_COMM_W] = p4_op_q[MDO_OPR_COMM_LSB+:MDO_COMM_W];
+  assign p4_desc[MDO_DSC_RANK_LSB+:MDO_RANK_W] = p4_op_q[MDO_OPR_RANK_LSB+:MDO_RANK_W];
+  assign p4_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W] = p4_op_q[MDO_OPR_PEER_LSB+:MDO_PEER_W];
+  assign p4_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W] = p4_op_q[MDO_OPR_TAG_LSB+:MDO_TAG_W];
+  assign p4_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W] = p4_op_q[MDO_OPR_LENGTH_LSB+:MDO_LEN_W];
+  assign p4_desc[MDO_DSC_ADDR_A_LSB+:MDO_ADDR_W] = {
+    p4_op_q[MDO_OPR_ADDR_A_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
   };
-  assign p2_desc[MDO_DSC_ADDR_B_LSB+:MDO_ADDR_W] = {
-    op_rdata[MDO_OPR_ADDR_B_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
+  assign p4_desc[MDO_DSC_ADDR_B_LSB+:MDO_ADDR_W] = {
+    p4_op_q[MDO_OPR_ADDR_B_LSB+:MDO_ALIGNED_ADDR_W], {MDO_ALIGN_SHIFT{1'b0}}
   };
-  assign p2_desc[MDO_DSC_LOCAL_RANK_LSB+:MDO_RANK_W] = op_rdata[MDO_OPR_LOCAL_RANK_LSB+:MDO_RANK_W];
+  assign p4_desc[MDO_DSC_LOCAL_RANK_LSB+:MDO_RANK_W] = p4_op_q[MDO_OPR_LOCAL_RANK_LSB+:MDO_RANK_W];
 
   // ---------------------------------------------------------------
   // Output buffers
   // ---------------------------------------------------------------
 
-  wire p2_keep = p2_valid_q & !abt_aborting[p2_sched_q];
   wire [KIND_COUNT-1:0] out_push;
   // Leave the full flags to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -744,13 +946,24 @@ module mdo_dispatch (
   wire [MDO_DSC_W-1:0] out_desc[0:KIND_COUNT-2];
   wire [CPL_W-1:0] cpl_data;
 
+  // picks still in the pipeline hold a place in their buffer
+  wire [KIND_COUNT*3-1:0] in_flight_flat;
+
+  generate
+    for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_in_flight
+      assign in_flight_flat[gk*3+:3] = {2'd0, (p1_valid_q & (p1_kind_q == gk))}
+          + {2'd0, (p2_valid_q & (p2_kind_q == gk))}
+          + {2'd0, (p3_valid_q & (p3_kind_q == gk))}
+          + {2'd0, (p4_valid_q & (p4_kind_q == gk))};
+    end
+  endgenerate
+
   generate
     for (gk = 0; gk < KIND_COUNT - 1; gk = gk + 1) begin : g_out
       wire [OUT_ADDR_W:0] fill;
-      assign out_push[gk] = p2_keep & (p2_kind_q == gk);
-      wire [OUT_ADDR_W+1:0] in_flight = {{OUT_ADDR_W{1'b0}}, (p1_valid_q & (p1_kind_q == gk))}
-          + {{OUT_ADDR_W{1'b0}}, (p2_valid_q & (p2_kind_q == gk))};
-      assign out_credit[gk] = ({1'b0, fill} + in_flight) < OUT_DEPTH[OUT_ADDR_W+1:0];
+      assign out_push[gk] = p4_keep & (p4_kind_q == gk);
+      assign out_credit[gk] = ({1'b0, fill} + {1'b0, in_flight_flat[gk*3+:3]})
+          < OUT_DEPTH[OUT_ADDR_W+1:0];
       assign out_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] = out_desc[gk][MDO_DSC_SCHED_LSB+:MDO_SCHED_W];
 
       mdo_fifo #(
@@ -762,7 +975,7 @@ module mdo_dispatch (
           .rst_n(rst_n),
           .fifo_in_valid(out_push[gk]),
           .fifo_in_ready(out_in_ready[gk]),
-          .fifo_in_data(p2_desc),
+          .fifo_in_data(p4_desc),
           .fifo_out_valid(out_valid[gk]),
           .fifo_out_ready(out_ready[gk]),
           .fifo_out_data(out_desc[gk]),
@@ -773,10 +986,9 @@ module mdo_dispatch (
 
   // NOP completions
   wire [CPL_ADDR_W:0] cpl_fill;
-  assign out_push[KIND_NOP] = p2_keep & (p2_kind_q == KIND_NOP);
-  wire [CPL_ADDR_W+1:0] cpl_in_flight = {{CPL_ADDR_W{1'b0}}, (p1_valid_q & (p1_kind_q == KIND_NOP))}
-      + {{CPL_ADDR_W{1'b0}}, (p2_valid_q & (p2_kind_q == KIND_NOP))};
-  assign out_credit[KIND_NOP] = ({1'b0, cpl_fill} + cpl_in_flight) < CPL_DEPTH[CPL_ADDR_W+1:0];
+  assign out_push[KIND_NOP] = p4_keep & (p4_kind_q == KIND_NOP);
+  assign out_credit[KIND_NOP] = ({1'b0, cpl_fill} + {1'b0, in_flight_flat[KIND_NOP*3+:3]})
+      < CPL_DEPTH[CPL_ADDR_W+1:0];
   assign out_sched_flat[KIND_NOP*MDO_SCHED_W+:MDO_SCHED_W] = cpl_data[MDO_VERTEX_W+:MDO_SCHED_W];
 
   mdo_fifo #(
@@ -788,7 +1000,7 @@ module mdo_dispatch (
       .rst_n(rst_n),
       .fifo_in_valid(out_push[KIND_NOP]),
       .fifo_in_ready(out_in_ready[KIND_NOP]),
-      .fifo_in_data({p2_sched_q, p2_vertex_q}),
+      .fifo_in_data({p4_sched_q, p4_vertex}),
       .fifo_out_valid(out_valid[KIND_NOP]),
       .fifo_out_ready(out_ready[KIND_NOP]),
       .fifo_out_data(cpl_data),
@@ -811,18 +1023,8 @@ module mdo_dispatch (
   // Per-schedule counts
   // ---------------------------------------------------------------
 
-  reg [MDO_SCHED_COUNT-1:0] aborting_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aborting_q <= {MDO_SCHED_COUNT{1'b0}};
-    end else begin
-      aborting_q <= abt_aborting;
-    end
-  end
-
   wire [MDO_SCHED_COUNT-1:0] held_any;
-  wire [MDO_SCHED_COUNT-1:0] back_any;
+  wire p4_drop_transfer = p4_drop & (p4_kind_q != KIND_NOP);
 
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_count
@@ -832,17 +1034,20 @@ module mdo_dispatch (
       reg [2:0] held_dec;
       integer kk;
 
+      // A dropped pick gives back the place it took under the limit.
       wire count_inc = sel_transfer & (sel_sched == gs[MDO_SCHED_W-1:0]);
       wire cpl_dec = rsv_cpl_taken_valid & (rsv_cpl_taken_sched == gs[MDO_SCHED_W-1:0]);
-      wire back_dec = rcv_back_valid & (rcv_back_sched == gs[MDO_SCHED_W-1:0]);
-      wire [COUNT_W:0] count_dec = {{COUNT_W{1'b0}}, cpl_dec} + {{COUNT_W{1'b0}}, back_dec};
+      wire back_dec = b1_valid_q & (b1_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire drop_dec = p4_drop_transfer & (p4_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire [COUNT_W:0] count_dec = {{COUNT_W{1'b0}}, cpl_dec} + {{COUNT_W{1'b0}}, back_dec}
+          + {{COUNT_W{1'b0}}, drop_dec};
       wire [COUNT_W:0] count_now = {1'b0, transfer_count_q};
       wire [COUNT_W:0] count_base = (count_now > count_dec) ? count_now - count_dec : {(COUNT_W + 1) {1'b0}};
       wire [COUNT_W:0] count_next = count_base + {{COUNT_W{1'b0}}, count_inc};
       wire [COUNT_W:0] count_limit = (limit_q[gs] == {MDO_SQE_LIMIT_W{1'b0}}) ? DEFAULT_LIMIT :
           {1'b0, limit_q[gs]};
       wire abort_end = aborting_q[gs] & !abt_aborting[gs];
-      wire held_inc = p2_keep & (p2_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire held_inc = p4_keep & (p4_sched_q == gs[MDO_SCHED_W-1:0]);
 
       // count descriptors leaving the output buffers
       always @(*) begin
@@ -876,7 +1081,6 @@ module mdo_dispatch (
 
       assign under_limit_q[gs] = under_limit;
       assign held_any[gs] = (held_count_q != {HELD_W{1'b0}});
-      assign back_any[gs] = back_nonempty_q[gs] | (b1_valid_q & (b1_sched_q == gs[MDO_SCHED_W-1:0]));
     end
   endgenerate
 
@@ -884,14 +1088,35 @@ module mdo_dispatch (
   // Busy
   // ---------------------------------------------------------------
 
+  // Busy is registered once. It covers a release or a hand-back from the
+  // cycle it is on the port, and a pick until its descriptor leaves the
+  // output buffer, so its one cycle of lag never opens a gap.
+  reg [MDO_SCHED_COUNT-1:0] busy_q;
+  wire [MDO_SCHED_COUNT-1:0] busy_now;
+
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_busy
+      wire [MDO_SCHED_W-1:0] sched = gs[MDO_SCHED_W-1:0];
       wire queued = nonempty_q[KIND_SEND*MDO_SCHED_COUNT+gs] | nonempty_q[KIND_RECV*MDO_SCHED_COUNT+gs]
           | nonempty_q[KIND_RDMA*MDO_SCHED_COUNT+gs] | nonempty_q[KIND_COPY*MDO_SCHED_COUNT+gs]
-          | nonempty_q[KIND_NOP*MDO_SCHED_COUNT+gs];
-      assign dsp_busy[gs] = queued | (r1_valid_q & (r1_sched_q == gs)) | (p1_valid_q & (p1_sched_q == gs))
-          | (p2_valid_q & (p2_sched_q == gs)) | held_any[gs] | back_any[gs];
+          | nonempty_q[KIND_NOP*MDO_SCHED_COUNT+gs] | back_top_valid[gs] | back_pending[gs];
+      wire releasing = (rsv_release_valid & (rsv_release_sched == sched)) | (r1_valid_q & (r1_sched_q == sched))
+          | (r2_valid_q & (r2_sched_q == sched)) | (r3_valid_q & (r3_sched_q == sched));
+      wire backing = (rcv_back_valid & (rcv_back_sched == sched)) | (b1_valid_q & (b1_sched_q == sched));
+      wire popping = (p1_valid_q & (p1_sched_q == sched)) | (p2_valid_q & (p2_sched_q == sched))
+          | (p3_valid_q & (p3_sched_q == sched)) | (p4_valid_q & (p4_sched_q == sched));
+      assign busy_now[gs] = queued | releasing | backing | popping | held_any[gs];
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= {MDO_SCHED_COUNT{1'b0}};
+    end else begin
+      busy_q <= busy_now;
+    end
+  end
+
+  assign dsp_busy = busy_q;
 
 endmodule

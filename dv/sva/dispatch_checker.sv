@@ -38,21 +38,32 @@ module dispatch_checker (
     commit,
     sel_queue,
     sel_back,
-    pending_q,
+    in_flight_q,
     nonempty_q,
-    back_nonempty_q,
+    aborting_q,
+    back_top_valid,
     b1_valid_q,
     b1_take,
     b1_sched_q,
+    b2_push_q,
     p1_valid_q,
-    p1_back_q,
     p1_queue,
+    p1_refill_read,
     p2_valid_q,
-    p2_update_q,
     p2_queue,
-    r1_head_write,
-    r1_queue,
-    r2_link_q
+    p3_valid_q,
+    p3_queue,
+    p4_valid_q,
+    p4_queue,
+    p4_vertex,
+    p4_drop,
+    p4_forward_q,
+    p4_catch,
+    p4_back_refill,
+    ldr_second_q,
+    rsv_release_sched,
+    rsv_release_vertex,
+    rcv_back_vertex
 );
 
   `include "mdo_limits.vh"
@@ -96,21 +107,32 @@ module dispatch_checker (
   input logic commit;
   input logic [MDO_SCHED_W+2:0] sel_queue;
   input logic sel_back;
-  input logic [5*MDO_SCHED_COUNT-1:0] pending_q;
+  input logic [5*MDO_SCHED_COUNT-1:0] in_flight_q;
   input logic [5*MDO_SCHED_COUNT-1:0] nonempty_q;
-  input logic [MDO_SCHED_COUNT-1:0] back_nonempty_q;
+  input logic [MDO_SCHED_COUNT-1:0] aborting_q;
+  input logic [MDO_SCHED_COUNT-1:0] back_top_valid;
   input logic b1_valid_q;
   input logic b1_take;
   input logic [MDO_SCHED_W-1:0] b1_sched_q;
+  input logic b2_push_q;
   input logic p1_valid_q;
-  input logic p1_back_q;
   input logic [MDO_SCHED_W+2:0] p1_queue;
+  input logic p1_refill_read;
   input logic p2_valid_q;
-  input logic p2_update_q;
   input logic [MDO_SCHED_W+2:0] p2_queue;
-  input logic r1_head_write;
-  input logic [MDO_SCHED_W+2:0] r1_queue;
-  input logic r2_link_q;
+  input logic p3_valid_q;
+  input logic [MDO_SCHED_W+2:0] p3_queue;
+  input logic p4_valid_q;
+  input logic [MDO_SCHED_W+2:0] p4_queue;
+  input logic [MDO_VERTEX_W-1:0] p4_vertex;
+  input logic p4_drop;
+  input logic p4_forward_q;
+  input logic p4_catch;
+  input logic p4_back_refill;
+  input logic ldr_second_q;
+  input logic [MDO_SCHED_W-1:0] rsv_release_sched;
+  input logic [MDO_VERTEX_W-1:0] rsv_release_vertex;
+  input logic [MDO_VERTEX_W-1:0] rcv_back_vertex;
 
   // shadow of the transfers handed to engines
   logic [13:0] taken_count[64];
@@ -218,55 +240,88 @@ module dispatch_checker (
   // every hand-back lands in the next cycle, or is dropped by its abort
   a_back_lands :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcv_back_valid |=> b1_valid_q && (b1_take || abt_aborting[b1_sched_q]));
+      rcv_back_valid |=> b1_valid_q && (b1_take || aborting_q[b1_sched_q]));
 
   // picks
   a_pick_not_aborting :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !abt_aborting[sel_queue[5:0]]);
-  a_pick_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !pending_q[sel_queue]);
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !aborting_q[sel_queue[5:0]]);
+  a_pick_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !in_flight_q[sel_queue]);
   a_pick_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> (sel_back ? back_nonempty_q[sel_queue[5:0]] : nonempty_q[sel_queue]));
-  a_pending_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pending_q & ~nonempty_q & ~{192'd0, back_nonempty_q, 64'd0}) == '0);
-
-  // the back stack's single port is never wanted twice
-  a_back_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(b1_take && p1_valid_q && p1_back_q));
-
-  // the append copy of the heads is never read and written at one word
-  a_head_b_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit && !sel_back && r1_head_write |-> sel_queue != r1_queue);
+      commit |-> (sel_back ? back_top_valid[sel_queue[5:0]] : nonempty_q[sel_queue]));
 
   // one queue has one pop at a time past its pick
   a_one_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      p1_valid_q && p2_valid_q |-> p1_queue != p2_queue);
+      !(p1_valid_q && p2_valid_q && p1_queue == p2_queue)
+      && !(p1_valid_q && p3_valid_q && p1_queue == p3_queue)
+      && !(p1_valid_q && p4_valid_q && p1_queue == p4_queue)
+      && !(p2_valid_q && p3_valid_q && p2_queue == p3_queue)
+      && !(p2_valid_q && p4_valid_q && p2_queue == p4_queue)
+      && !(p3_valid_q && p4_valid_q && p3_queue == p4_queue));
+
+  // single-port RAMs are never wanted twice in one cycle
+  a_back_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(b2_push_q && p1_refill_read));
+  a_op_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ldr_second_q && p1_valid_q));
+
+  // Shadow of the vertices handed out since their last release or
+  // hand-back. A release starts a new run of the vertex.
+  logic [MDO_VERTEX_PHYS-1:0] handed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed <= '0;
+    end else begin
+      if (rsv_release_valid) handed[rsv_release_vertex] <= 1'b0;
+      if (rcv_back_valid) handed[rcv_back_vertex] <= 1'b0;
+      if (out_push != 5'd0) handed[p4_vertex] <= 1'b1;
+    end
+  end
+
+  // no vertex is dispatched twice in one run
+  a_once_per_run :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push != 5'd0 |-> !handed[p4_vertex]);
 
   // an aborting schedule is dropped and its queues stay empty
   for (genvar s = 0; s < 64; s++) begin : g_abort
     a_abort_drops :
     assert property (@(posedge clk) disable iff (!rst_n)
-        abt_aborting[s] |=> !nonempty_q[s] && !nonempty_q[64+s] && !nonempty_q[128+s]
-            && !nonempty_q[192+s] && !nonempty_q[256+s]);
+        aborting_q[s] |=> !nonempty_q[s] && !nonempty_q[64+s] && !nonempty_q[128+s]
+            && !nonempty_q[192+s] && !nonempty_q[256+s] && !back_top_valid[s]);
+
+    // busy, one register late, from a queued entry or a pick to hand-out
     a_busy_queued :
     assert property (@(posedge clk) disable iff (!rst_n)
         nonempty_q[s] || nonempty_q[64+s] || nonempty_q[128+s] || nonempty_q[192+s]
-            || nonempty_q[256+s] |-> dsp_busy[s]);
+            || nonempty_q[256+s] || back_top_valid[s] |=> dsp_busy[s]);
+    a_busy_picked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (p1_valid_q && p1_queue[5:0] == s) || (p2_valid_q && p2_queue[5:0] == s)
+            || (p3_valid_q && p3_queue[5:0] == s) || (p4_valid_q && p4_queue[5:0] == s)
+            |=> dsp_busy[s]);
+    a_busy_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsv_release_valid && rsv_release_sched == s |=> dsp_busy[s]);
   end
 
   // reachability
   c_back_push :
   cover property (@(posedge clk) disable iff (!rst_n) b1_take);
-  c_back_meets_pop :
+  c_back_push_meets_pop :
   cover property (@(posedge clk) disable iff (!rst_n)
-      b1_take && p2_valid_q && p2_queue[8:6] == 3'd1 && p2_queue[5:0] == b1_sched_q);
-  c_pop_behind_append :
+      b1_take && p1_valid_q && p1_queue[8:6] == 3'd1 && p1_queue[5:0] == b1_sched_q);
+  c_back_refill :
+  cover property (@(posedge clk) disable iff (!rst_n) p4_back_refill);
+  c_catch_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) p4_valid_q && p4_forward_q);
+  c_catch_at_head_write :
+  cover property (@(posedge clk) disable iff (!rst_n) p4_catch);
+  c_stale_drop :
   cover property (@(posedge clk) disable iff (!rst_n)
-      p1_valid_q && r2_link_q && !p1_back_q);
+      p4_drop && !aborting_q[p4_queue[5:0]]);
   c_all_kinds :
   cover property (@(posedge clk) disable iff (!rst_n)
       dsp_snd_valid && dsp_rcv_valid && dsp_rdma_valid && dsp_local_valid && dsp_cpl_valid);
@@ -311,19 +366,30 @@ bind mdo_dispatch dispatch_checker u_dispatch_checker (
     .commit(commit),
     .sel_queue(sel_queue),
     .sel_back(sel_back),
-    .pending_q(pending_q),
+    .in_flight_q(in_flight_q),
     .nonempty_q(nonempty_q),
-    .back_nonempty_q(back_nonempty_q),
+    .aborting_q(aborting_q),
+    .back_top_valid(back_top_valid),
     .b1_valid_q(b1_valid_q),
     .b1_take(b1_take),
     .b1_sched_q(b1_sched_q),
+    .b2_push_q(b2_push_q),
     .p1_valid_q(p1_valid_q),
-    .p1_back_q(p1_back_q),
     .p1_queue(p1_queue),
+    .p1_refill_read(p1_refill_read),
     .p2_valid_q(p2_valid_q),
-    .p2_update_q(p2_update_q),
     .p2_queue(p2_queue),
-    .r1_head_write(r1_head_write),
-    .r1_queue(r1_queue),
-    .r2_link_q(r2_link_q)
+    .p3_valid_q(p3_valid_q),
+    .p3_queue(p3_queue),
+    .p4_valid_q(p4_valid_q),
+    .p4_queue(p4_queue),
+    .p4_vertex(p4_vertex),
+    .p4_drop(p4_drop),
+    .p4_forward_q(p4_forward_q),
+    .p4_catch(p4_catch),
+    .p4_back_refill(p4_back_refill),
+    .ldr_second_q(ldr_second_q),
+    .rsv_release_sched(rsv_release_sched),
+    .rsv_release_vertex(rsv_release_vertex),
+    .rcv_back_vertex(rcv_back_vertex)
 );

@@ -295,7 +295,9 @@ async def weighted_round_robin(dut):
     for sched, weight in weights.items():
         env.cfgs.append((sched, weight, 0))
         model.configure(sched, weight, 0)
-    filler_plan = [(FILLER, st, 8) for st in range(5)]
+    # Enough filler to keep every output buffer full past the pipeline
+    # while the real releases go in.
+    filler_plan = [(FILLER, st, 16) for st in range(5)]
     _, filler_order = make_ops(env, filler_plan)
     plan = []
     for sched in weights:
@@ -312,6 +314,7 @@ async def weighted_round_robin(dut):
     for sched, vertex, stream in filler_order:
         env.releases.append((sched, vertex))
         model.release(sched, vertex, stream)
+    await env.wait_for(lambda: not env.releases, 200, "filler releases")
     await env.cycles(60)
     env.rng.shuffle(order)
     for sched, vertex, stream in order:
