@@ -153,8 +153,10 @@ module mdo_dispatch (
   // ---------------------------------------------------------------
 
   // Every decision below uses this one registered copy of the flags. The
-  // run number advances as the copy rises, so entries of the aborted run
-  // that still reach a queue are known as stale when they are popped.
+  // run number advances as the copy rises. A release or hand-back takes the
+  // run number of the cycle in which it arrives, so work of the aborted run
+  // that is still in the pipeline when the copy falls again is known as
+  // stale: it never joins a queue, and a pop of it is dropped.
   reg [MDO_SCHED_COUNT-1:0] aborting_q;
   reg [RUN_W-1:0] run_q[0:MDO_SCHED_COUNT-1];
 
@@ -276,7 +278,7 @@ module mdo_dispatch (
   reg r1_valid_q;
   reg r1_from_b_q;
   reg [MDO_SCHED_W-1:0] r1_sched_q;
-  reg [MDO_VERTEX_W-1:0] r1_vertex_q;
+  reg [ENTRY_W-1:0] r1_entry_q;
   reg r2_valid_q;
   reg r2_from_b_q;
   reg [MDO_SCHED_W-1:0] r2_sched_q;
@@ -300,17 +302,17 @@ module mdo_dispatch (
     end
   end
 
-  // tag the release with its run in R1
+  // tag the release with its run as it arrives
   always @(posedge clk) begin
     if (rsv_release_valid) begin
       r1_from_b_q <= op_write;
       r1_sched_q  <= rsv_release_sched;
-      r1_vertex_q <= rsv_release_vertex;
+      r1_entry_q  <= {run_q[rsv_release_sched], rsv_release_vertex};
     end
     if (r1_valid_q) begin
       r2_from_b_q <= r1_from_b_q;
       r2_sched_q  <= r1_sched_q;
-      r2_entry_q  <= {run_q[r1_sched_q], r1_vertex_q};
+      r2_entry_q  <= r1_entry_q;
     end
     if (r2_valid_q) begin
       r3_from_b_q <= r2_from_b_q;
@@ -324,7 +326,8 @@ module mdo_dispatch (
   wire [KIND_W-1:0] r3_kind = r3_from_b_q ? r3_kind_b_q : r3_kind_a_q;
   wire [QUEUE_W-1:0] r3_queue = {r3_kind, r3_sched_q};
   wire [MDO_VERTEX_W-1:0] r3_vertex = r3_entry_q[MDO_VERTEX_W-1:0];
-  wire r3_take = r3_valid_q & !aborting_q[r3_sched_q];
+  wire r3_current = (r3_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[r3_sched_q]);
+  wire r3_take = r3_valid_q & !aborting_q[r3_sched_q] & r3_current;
 
   // ---------------------------------------------------------------
   // Queue state
@@ -371,7 +374,7 @@ module mdo_dispatch (
   // second entry itself, and the refill is then ignored.
   reg b1_valid_q;
   reg [MDO_SCHED_W-1:0] b1_sched_q;
-  reg [MDO_VERTEX_W-1:0] b1_vertex_q;
+  reg [ENTRY_W-1:0] b1_entry_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,13 +386,13 @@ module mdo_dispatch (
 
   always @(posedge clk) begin
     if (rcv_back_valid) begin
-      b1_sched_q  <= rcv_back_sched;
-      b1_vertex_q <= rcv_back_vertex;
+      b1_sched_q <= rcv_back_sched;
+      b1_entry_q   <= {run_q[rcv_back_sched], rcv_back_vertex};
     end
   end
 
-  wire b1_take = b1_valid_q & !aborting_q[b1_sched_q];
-  wire [ENTRY_W-1:0] b1_entry = {run_q[b1_sched_q], b1_vertex_q};
+  wire b1_take = b1_valid_q & !aborting_q[b1_sched_q]
+      & (b1_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[b1_sched_q]);
 
   wire [MDO_SCHED_COUNT-1:0] back_top_valid;
   wire [MDO_SCHED_COUNT-1:0] back_below_valid;
@@ -407,13 +410,15 @@ module mdo_dispatch (
   reg p4_valid_q;
   reg p4_back_q;
   reg [MDO_SCHED_W-1:0] p4_sched_q;
-  reg p4_kill_q;
+  reg [ENTRY_W-1:0] p4_entry_q;
   reg [BACK_LINK_W-1:0] p4_back_link_q;
 
-  wire p1_live = p1_valid_q & !aborting_q[p1_sched_q];
-  wire p1_back_pop = p1_live & p1_back_q;
-  wire p4_live = p4_valid_q & !p4_kill_q & !aborting_q[p4_sched_q];
-  wire p4_back_refill = p4_live & p4_back_q;
+  // A pop in flight across an abort holds an entry of the aborted run, so
+  // it is dropped at P4 and leaves the flushed queue alone.
+  wire p1_back_pop = p1_valid_q & p1_back_q & !aborting_q[p1_sched_q];
+  wire p4_current = (p4_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[p4_sched_q]);
+  wire p4_keep = p4_valid_q & !aborting_q[p4_sched_q] & p4_current;
+  wire p4_back_refill = p4_keep & p4_back_q;
 
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_back
@@ -456,7 +461,7 @@ module mdo_dispatch (
 
       always @(posedge clk) begin
         if (push) begin
-          top_q   <= b1_entry;
+          top_q   <= b1_entry_q;
           below_q <= mid;
         end else if (pop) begin
           top_q <= below_q;
@@ -494,7 +499,7 @@ module mdo_dispatch (
 
   always @(posedge clk) begin
     if (b1_take) begin
-      b2_vertex_q <= b1_vertex_q;
+      b2_vertex_q <= b1_entry_q[MDO_VERTEX_W-1:0];
       b2_link_q <= {back_mid_valid[b1_sched_q], back_mid_flat[b1_sched_q*ENTRY_W+:ENTRY_W]};
     end
   end
@@ -653,7 +658,6 @@ module mdo_dispatch (
   reg p2_last_q;
   reg p2_forward_q;
   reg [ENTRY_W-1:0] p2_forward_entry_q;
-  reg p2_kill_q;
 
   reg p3_valid_q;
   reg p3_back_q;
@@ -663,10 +667,8 @@ module mdo_dispatch (
   reg p3_last_q;
   reg p3_forward_q;
   reg [ENTRY_W-1:0] p3_forward_entry_q;
-  reg p3_kill_q;
 
   reg [KIND_W-1:0] p4_kind_q;
-  reg [ENTRY_W-1:0] p4_entry_q;
   reg p4_last_q;
   reg p4_forward_q;
   reg [ENTRY_W-1:0] p4_forward_entry_q;
@@ -696,7 +698,8 @@ module mdo_dispatch (
 
   // Leave the queue to the next pick after P3, unless its head is still
   // its tail, in which case P4 decides whether it empties.
-  wire p3_dead = p3_kill_q | aborting_q[p3_sched_q];
+  wire p3_current = (p3_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[p3_sched_q]);
+  wire p3_dead = aborting_q[p3_sched_q] | !p3_current;
   wire p3_release = p3_valid_q & !p3_dead & (p3_back_q | !p3_last_q | p3_catch);
 
   always @(posedge clk or negedge rst_n) begin
@@ -727,7 +730,6 @@ module mdo_dispatch (
       p2_last_q <= p1_last;
       p2_forward_q <= p1_catch;
       p2_forward_entry_q <= r3_entry_q;
-      p2_kill_q <= !p1_live;
     end
     if (p2_valid_q) begin
       p3_back_q <= p2_back_q;
@@ -737,7 +739,6 @@ module mdo_dispatch (
       p3_last_q <= p2_last_q & !p2_catch;
       p3_forward_q <= p2_forward_q | p2_catch;
       p3_forward_entry_q <= p2_forward_q ? p2_forward_entry_q : r3_entry_q;
-      p3_kill_q <= p2_kill_q | aborting_q[p2_sched_q];
     end
     if (p3_valid_q) begin
       p4_back_q <= p3_back_q;
@@ -747,7 +748,6 @@ module mdo_dispatch (
       p4_last_q <= p3_last_q & !p3_catch;
       p4_forward_q <= p3_forward_q | p3_catch;
       p4_forward_entry_q <= p3_forward_q ? p3_forward_entry_q : r3_entry_q;
-      p4_kill_q <= p3_dead;
       p4_held_q <= !p3_release;
     end
     p4_link_q <= link_rdata;
@@ -757,12 +757,10 @@ module mdo_dispatch (
 
   // P4: the queue empties only if its popped head is still its tail
   wire [ENTRY_W-1:0] p4_next = p4_forward_q ? p4_forward_entry_q : p4_catch ? r3_entry_q : p4_link_q;
-  wire p4_main = p4_live & !p4_back_q;
+  wire p4_main = p4_keep & !p4_back_q;
   wire p4_empty = p4_main & p4_last_q & !p4_catch;
   wire p4_advance = p4_main & !p4_empty;
 
-  // hand out only entries of the current run
-  wire p4_keep = p4_live & (p4_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[p4_sched_q]);
   wire p4_drop = p4_valid_q & !p4_keep;
   wire [MDO_VERTEX_W-1:0] p4_vertex = p4_entry_q[MDO_VERTEX_W-1:0];
 

@@ -68,6 +68,9 @@ class Env:
         self.on_take = None
         self.busy = 0
         self.next_vertex = self.rng.randrange(0, 64)
+        # cycles seen on internal pop events, sampled only when watch is set
+        self.watch = False
+        self.events = {"pick": 0, "forward": 0, "forward_at_write": 0, "stale_drop": 0}
 
     async def start(self):
         dut = self.dut
@@ -137,6 +140,8 @@ class Env:
 
             await ReadOnly()
             self.busy = dut.dsp_busy.value.to_unsigned()
+            if self.watch:
+                self._sample_events()
             if write is not None and int(dut.dsp_op_wr_ready.value):
                 self.op_writes.popleft()
             for stream, (valid_name, _, desc_name) in enumerate(self.PORTS):
@@ -149,6 +154,16 @@ class Env:
                 sched = int(dut.dsp_cpl_sched.value)
                 vertex = int(dut.dsp_cpl_vertex.value)
                 self._taken(NOP, sched, vertex, None)
+
+    def _sample_events(self):
+        dut = self.dut
+        self.events["pick"] += int(dut.commit.value)
+        if int(dut.p4_valid_q.value):
+            self.events["forward"] += int(dut.p4_forward_q.value)
+            self.events["forward_at_write"] += int(dut.p4_catch.value)
+            sched = int(dut.p4_sched_q.value)
+            aborting = (dut.aborting_q.value.to_unsigned() >> sched) & 1
+            self.events["stale_drop"] += int(dut.p4_drop.value) & (aborting ^ 1)
 
     def _taken(self, stream, sched, vertex, desc):
         assert vertex in self.ops, f"cycle {self.cycle}: unknown vertex {vertex} on {STREAM_NAMES[stream]}"
@@ -647,3 +662,167 @@ async def hand_backs_every_cycle(dut):
         want = 1 + (3 if vertex in made.get((RECV, sched), []) else 2 if stream == RECV else 0)
         assert issues.get(vertex, 0) == want, f"vertex {vertex} of {sched} issued {issues.get(vertex, 0)} times, expected {want}"
     assert env.busy == 0, f"busy {env.busy:#x} at the end"
+
+
+@cocotb.test()
+async def append_while_popped(dut):
+    """Releases append into one queue while it is popped back to back, with the append in every pop stage."""
+    env = Env(dut, 21)
+    await env.start()
+    env.watch = True
+    rng = env.rng
+    total = 0
+
+    def complete(stream, sched, vertex):
+        if stream != NOP:
+            env.cpls.append(sched)
+
+    env.on_take = complete
+    for stream in (NOP, SEND):
+        _, order = make_ops(env, [(5, stream, 160)])
+        await env.drain_writes()
+        env.ready = [1.0] * 5
+        before = len(env.taken)
+
+        # Gaps of 0 to 6 cycles keep the queue near empty, so appends land
+        # behind a head whose pop is in flight.
+        dut._log.info("releasing %d %s vertices into one queue", len(order), STREAM_NAMES[stream])
+        for _, vertex, _ in order:
+            env.releases.append((5, vertex))
+            for _ in range(rng.randrange(7)):
+                await env.cycles(1)
+        await env.wait_for(lambda: len(env.taken) >= before + len(order), 3000, "every vertex")
+        await env.cycles(20)
+        out = [t[3] for t in env.taken[before:]]
+        assert out == [v for _, v, _ in order], f"{STREAM_NAMES[stream]}: order or count differs from the releases"
+        total += len(order)
+    dut._log.info("%d vertices in release order; pop events %s", total, env.events)
+    assert env.events["forward"] > 0, "no pop took its next head from an append in flight"
+    assert env.events["forward_at_write"] > 0, "no append met a pop at its head write"
+    assert env.busy == 0
+
+
+@cocotb.test()
+async def pops_across_queues_every_cycle(dut):
+    """Pops of different queues go one per cycle."""
+    env = Env(dut, 22)
+    await env.start()
+    plan = [(s, st, 40) for s in range(8) for st in (SEND, RDMA, LOCAL, NOP)]
+    _, order = make_ops(env, plan)
+    await env.drain_writes()
+    env.ready = [0.0] * 5
+    for sched, vertex, _ in order:
+        env.releases.append((sched, vertex))
+    await env.wait_for(lambda: not env.releases, 2000, "releases")
+    await env.cycles(10)
+
+    def complete(stream, sched, vertex):
+        if stream != NOP:
+            env.cpls.append(sched)
+
+    env.on_take = complete
+    env.watch = True
+    env.ready = [1.0] * 5
+    start = env.cycle
+    picks_before = env.events["pick"]
+    await env.wait_for(lambda: env.events["pick"] - picks_before >= 1000, 3000, "1,000 picks")
+    cycles = env.cycle - start
+    rate = (env.events["pick"] - picks_before) / cycles
+    dut._log.info("1,000 picks over 32 queues in %d cycles: %.3f per cycle", cycles, rate)
+    assert rate >= 0.95, f"pick rate {rate:.3f} across queues, expected one per cycle"
+    await env.wait_for(lambda: len(env.taken) >= len(order), 3000, "every vertex")
+    await env.cycles(20)
+    assert sorted(t[3] for t in env.taken) == sorted(v for _, v, _ in order)
+    assert env.busy == 0
+
+
+@cocotb.test()
+async def single_queue_pop_rate(dut):
+    """One queue alone gives at least one pop every 4 cycles."""
+    env = Env(dut, 23)
+    await env.start()
+    for stream in (SEND, RECV, NOP):
+        _, order = make_ops(env, [(17, stream, 200)])
+        await env.drain_writes()
+        before = len(env.taken)
+
+        def complete(stream, sched, vertex):
+            if stream != NOP:
+                env.cpls.append(sched)
+
+        # Releases come one per cycle, faster than one queue pops, so the
+        # queue fills and the rate is that of its pops alone.
+        env.on_take = complete
+        env.ready = [1.0] * 5
+        for sched, vertex, _ in order:
+            env.releases.append((sched, vertex))
+        await env.wait_for(lambda: len(env.taken) >= before + len(order), 3000, "every vertex")
+        env.on_take = None
+        mine = env.taken[before:]
+        steady = mine[10:]
+        cycles = steady[-1][0] - steady[0][0]
+        rate = (len(steady) - 1) / cycles
+        dut._log.info("%s queue alone: %d pops in %d cycles, %.3f per cycle", STREAM_NAMES[stream], len(mine), cycles, rate)
+        assert [t[3] for t in mine] == [v for _, v, _ in order]
+        assert rate >= 0.25, f"{STREAM_NAMES[stream]} queue alone gives {rate:.3f} pops per cycle, below one per 4"
+        await env.cycles(10)
+        assert env.busy == 0
+
+
+@cocotb.test()
+async def stale_entry_dropped_at_pop(dut):
+    """A one-cycle abort swept across a burst of releases and pops, each followed by an immediate rerun."""
+    env = Env(dut, 24)
+    await env.start()
+    env.watch = True
+    sched = 9
+    _, order = make_ops(env, [(sched, SEND, 4), (sched, NOP, 2)])
+    _, other = make_ops(env, [(30, SEND, 6 * 14)])
+    await env.drain_writes()
+    vertices = [v for _, v, _ in order]
+    others = [v for _, v, _ in other]
+    env.ready = [1.0] * 5
+    abort_end = -1
+
+    # Transfers of the aborted run complete inside the abort, as the engines
+    # drain them before the abort ends, so the bench leaves them out.
+    def complete(stream, s, vertex):
+        if stream != NOP and (s != sched or env.cycle > abort_end):
+            env.cpls.append(s)
+
+    env.on_take = complete
+    for offset in range(14):
+        first = len(env.taken)
+        # Another schedule's releases go in between and must all go out.
+        for index, vertex in enumerate(vertices):
+            env.releases.append((sched, vertex))
+            env.releases.append((30, others[offset * 6 + index]))
+        await env.cycles(offset)
+
+        # The resolver releases nothing more of the run once it sees the abort.
+        env.releases = deque(r for r in env.releases if r[0] != sched)
+        env.cpls = deque(c for c in env.cpls if c != sched)
+        env.aborting = 1 << sched
+        abort_end = env.cycle + 2
+        await env.cycles(1)
+        env.aborting = 0
+        await env.cycles(1)
+
+        # rerun at once, then let it drain
+        rerun = len(env.taken)
+        rerun_cycle = env.cycle
+        for vertex in vertices:
+            env.releases.append((sched, vertex))
+        await env.wait_for(lambda: not env.releases, 200, "rerun releases")
+        await env.cycles(40)
+        old = [t[3] for t in env.taken[first:rerun] if t[2] == sched]
+        new = [t[3] for t in env.taken[rerun:] if t[2] == sched and t[0] > rerun_cycle]
+        assert len(old) == len(set(old)), f"offset {offset}: a vertex went out twice before the abort"
+        assert sorted(new) == sorted(vertices), f"offset {offset}: rerun handed out {new}, expected each of {vertices} once"
+        assert not env.busy & (1 << sched), f"offset {offset}: schedule still busy after its rerun"
+
+    dut._log.info("14 aborts swept across releases and pops; pop events %s", env.events)
+    assert env.events["stale_drop"] > 0, "no stale entry reached a pop"
+    got = [t[3] for t in env.taken if t[2] == 30]
+    assert got == others, "the other schedule lost or reordered work"
+    assert env.busy == 0
