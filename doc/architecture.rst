@@ -162,22 +162,93 @@ the dispatcher. The receive engine can hand a descriptor back when it cannot
 post it yet. The dispatcher then keeps it at the head of its queue and serves
 other schedules meanwhile.
 
-A pick takes three cycles. In the first the dispatcher chooses the queue from
-flags held in flops and reads the queue's head and tail. In the second it
-reads the link and operation RAMs at the head, and in the third it writes the
-new head and offers the descriptor. A queue can be picked again in the cycle
-its new head is written, so each queue gives one descriptor every two cycles
-and the dispatcher as a whole one per cycle. The heads are kept in two copies
-with a live-value flag per queue, one written by pops and one by releases into
-an empty queue, and the tails in two copies, one read by releases and one by
-picks. Reads of a word written in the same cycle are forwarded.
+A pop passes through five stages, and every RAM in them takes its address,
+write data and enables from flops and has its read data registered before
+any logic uses it.
 
-Each schedule has a stack of handed-back receives, linked through a hand-back
-link RAM of its own, and the dispatcher serves that stack before the
-schedule's RECV queue. A hand-back is pushed in the cycle after it arrives,
-whatever else happens, so the dispatcher takes one hand-back every cycle and
-its hand-back port needs no ready and no buffer. Several hand-backs of one
-schedule go out again in the reverse order of their arrival.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - P0
+     - Choose the queue from flags held in flops (non-empty, pop in flight,
+       aborting, under the limit, room in the output buffer).
+   * - P1
+     - Read the head and tail of the queue from flops, decide whether the
+       head is also the tail, and load the address flops of the link and
+       operation RAMs.
+   * - P2
+     - Read the link RAM and the operation RAM at the head.
+   * - P3
+     - Register both read words.
+   * - P4
+     - Write the new head, or mark the queue empty, and push the descriptor
+       into the output buffer of its class.
+
+The heads and tails of the 320 queues (64 schedules, 5 kinds) sit in flops,
+so a pick reads them without a RAM cycle. The new head of a queue is known
+only in P4, so a queue is not picked again until its pop has passed P3. A
+pick in the cycle of that pop's P4 reads the head in the cycle after it is
+written. Each queue therefore gives one descriptor every 4 cycles, and the
+dispatcher as a whole one per cycle over different queues.
+
+Releases take four stages of their own: R1 reads the kind of the vertex
+from the kind RAM, R2 registers it, R3 appends the vertex to its queue, and
+R4 writes the link from the old tail. The kind RAM is kept in two copies,
+because the loader writes each copy in turn and a release reads the copy
+that is free. A queue is empty after a pop only if the popped head is
+still its tail when the head is written in P4. An append in R3 that finds
+the popped head as its tail links behind a vertex whose link the pop has
+already read, so the pop takes the appended vertex as its next head. Every
+stage from P1 to P4 compares its head with the tail that R3 appends behind,
+which covers an append in any cycle of the pop.
+
+Each schedule has a stack of handed-back receives, and the dispatcher
+serves that stack before the schedule's RECV queue. A hand-back is pushed
+in the cycle after it arrives, whatever else happens, so the dispatcher
+takes one hand-back every cycle and its hand-back port needs no ready and
+no buffer. The top two entries of each stack sit in flops and the rest in a
+hand-back link RAM. A pop takes the top at once and reads the entry below
+the new top from the RAM, which arrives in P4. A push in the meantime puts
+the old top in the second place itself, and the read is then ignored. A
+pick from a stack waits in the cycle after a hand-back arrives, so that the
+read of the pick and the write of the hand-back never meet on the RAM's
+single port. Several hand-backs of one schedule go out again in the
+reverse order of their arrival.
+
+Aborts
+~~~~~~
+
+The dispatcher registers ``abt_aborting`` once and uses that copy for
+every decision. While a schedule's copy is set, its queues and stacks are
+emptied in every cycle, releases and hand-backs of it are dropped, and it
+is never picked. A pop that was picked before the abort is dropped in P4,
+where the flag is checked again before hand-out.
+
+Each schedule has a 4-bit run number that advances when its copy of the
+flag rises. A release or hand-back is tagged with the run number of the
+cycle in which it arrives on its port, and the tag travels with the entry
+through the queue, the link RAM and the pop pipeline. An entry whose tag
+no longer matches is stale. A stale release is dropped in R3 and never
+joins a queue, because a vertex can be linked only once at a time. A stale
+pop is dropped in P4 and leaves the queue alone, because the queue was
+emptied by the abort and may already hold work of the next run.
+
+``dsp_busy`` of a schedule is registered once, so it lags the dispatcher's
+state by exactly one cycle. It is set from the cycle in which a release or
+a hand-back of the schedule is on its port, while any of its queues or
+stacks holds an entry, while a pick of it is in P1 to P4, and while a
+descriptor of it waits in an output buffer. It therefore covers work from
+the pick on, without a gap between the stages.
+
+The abort unit must keep a schedule aborting until every unit's ``busy``
+bit for it has been low for a settle time. For the dispatcher that time
+must cover its registered copy of ``abt_aborting`` and the one-cycle lag
+of ``dsp_busy``, two cycles in all, so that no descriptor of the schedule
+is still on its way to an output buffer when the error completion is
+posted.
 
 Rendezvous
 ----------
@@ -681,7 +752,7 @@ RAMs
 
 Every RAM sits behind ``mdo_ram_sp``, which has one port, a registered read of
 one cycle and whole-word writes, because the ASAP7 macros are single-port
-without a write mask. The dispatcher's head, tail and ready link tables and
+without a write mask. The dispatcher's ready link table and
 the mover's result FIFO sit behind ``mdo_ram_1r1w``, which has one read and
 one write port and maps to the platform's register files. A read of the word written in the same cycle
 returns an undefined value, and the simulation model returns X for it. A table that needs a read and a write in one cycle is
@@ -755,7 +826,7 @@ width, where every macro is charged 1,000 um2 on top of its own area for its
 halo and pin access. Deep RAMs are split by the upper address bits, and the
 row of the last read selects the read data, so the views rely on a macro
 holding its read data until its next read. The table lists every RAM
-instance of the engine, 125 in all, which map to 681 macros.
+instance of the engine, 121 in all, which map to 669 macros.
 
 .. list-table::
    :header-rows: 1
@@ -828,19 +899,9 @@ instance of the engine, 125 in all, which map to 681 macros.
      - 1 ``fakeram7_2048x39``
    * - ``u_dispatch.u_back_link``
      - 1
-     - 17,408 x 16
+     - 17,408 x 20
      - 1RW
      - 9 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_head_a``
-     - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
-   * - ``u_dispatch.u_head_b``
-     - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
    * - ``u_dispatch.u_kind_a``
      - 1
      - 17,408 x 3
@@ -853,7 +914,7 @@ instance of the engine, 125 in all, which map to 681 macros.
      - 9 ``fakeram7_2048x39``
    * - ``u_dispatch.u_link``
      - 1
-     - 17,408 x 15
+     - 17,408 x 19
      - 1R1W
      - 136 ``fakeregfile_128x64``
    * - ``u_dispatch.u_op_ram``
@@ -861,16 +922,6 @@ instance of the engine, 125 in all, which map to 681 macros.
      - 17,408 x 245
      - 1RW
      - 68 ``fakeram7_256x256``
-   * - ``u_dispatch.u_tail_append``
-     - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
-   * - ``u_dispatch.u_tail_pick``
-     - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
    * - ``u_matcher.u_bins.g_cell[*].u_way``
      - 8
      - 1,024 x 79

@@ -7,7 +7,8 @@ it and worked only from the requirements and the plan. Each finding below is
 a concrete case that broke the plan, with its severity, the fix that the
 design now carries and the test or run that covers it. Rows DR-01 to DR-17
 come from the first review and rows R2-01 to R2-06 from a second review of
-the fixed plan. A covering test marked planned is not written yet. Test files
+the fixed plan, and rows starting with T from the review of the timing
+changes. A covering test marked planned is not written yet. Test files
 are under ``dv/tests`` and run with ``make test``. The protocol model runs
 with ``make model``.
 
@@ -301,3 +302,21 @@ with ``make model``.
      - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
        never complete hold the 192 bulk tags, and credits clamped to
        the pools.
+   * - T-02
+     - With the operation RAM's address and read data registered, the next
+       head of a queue is known only some cycles after its pick. A second
+       pick of the same queue in the next cycle dispatches the same vertex
+       twice, and an append behind the vertex being popped is lost.
+     - High
+     - No queue is picked again until its pop has passed P3, and its new
+       head is written in P4 before the next pick reads it. The queue is
+       empty only if the popped head is still its tail at the head write.
+       An append in R3 behind a head whose pop is in P1 to P4 is forwarded
+       to that pop as its next head. Each queue gives one pop every 4
+       cycles and the dispatcher one per cycle over different queues.
+     - ``dv/tests/unit/dispatch``: ``append_while_popped`` (releases with
+       gaps of 0 to 6 cycles into one queue while it is popped, both
+       forwarding paths reached), ``pops_across_queues_every_cycle``
+       (0.999 picks per cycle over 32 queues), ``single_queue_pop_rate``
+       (0.250 pops per cycle from one queue), and the assertion
+       ``a_once_per_run`` in ``dv/sva/dispatch_checker.sv`` in every test.
