@@ -621,7 +621,6 @@ module mdo_dispatch (
   wire [MDO_SCHED_W-1:0] sel_sched = wrr_cand[sel_kind];
   wire [QUEUE_W-1:0] sel_queue = {sel_kind, sel_sched};
   wire sel_back = (sel_kind == KIND_RECV) & back_top_valid[sel_sched];
-  wire sel_transfer = commit & (sel_kind != KIND_NOP);
 
   // advance the weighted round-robin of the granted kind
   always @(posedge clk or negedge rst_n) begin
@@ -1028,12 +1027,15 @@ module mdo_dispatch (
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_count
       reg [COUNT_W-1:0] transfer_count_q;
       reg [HELD_W-1:0] held_count_q;
-      reg under_limit;
+      reg room_one_q;
+      reg room_two_q;
       reg [2:0] held_dec;
       integer kk;
 
+      // Count a pick in P1, off the pick's own path. A pick now must then
+      // also leave room for the one in P1, which the count does not hold yet.
       // A dropped pick gives back the place it took under the limit.
-      wire count_inc = sel_transfer & (sel_sched == gs[MDO_SCHED_W-1:0]);
+      wire count_inc = p1_valid_q & (p1_kind_q != KIND_NOP) & (p1_sched_q == gs[MDO_SCHED_W-1:0]);
       wire cpl_dec = rsv_cpl_taken_valid & (rsv_cpl_taken_sched == gs[MDO_SCHED_W-1:0]);
       wire back_dec = b1_valid_q & (b1_sched_q == gs[MDO_SCHED_W-1:0]);
       wire drop_dec = p4_drop_transfer & (p4_sched_q == gs[MDO_SCHED_W-1:0]);
@@ -1063,21 +1065,24 @@ module mdo_dispatch (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           transfer_count_q <= {COUNT_W{1'b0}};
-          under_limit <= 1'b1;
+          room_one_q <= 1'b1;
+          room_two_q <= 1'b1;
           held_count_q <= {HELD_W{1'b0}};
         end else begin
           if (abort_end) begin
             transfer_count_q <= {COUNT_W{1'b0}};
-            under_limit <= 1'b1;
+            room_one_q <= 1'b1;
+            room_two_q <= count_limit > {{COUNT_W{1'b0}}, 1'b1};
           end else begin
             transfer_count_q <= count_next[COUNT_W-1:0];
-            under_limit <= count_next < count_limit;
+            room_one_q <= count_next < count_limit;
+            room_two_q <= (count_next + {{COUNT_W{1'b0}}, 1'b1}) < count_limit;
           end
           held_count_q <= held_count_q + {{(HELD_W - 1) {1'b0}}, held_inc} - {{(HELD_W - 3) {1'b0}}, held_dec};
         end
       end
 
-      assign under_limit_q[gs] = under_limit;
+      assign under_limit_q[gs] = count_inc ? room_two_q : room_one_q;
       assign held_any[gs] = (held_count_q != {HELD_W{1'b0}});
     end
   endgenerate
