@@ -203,7 +203,7 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | `.ci/run` on 8 cores, one run | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
-| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, on the tree before the transfer count moved to P1 | at least 0 | -716.7 ps from the pick through the transfer count to `under_limit`; -481.8 ps from `op_we_q` to the write enables of the 68 operation-RAM macros; -331.2 ps from the pick to `p1_back_q`; in2reg -53.9 ps from `rsv_cpl_taken_sched` through the count; reg2out +705.8 ps; 238,467 cells, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 36 minutes, 900 MB (missed, see Known issues) | `make synth BLOCK=mdo_dispatch VARIANT=0` |
+| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | -481.8 ps from `op_we_q` to the write enables of the 68 operation-RAM macros; -291.3 ps from `p1_valid_q` through the pick to `in_flight_q`; in2reg -176.4 ps from `rsv_cpl_taken_sched` to the transfer count's `room_two_q`; reg2out +688.4 ps; 248,430 cells, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 26 minutes, 952 MB. Before the count moved to P1: -716.7 ps through the count (missed, see Known issues) | `make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -229,7 +229,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
-| Timing | `mdo_dispatch` misses 533 MHz before placement (-716.7 ps). The RAM paths of the whole-engine run are gone, but the pick (weighted round-robin over 64 schedules, then the kind) fills the cycle and fails by -331.2 ps into the P1 registers and -266.5 ps into `in_flight_q`, each operation-RAM enable flop drives all 68 macros unbuffered (-481.8 ps), and the port decrements of the transfer count fail by -53.9 ps. The count was then moved off the pick path into P1, which the unit bench passes, but that tree is not synthesized yet | The pick needs a stage of its own or a candidate per kind computed a cycle ahead, and the RAM enables need a flop per group of macros |
+| Timing | `mdo_dispatch` misses 533 MHz before placement (-481.8 ps). The RAM paths of the whole-engine run are gone, but each operation-RAM enable flop drives all 68 macros unbuffered (-481.8 ps), the pick (weighted round-robin over 64 schedules, then the kind) still fills the cycle into `in_flight_q` (-291.3 ps), and the port decrements of the transfer count reach its room flags late (in2reg -176.4 ps) | The pick needs a stage of its own or a candidate per kind computed a cycle ahead, the RAM enables need a flop per group of macros, and the port decrements need a register |
 | Timing | The matcher's bin RAMs (`u_bins`, three macros each) and the send engine's descriptor RAM (`u_descriptor`) still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro | Not reworked yet; the dispatcher was done first |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
