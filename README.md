@@ -276,6 +276,8 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Matcher header-to-decision latency, the same condition | at most 24 cycles | 5 to 8 cycles; at most 16 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
 | Ordered store high-water mark under that churn | at most 512 | 406 | `make test`, `dv/tests/unit/matcher` (`churn_with_wildcards`) |
 | Send engine intake: posts, RCV_RDY and FIN, on 8 peers and on one peer | one every 4 cycles | one every 4.00 cycles in each stream | `make test`, `dv/tests/unit/send` (`sustained_rate_many_peers`, `sustained_rate_one_peer`) |
+| Dispatcher picks over 32 queues (8 schedules, 4 kinds), engines always ready | one per cycle | 0.999 per cycle | `make test`, `dv/tests/unit/dispatch` (`pops_across_queues_every_cycle`) |
+| Dispatcher pops from one queue alone, SEND, RECV and NOP | at least one per 4 cycles | 0.250 per cycle in each | `make test`, `dv/tests/unit/dispatch` (`single_queue_pop_rate`) |
 | Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
 | Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.383 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
@@ -301,6 +303,7 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
+| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | -481.8 ps from `op_we_q` to the write enables of the 68 operation-RAM macros; -291.3 ps from `p1_valid_q` through the pick to `in_flight_q`; in2reg -176.4 ps from `rsv_cpl_taken_sched` to the transfer count's `room_two_q`; reg2out +688.4 ps; 248,430 cells, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 26 minutes, 952 MB. Before the count moved to P1: -716.7 ps through the count (missed, see Known issues) | `make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -332,7 +335,10 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
-| RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 681 | It needs one read and one write per cycle; banking over single-port macros is later work |
+| Timing | `mdo_dispatch` misses 533 MHz before placement (-481.8 ps). The RAM paths of the whole-engine run are gone, but each operation-RAM enable flop drives all 68 macros unbuffered (-481.8 ps), the pick (weighted round-robin over 64 schedules, then the kind) still fills the cycle into `in_flight_q` (-291.3 ps), and the port decrements of the transfer count reach its room flags late (in2reg -176.4 ps) | The pick needs a stage of its own or a candidate per kind computed a cycle ahead, the RAM enables need a flop per group of macros, and the port decrements need a register |
+| Timing | The matcher's bin RAMs (`u_bins`, three macros each) and the send engine's descriptor RAM (`u_descriptor`) still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro | Not reworked yet; the dispatcher was done first |
+| Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
+| RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | CI | `.ci/run` took 40 minutes on 8 cores against 30, and 219 processor-minutes against the aim of about 120, before ccache, coverage, the shared resolver build and the lint and elaboration changes. It has not been run since, on 8 cores or on 2. The builds of the two top levels are the largest items: 1,073 processor-seconds for the four-rank top of COE-A, 673 s of it in one single-threaded verilation that is the long pole of `make test`, and 610 s for the single-engine top. The cost of coverage was measured on the resolver bench only, not on the top levels | The four-rank top is verilated as one design. Building the engine once as a Verilator library for the four ranks (`--lib-create`) is not done yet. Without the DFG peephole pass the verilation takes 97 s instead of 144 s for the single-engine top and 509 s instead of 673 s for the four-rank top, and most of what remains of the latter goes to Verilator's life, expand and function-optimization passes. Its effect on the simulation speed of the top levels is not measured, so the simulation models keep the pass |
 | Coverage | The coverage of each variant over the whole suite is not measured: `make coverage` has been run only on the data of the `mdo_csr` and resolver unit benches. A figure below 90% is printed and does not fail CI | The full suite was not run on this branch. Failing CI on a figure below the target is still to be decided |
