@@ -335,6 +335,24 @@ with ``make model``.
        passes 4,096 entries (``a_free_count``, ``a_owe_count``,
        ``a_issue_count``), and no slot is free twice (``a_free_once``,
        ``a_post_from_free``).
+   * - T-02
+     - With the operation RAM's address and read data registered, the next
+       head of a queue is known only some cycles after its pick. A second
+       pick of the same queue in the next cycle dispatches the same vertex
+       twice, and an append behind the vertex being popped is lost.
+     - High
+     - No queue is picked again until its pop has passed P3, and its new
+       head is written in P4 before the next pick reads it. The queue is
+       empty only if the popped head is still its tail at the head write.
+       An append in R3 behind a head whose pop is in P1 to P4 is forwarded
+       to that pop as its next head. Each queue gives one pop every 4
+       cycles and the dispatcher one per cycle over different queues.
+     - ``dv/tests/unit/dispatch``: ``append_while_popped`` (releases with
+       gaps of 0 to 6 cycles into one queue while it is popped, both
+       forwarding paths reached), ``pops_across_queues_every_cycle``
+       (0.999 picks per cycle over 32 queues), ``single_queue_pop_rate``
+       (0.250 pops per cycle from one queue), and the assertion
+       ``a_once_per_run`` in ``dv/sva/dispatch_checker.sv`` in every test.
    * - T-03
      - A gate on the first beat of each response does not keep 0.9 beats
        per cycle when a receive is posted well before its send. Its
@@ -390,21 +408,3 @@ with ``make model``.
        ABORT in every cycle around the picks of a schedule's last ready
        vertex with a RUN behind it, checking that nothing of the aborted
        run is posted after its ABORTED completion.
-   * - T-02
-     - With the operation RAM's address and read data registered, the next
-       head of a queue is known only some cycles after its pick. A second
-       pick of the same queue in the next cycle dispatches the same vertex
-       twice, and an append behind the vertex being popped is lost.
-     - High
-     - No queue is picked again until its pop has passed P3, and its new
-       head is written in P4 before the next pick reads it. The queue is
-       empty only if the popped head is still its tail at the head write.
-       An append in R3 behind a head whose pop is in P1 to P4 is forwarded
-       to that pop as its next head. Each queue gives one pop every 4
-       cycles and the dispatcher one per cycle over different queues.
-     - ``dv/tests/unit/dispatch``: ``append_while_popped`` (releases with
-       gaps of 0 to 6 cycles into one queue while it is popped, both
-       forwarding paths reached), ``pops_across_queues_every_cycle``
-       (0.999 picks per cycle over 32 queues), ``single_queue_pop_rate``
-       (0.250 pops per cycle from one queue), and the assertion
-       ``a_once_per_run`` in ``dv/sva/dispatch_checker.sv`` in every test.
