@@ -353,6 +353,10 @@ with ``make model``.
        (0.999 picks per cycle over 32 queues), ``single_queue_pop_rate``
        (0.250 pops per cycle from one queue), and the assertion
        ``a_once_per_run`` in ``dv/sva/dispatch_checker.sv`` in every test.
+       ``dv/tests/top/test_top_closure.py``
+       (``ready_queue_append_while_popped``): releases of NOPs and copies
+       appending into the LOCAL queue while it is popped, alone and beside
+       a second schedule, at the top level.
    * - T-03
      - A gate on the first beat of each response does not keep 0.9 beats
        per cycle when a receive is posted well before its send. Its
