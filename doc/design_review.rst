@@ -307,6 +307,56 @@ with ``make model``.
      - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
        never complete hold the 192 bulk tags, and credits clamped to
        the pools.
+   * - T-01
+     - A slot's owed work moves into RAM, with a queued mark and queues
+       whose stale entries are skipped at the head. A FIN that becomes owed
+       while the head check reads the same slot sees the mark set and
+       queues nothing, and the head check's write then clears the mark or
+       the owed FIN, so FIN never leaves and both runs time out. A slot
+       freed and reused while its stale entry is queued is queued twice or
+       skipped. A free list hands a slot freed twice to two owners.
+     - High
+     - Every setter of owed work and the head check are operations of one
+       read-modify-write pipeline of the slot word, with the three writes
+       that a read cannot see forwarded into its update stage. The queued
+       mark survives a free and a reuse, an entry serves whoever holds the
+       slot when it reaches the head, and a head check requeues its slot
+       while the slot still owes. A slot returns to the free stack only
+       from the write that frees it.
+     - ``dv/tests/unit/recv``: ``test_fin_owed_around_head_check`` (the
+       last write response, which makes FIN owed, at offsets of -12 to
+       +12 cycles from the return of control credit that lets the head
+       check run), ``test_abort_and_reuse_with_queued_entry`` (three aborts
+       and reuses of a slot whose entry waits with no control credit, then
+       one RCV_RDY for its last owner). Assertions in
+       ``dv/sva/recv_checker.sv``: an owing slot is queued
+       (``a_owing_queued``), a slot is queued at most once
+       (``a_owe_once``, ``a_drain_queued``, ``a_issue_once``), no queue
+       passes 4,096 entries (``a_free_count``, ``a_owe_count``,
+       ``a_issue_count``), and no slot is free twice (``a_free_once``,
+       ``a_post_from_free``).
+   * - T-02
+     - With the operation RAM's address and read data registered, the next
+       head of a queue is known only some cycles after its pick. A second
+       pick of the same queue in the next cycle dispatches the same vertex
+       twice, and an append behind the vertex being popped is lost.
+     - High
+     - No queue is picked again until its pop has passed P3, and its new
+       head is written in P4 before the next pick reads it. The queue is
+       empty only if the popped head is still its tail at the head write.
+       An append in R3 behind a head whose pop is in P1 to P4 is forwarded
+       to that pop as its next head. Each queue gives one pop every 4
+       cycles and the dispatcher one per cycle over different queues.
+     - ``dv/tests/unit/dispatch``: ``append_while_popped`` (releases with
+       gaps of 0 to 6 cycles into one queue while it is popped, both
+       forwarding paths reached), ``pops_across_queues_every_cycle``
+       (0.999 picks per cycle over 32 queues), ``single_queue_pop_rate``
+       (0.250 pops per cycle from one queue), and the assertion
+       ``a_once_per_run`` in ``dv/sva/dispatch_checker.sv`` in every test.
+       ``dv/tests/top/test_top_closure.py``
+       (``ready_queue_append_while_popped``): releases of NOPs and copies
+       appending into the LOCAL queue while it is popped, alone and beside
+       a second schedule, at the top level.
    * - T-03
      - A gate on the first beat of each response does not keep 0.9 beats
        per cycle when a receive is posted well before its send. Its
