@@ -73,11 +73,19 @@ design, variant and option set, keyed by a hash of its sources, and lets
 benches that run at once share it. All single-engine top-level benches of a
 variant run on one build of `mdo_coe_top`, and the collectives on one build of
 the four-rank top. The code that a model runs every cycle is compiled at
-`-O1` and the code that runs once at `-O0`; the four-rank top is compiled at
-`-O0` throughout, because at `-O1` its build takes longer than its collectives
-then save. The long benches run one pytest item per cocotb case, so that
+`-O1` and the code that runs once at `-O0`. A build compiles with `JOBS`
+parallel jobs. The long benches run one pytest item per cocotb case, so that
 `make test` spreads their cases over its workers and a mutant run stops at the
 first failing case.
+
+The four-rank top is built in two steps (`dv/tests/quad/quad_build.py`).
+The engine, with its port checker bound, is verilated once per variant as a
+Verilator library (`--lib-create mdo_quad_engine`), and `dv/tb/mdo_quad_top.v`
+instantiates the library's wrapper module for each of the four ranks. The
+engine library is compiled at `-O0` throughout, because at `-O1` its build
+takes longer than the collectives then save. Through VPI you can see only the
+ports of the four ranks, never a signal inside an engine. The checker's
+assertions still stop the simulation from inside any rank.
 
 The C++ compiler runs through ccache, which `.ci/run` installs from Debian.
 The cache is kept in `build/ccache`, so a fresh clone starts with an empty
@@ -93,9 +101,10 @@ OpenROAD flow scripts) come from the machine image.
 
 ### Coverage
 
-`make test` builds every model with `--coverage-line` and `--coverage-user`,
-and every simulation writes its own data file to `build/coverage/a`,
-`build/coverage/h` or `build/coverage/common`. A unit whose top module has no
+`make test` builds every model except the four-rank top with
+`--coverage-line` and `--coverage-user`, and every simulation writes its own
+data file to `build/coverage/a`, `build/coverage/h` or `build/coverage/common`.
+A unit whose top module has no
 `VARIANT` parameter is the same RTL in both variants, so its data counts for
 both. Benches that build a unit with other parameter values than the engine
 uses (the matcher with `SEQ_W=8`, the hashed index at its bench widths) count
@@ -114,6 +123,8 @@ Measured results). `make test COVERAGE=0` builds and runs without them, and
 `make coverage` then fails for want of data.
 
 Only the files of `rtl/coe_a.f` and `rtl/coe_h.f` are counted, never `dv/`.
+The four-rank benches run the same engine RTL as the single-engine benches
+and count nothing, so the figures of `make coverage` exclude them.
 The target is 90% of lines and 90% of branches per variant. A figure below
 the target is printed and does not fail the target yet. `make coverage` fails
 when a variant has no data, when `verilator_coverage` fails, when a line of
