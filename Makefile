@@ -100,6 +100,13 @@ synth:
 	  bash syn/run.sh $(TOP) $(VARIANT_a) && bash syn/run.sh $(TOP) $(VARIANT_h); \
 	fi
 
+# SymbiYosys proofs at reduced sizes, dv/formal/*.sby
+.PHONY: formal
+formal:
+	$(START)
+	$(PYTHON) dv/formal/run.py
+	$(ELAPSED)
+
 model:
 	bash dv/protocol/run.sh $(BUILD)/protocol
 
