@@ -89,7 +89,7 @@ module mdo_matcher_store_formal #(
   end
 
   // Two watched slots, any values
-  (* anyconst *) logic [MDO_SLOT_W-1:0] watch_slot[WATCHED];
+  logic [MDO_SLOT_W-1:0] watch_slot[WATCHED];
   logic watch_present[WATCHED];
   logic [MDO_COMM_W-1:0] watch_comm[WATCHED];
   logic [MDO_RANK_W-1:0] watch_rank[WATCHED];
@@ -104,6 +104,10 @@ module mdo_matcher_store_formal #(
 
   // A slot is posted again only after it has left the store.
   for (genvar w = 0; w < WATCHED; w++) begin : g_watch
+    logic [31:0] free_slot;
+    mdo_formal_const u_slot (.value(free_slot));
+    assign watch_slot[w] = free_slot[MDO_SLOT_W-1:0];
+
     wire appended = append_s4 && append_slot_s4 == watch_slot[w];
     wire removed = remove_s4 && found_slot_s4 == watch_slot[w];
 

@@ -31,7 +31,7 @@ def read_settings(sby_text):
 def stage_sources(work, sizes):
     """Copy the RTL and harnesses and set the reduced sizes in the copy."""
     shutil.copytree(ROOT / "rtl", work / "rtl")
-    for harness in HERE.glob("*.sv"):
+    for harness in list(HERE.glob("*.sv")) + list(HERE.glob("*.v")):
         shutil.copy(harness, work / harness.name)
     for rel_path, name, value in sizes:
         path = work / rel_path

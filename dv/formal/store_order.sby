@@ -12,6 +12,7 @@ depth 8
 smtbmc yices
 
 [script]
+read_verilog -formal mdo_formal_const.v
 read_slang -I . mdo_matcher_store.v mdo_matcher_store_formal.sv
 prep -top mdo_matcher_store_formal
 
@@ -19,3 +20,4 @@ prep -top mdo_matcher_store_formal
 rtl/mdo_matcher_store.v
 rtl/include/mdo_limits.vh
 mdo_matcher_store_formal.sv
+mdo_formal_const.v
