@@ -81,7 +81,8 @@ module mdo_mover_rob_formal (
   wire beat = r_valid && r_id == chunk;
 
   // The mover allocates only while a chunk is free, reads at most one
-  // burst of up to 16 beats into the chunk it owns and releases it once.
+  // burst of up to 16 beats into the chunk it owns and releases only a
+  // chunk that it holds.
   always_comb begin
     assume (rst_n || !(alloc_valid || r_valid || |release_chunk));
     assume (!alloc_valid || free_any);
@@ -89,7 +90,7 @@ module mdo_mover_rob_formal (
       assume (owned && !read_done);
       assume (r_last || beats != MDO_CHUNK_BEATS - 1);
     end
-    if (release_chunk[chunk]) assume (owned && !released);
+    if (release_chunk[chunk]) assume (owned && chunk_busy[chunk]);
   end
 
   always_ff @(posedge clk) begin
