@@ -1,7 +1,7 @@
-# size rtl/include/mdo_limits.vh MDO_VERTEX_PHYS 8
-# size rtl/include/mdo_limits.vh MDO_VERTEX_W 3
-# size rtl/include/mdo_limits.vh MDO_COUNTER_BANKS 2
-# size rtl/include/mdo_limits.vh MDO_COUNTER_BANK_W 1
+# size rtl/include/mdo_limits.vh MDO_VERTEX_PHYS 16
+# size rtl/include/mdo_limits.vh MDO_VERTEX_W 4
+# size rtl/include/mdo_limits.vh MDO_COUNTER_BANKS 4
+# size rtl/include/mdo_limits.vh MDO_COUNTER_BANK_W 2
 # size rtl/include/mdo_limits.vh MDO_INDEG_W 3
 # size rtl/include/mdo_limits.vh MDO_EPOCH_W 2
 # size rtl/include/mdo_limits.vh MDO_SCHED_COUNT 2

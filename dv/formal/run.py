@@ -36,7 +36,7 @@ def stage_sources(work, sizes):
     for rel_path, name, value in sizes:
         path = work / rel_path
         text = path.read_text()
-        pattern = re.compile(r"^(\s*(?:localparam|parameter)\s+(?:\[[^\]]*\]\s*)?%s\s*=\s*)[^;,]+" % name, re.M)
+        pattern = re.compile(r"^(\s*(?:localparam|parameter)\s+(?:\[[^\]]*\]\s*)?%s\s*=\s*)[^;,)\n]+" % name, re.M)
         text, count = pattern.subn(lambda match: match.group(1) + value, text)
         if count != 1:
             raise RuntimeError("%s: %d definitions of %s" % (rel_path, count, name))
@@ -47,7 +47,11 @@ def run_proof(sby_path, out_dir, limit):
     name = sby_path.stem
     sby_text = sby_path.read_text()
     mode, depth, sizes = read_settings(sby_text)
-    kind = "unbounded, k-induction or PDR" if mode == "prove" else "bounded"
+    engine = re.search(r"^\[engines\]\s*\n(.+)$", sby_text, re.M).group(1).strip()
+    if mode == "prove":
+        kind = "unbounded, %s" % ("PDR" if "pdr" in engine else "k-induction with " + engine.split()[-1])
+    else:
+        kind = "bounded"
     sizes_text = ", ".join("%s=%s" % (key, value) for _, key, value in sizes) or "full size"
     print("formal %s: mode %s (%s), depth %d, %s" % (name, mode, kind, depth, sizes_text), flush=True)
 

@@ -1,4 +1,5 @@
-# size rtl/mdo_matcher_store.v ENTRY_COUNT 4
+# size rtl/mdo_matcher_store.v ENTRY_COUNT 8
+# size mdo_matcher_store_formal.sv ENTRY_COUNT 8
 # size rtl/include/mdo_limits.vh MDO_SLOT_W 3
 # size rtl/include/mdo_limits.vh MDO_COMM_W 1
 # size rtl/include/mdo_limits.vh MDO_RANK_W 2

@@ -1,6 +1,8 @@
 # size rtl/mdo_xport_issue.v CTL_POOL 4
 # size rtl/mdo_xport_issue.v BULK_POOL 4
 # size rtl/mdo_xport_issue.v CTL_TAG_W 2
+# size mdo_xport_issue_formal.sv CTL_POOL 4
+# size mdo_xport_issue_formal.sv BULK_POOL 4
 
 [options]
 mode prove

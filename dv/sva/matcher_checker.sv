@@ -253,7 +253,18 @@ module matcher_store_checker (
     input logic sto_full_s4,
     input logic [512:0] sto_valid,
     input logic [511:0] sto_hit_s2,
-    input logic [511:0] sto_mask_q
+    input logic [511:0] sto_mask_q,
+    input logic [11:0] sto_find_slot_s1,
+    input logic [5:0] sto_find_comm_s1,
+    input logic [15:0] sto_find_rank_s1,
+    input logic [31:0] sto_find_tag_s1,
+    input logic [11:0] sto_found_slot_s4,
+    input logic [11:0] sto_append_slot_s4,
+    input logic [5:0] sto_append_comm_s4,
+    input logic [15:0] sto_append_rank_s4,
+    input logic [31:0] sto_append_tag_s4,
+    input logic sto_append_any_source_s4,
+    input logic sto_append_any_tag_s4
 );
 
   logic by_slot_s2;
@@ -287,6 +298,70 @@ module matcher_store_checker (
   // a slot sits in the store at most once
   a_slot_once :
   assert property (@(posedge clk) disable iff (!rst_n) by_slot_s2 |-> $onehot0(sto_hit_s2));
+
+  // Reference list of the stored receives in posting order, searched from
+  // the oldest when a lookup enters stage 1
+  typedef struct packed {
+    logic [11:0] slot;
+    logic [5:0] comm;
+    logic [15:0] rank;
+    logic [31:0] tag;
+    logic any_source;
+    logic any_tag;
+  } entry_t;
+
+  entry_t ref_list[$];
+  logic [2:0] find_s;
+  logic [2:0] expect_found_s;
+  logic [11:0] expect_slot_s[3];
+  logic expect_found_s1;
+  logic [11:0] expect_slot_s1;
+
+  always_comb begin
+    expect_found_s1 = 1'b0;
+    expect_slot_s1 = '0;
+    foreach (ref_list[index]) begin
+      if (!expect_found_s1 && (sto_find_by_slot_s1 ? ref_list[index].slot == sto_find_slot_s1 :
+          ref_list[index].comm == sto_find_comm_s1
+          && (ref_list[index].any_source || ref_list[index].rank == sto_find_rank_s1)
+          && (ref_list[index].any_tag || ref_list[index].tag == sto_find_tag_s1))) begin
+        expect_found_s1 = 1'b1;
+        expect_slot_s1 = ref_list[index].slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_list.delete();
+      find_s <= '0;
+      expect_found_s <= '0;
+    end else begin
+      find_s <= {find_s[1:0], sto_find_valid_s1};
+      expect_found_s <= {expect_found_s[1:0], expect_found_s1};
+      expect_slot_s[0] <= expect_slot_s1;
+      expect_slot_s[1] <= expect_slot_s[0];
+      expect_slot_s[2] <= expect_slot_s[1];
+      if (sto_append_s4) begin
+        ref_list.push_back('{sto_append_slot_s4, sto_append_comm_s4, sto_append_rank_s4, sto_append_tag_s4,
+                             sto_append_any_source_s4, sto_append_any_tag_s4});
+      end
+      if (sto_remove_s4) begin
+        automatic int found_at = -1;
+        foreach (ref_list[index]) begin
+          if (found_at < 0 && ref_list[index].slot == sto_found_slot_s4) found_at = index;
+        end
+        if (found_at >= 0) ref_list.delete(found_at);
+      end
+    end
+  end
+
+  // the lookup finds the oldest eligible receive
+  a_earliest_found :
+  assert property (@(posedge clk) disable iff (!rst_n) find_s[2] |-> sto_found_s4 == expect_found_s[2]);
+  a_earliest_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      find_s[2] && sto_found_s4 |-> sto_found_slot_s4 == expect_slot_s[2]);
 
 endmodule
 

@@ -334,7 +334,11 @@ module mover_rob_checker (
     input wire rd_any,
     input wire [3:0] rd_bank,
     input wire r1_valid_q,
-    input wire r1_direct
+    input wire r1_direct,
+    input wire [63:0] busy_q,
+    input wire [63:0] release_q,
+    input wire [63:0] done_q,
+    input wire [63:0] rob_release
 );
 
   // The staged beat always drains, and the reader never takes its bank.
@@ -344,6 +348,20 @@ module mover_rob_checker (
   a_stage_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid_q && !(r1_valid_q && !r1_direct) |=> !stage_valid_q);
+
+  // only a held chunk is released
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (rob_release & ~busy_q) == '0);
+
+  // A chunk returns to the pool once released and read, and at once.
+  for (genvar chunk = 0; chunk < 64; chunk++) begin : g_chunk
+    a_return_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q[chunk] ##1 !busy_q[chunk] |-> $past(release_q[chunk] && done_q[chunk]));
+    a_return_prompt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q[chunk] && release_q[chunk] && done_q[chunk] |=> !busy_q[chunk]);
+  end
 
 endmodule
 

@@ -244,7 +244,8 @@ module resolver_count_checker (
     input logic [16:0] cnt_count_c,
     input logic [16:0] cnt_indeg_c,
     input logic cnt_zero_next_c,
-    input logic cnt_release_valid
+    input logic cnt_release_valid,
+    input logic [14:0] cnt_release_vertex
 );
 
   localparam int VERTEX_PHYS = 17408;
@@ -281,6 +282,40 @@ module resolver_count_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !repeat_c);
   a_release_follows :
   assert property (@(posedge clk) disable iff (!rst_n) release_c |=> cnt_release_valid);
+
+  // In-degree from the loader's increments, and decrements in the run
+  // epoch of each vertex. Epoch 0 is never a run's, so a reload or rewrite
+  // that sets it starts the count again.
+  logic [16:0] indeg_q[VERTEX_PHYS];
+  logic [16:0] dec_count_q[VERTEX_PHYS];
+  logic [7:0] dec_epoch_q[VERTEX_PHYS];
+
+  wire [16:0] dec_count_c = (dec_epoch_q[cnt_vertex_c] == cnt_epoch_c) ? dec_count_q[cnt_vertex_c] + 17'd1 : 17'd1;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && cnt_valid_c) begin
+      case (cnt_type_c)
+        2'd0: begin
+          dec_count_q[cnt_vertex_c] <= dec_count_c;
+          dec_epoch_q[cnt_vertex_c] <= cnt_epoch_c;
+        end
+        2'd1: indeg_q[cnt_vertex_c] <= indeg_q[cnt_vertex_c] + 17'd1;
+        2'd2: begin
+          indeg_q[cnt_vertex_c] <= '0;
+          dec_epoch_q[cnt_vertex_c] <= '0;
+        end
+        default: dec_epoch_q[cnt_vertex_c] <= '0;
+      endcase
+    end
+  end
+
+  // released after its last predecessor, and then at once
+  a_release_after_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_release_valid |-> dec_count_q[cnt_release_vertex] == indeg_q[cnt_release_vertex]);
+  a_release_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_c && dec_count_c == indeg_q[cnt_vertex_c] |-> cnt_zero_next_c);
 
 endmodule
 
@@ -380,5 +415,6 @@ bind mdo_resolver_count resolver_count_checker u_resolver_count_checker (
     .cnt_count_c(cnt_count_c),
     .cnt_indeg_c(cnt_indeg_c),
     .cnt_zero_next_c(cnt_zero_next_c),
-    .cnt_release_valid(cnt_release_valid)
+    .cnt_release_valid(cnt_release_valid),
+    .cnt_release_vertex(cnt_release_vertex)
 );

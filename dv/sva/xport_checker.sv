@@ -229,3 +229,37 @@ bind mdo_xport xport_checker u_xport_checker (
     .beat_push(u_rxd.entry_push),
     .beat_pop(u_rxd.beat_pop)
 );
+
+// Work request tag ownership
+module xport_issue_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc_valid,
+    input logic [7:0] alloc_tag,
+    input logic free_valid,
+    input logic [7:0] free_tag
+);
+
+  logic [255:0] tag_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_out_q <= '0;
+    end else begin
+      if (free_valid) tag_out_q[free_tag] <= 1'b0;
+      if (alloc_valid) tag_out_q[alloc_tag] <= 1'b1;
+    end
+  end
+
+  // a tag goes out only from its pool, and comes back only while out
+  a_alloc_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !tag_out_q[alloc_tag]);
+  a_free_tag_out :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> tag_out_q[free_tag]);
+  a_alloc_free_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && free_valid |-> alloc_tag != free_tag);
+
+endmodule
+
+bind mdo_xport_issue xport_issue_checker u_xport_issue_checker (.*);
