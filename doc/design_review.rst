@@ -202,6 +202,9 @@ with ``make model``.
        ``dv/tests/quad/test_quad_wildcard.py`` (``wildcard_before_specific``):
        on four engines, an ANY_SOURCE receive posted before a specific receive
        with the same tag takes the message that arrives first.
+       ``make formal`` (``store_order``) proves that a store lookup returns
+       the earliest eligible entry, and (``matcher_latency``) that a match
+       request is decided within 24 cycles.
    * - DR-15
      - Two banks of 2,048 sets with 2 ways overflow about 115 exact
        envelopes into the store under churn, so store demand peaks near 600
