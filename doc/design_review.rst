@@ -310,6 +310,34 @@ with ``make model``.
      - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
        never complete hold the 192 bulk tags, and credits clamped to
        the pools.
+   * - T-01
+     - A slot's owed work moves into RAM, with a queued mark and queues
+       whose stale entries are skipped at the head. A FIN that becomes owed
+       while the head check reads the same slot sees the mark set and
+       queues nothing, and the head check's write then clears the mark or
+       the owed FIN, so FIN never leaves and both runs time out. A slot
+       freed and reused while its stale entry is queued is queued twice or
+       skipped. A free list hands a slot freed twice to two owners.
+     - High
+     - Every setter of owed work and the head check are operations of one
+       read-modify-write pipeline of the slot word, with the three writes
+       that a read cannot see forwarded into its update stage. The queued
+       mark survives a free and a reuse, an entry serves whoever holds the
+       slot when it reaches the head, and a head check requeues its slot
+       while the slot still owes. A slot returns to the free stack only
+       from the write that frees it.
+     - ``dv/tests/unit/recv``: ``test_fin_owed_around_head_check`` (the
+       last write response, which makes FIN owed, at offsets of -12 to
+       +12 cycles from the return of control credit that lets the head
+       check run), ``test_abort_and_reuse_with_queued_entry`` (three aborts
+       and reuses of a slot whose entry waits with no control credit, then
+       one RCV_RDY for its last owner). Assertions in
+       ``dv/sva/recv_checker.sv``: an owing slot is queued
+       (``a_owing_queued``), a slot is queued at most once
+       (``a_owe_once``, ``a_drain_queued``, ``a_issue_once``), no queue
+       passes 4,096 entries (``a_free_count``, ``a_owe_count``,
+       ``a_issue_count``), and no slot is free twice (``a_free_once``,
+       ``a_post_from_free``).
    * - T-03
      - A gate on the first beat of each response does not keep 0.9 beats
        per cycle when a receive is posted well before its send. Its
@@ -339,3 +367,29 @@ with ``make model``.
        with another schedule's response queued behind it. The timeout case
        fails (the other schedule times out as well) and is listed as a
        known issue.
+   * - T-05
+     - With registered copies of the aborting flags, a unit picks or
+       releases work of a schedule in the cycle after the abort unit has
+       counted that schedule's work as zero. The error completion is then
+       posted while a vertex still goes on to post or write, and a rerun
+       meets the leftover work.
+     - High
+     - Every unit counts work from its pick or release stage, registers the
+       aborting flags at most once and lets its busy output lag its work by
+       at most one register. The abort unit registers the busy vectors and
+       completes an abort only after three idle samples taken while the
+       schedule is aborting, which covers the longest copy path. The
+       resolver registers its flags and its busy output once.
+     - ``dv/tests/unit/abort`` (``abort_around_last_release``): an abort in
+       each cycle from four before to four after the run done of its
+       schedule, a unit that picks in the first aborting cycle and stays
+       busy for one to three cycles, and a rerun at once. The abort
+       checker's ``a_done_after_settle`` asserts that no completion is
+       posted while a busy bit of its schedule was set in the settle
+       window. ``dv/tests/unit/resolver`` (``abort_and_rerun_beside_wide_walk``)
+       and ``dv/tests/top/test_top_errors.py`` and
+       ``dv/tests/top/test_top_host.py`` (abort and rerun cases), and
+       ``dv/tests/top/test_top_closure.py`` (``abort_sweep_last_pick``): an
+       ABORT in every cycle around the picks of a schedule's last ready
+       vertex with a RUN behind it, checking that nothing of the aborted
+       run is posted after its ABORTED completion.

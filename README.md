@@ -51,15 +51,17 @@ make ci
 ```
 
 It runs `make lint`, `make test` and `make elab` side by side, then
-`make mutants`, whose runner skips the baseline runs of the unit benches that
-`make test` has just passed. `make lint test elab mutants` runs the same
-targets one after another.
+`make coverage`, which only merges the coverage data that the tests have
+written, then `make mutants`, whose runner skips the baseline runs of the unit
+benches that `make test` has just passed. `make lint test elab coverage
+mutants` runs the same targets one after another.
 
 | Target | What it runs |
 | --- | --- |
-| `make ci` | `lint`, `test` and `elab` side by side, then `mutants` without baselines |
+| `make ci` | `lint`, `test` and `elab` side by side, then `coverage`, then `mutants` without baselines |
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on both variants; waivers and their reasons are in `rtl/lint.vlt` and the `Makefile` |
-| `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel (`JOBS`, default all cores) |
+| `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel (`JOBS`, default all cores), with coverage counted unless `COVERAGE=0` |
+| `make coverage` | Verilator line and branch coverage of the shipped RTL, per variant, from the data of the last `make test`, and the hits of the checkers' cover points; fails when a variant has no data or a report cannot be read (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, and setup slack at the slow corner before placement (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block |
@@ -76,11 +78,49 @@ the four-rank top. The code that a model runs every cycle is compiled at
 `-O0` throughout, because at `-O1` its build takes longer than its collectives
 then save. The long benches run one pytest item per cocotb case, so that
 `make test` spreads their cases over its workers and a mutant run stops at the
-first failing case. Each make target prints its wall-clock time, and `.ci/run`
+first failing case.
+
+The C++ compiler runs through ccache, which `.ci/run` installs from Debian.
+The cache is kept in `build/ccache`, so a fresh clone starts with an empty
+cache. Within one run, every build after the first takes the Verilator runtime
+and cocotb's main program from the cache, and a model whose C++ has not
+changed is not compiled again. Every build prints its verilation and compile
+times, wall-clock and processor, and `make test` lists them at its end from
+`build/times.txt`. Each make target prints its wall-clock time, and `.ci/run`
 prints the time and processor time of the whole run.
 
-The tools (Verilator 5.052, slang, Yosys with `read_slang`, eqy, the OpenROAD
-flow scripts) come from the machine image.
+The other tools (Verilator 5.052, slang, Yosys with `read_slang`, eqy, the
+OpenROAD flow scripts) come from the machine image.
+
+### Coverage
+
+`make test` builds every model with `--coverage-line` and `--coverage-user`,
+and every simulation writes its own data file to `build/coverage/a`,
+`build/coverage/h` or `build/coverage/common`. A unit whose top module has no
+`VARIANT` parameter is the same RTL in both variants, so its data counts for
+both. Benches that build a unit with other parameter values than the engine
+uses (the matcher with `SEQ_W=8`, the hashed index at its bench widths) count
+toward the same files. `make coverage` sums the points of all runs with the
+instance path dropped, so that a line counts as covered when any bench reaches
+it, converts them with `verilator_coverage --write-info`, and reports per file
+and per variant:
+
+- lines, from the line points of every block and branch arm;
+- branches, as Verilator reports them (both arms of each conditional
+  expression, and arms that share a source line);
+- the cover points of the bound checkers.
+
+The counters halve the simulation rate of the single-engine top (see
+Measured results). `make test COVERAGE=0` builds and runs without them, and
+`make coverage` then fails for want of data.
+
+Only the files of `rtl/coe_a.f` and `rtl/coe_h.f` are counted, never `dv/`.
+The target is 90% of lines and 90% of branches per variant. A figure below
+the target is printed and does not fail the target yet. `make coverage` fails
+when a variant has no data, when `verilator_coverage` fails, when a line of
+its output cannot be parsed, or when an exclusion covers no point. Each
+exclusion in `dv/coverage/exclusions.txt` is one line: the variants, a file
+and line range, and the reason.
 
 ## What works
 
@@ -110,6 +150,18 @@ The reduce bench checks every legal format and operator pair of both variants
 against NumPy, ml-dtypes and softfloatpy: all 65,536 input pairs of each FP8
 format, operator and saturation setting, directed special values and random
 beats of the wider formats, and back-to-back beats of mixed formats.
+
+The transport interface bench (`test_run_tags`) checks that every TRANSPORT
+and WR_TIMEOUT report names the run that was current when its request was
+taken, across run changes in the cycle of the take and the wrap of the 8-bit
+run number. The abort unit bench (`earlier_run_errors`, `random_requests`)
+checks that a report of an earlier run is dropped. The host queue bench
+checks that CQ_TAIL stops at a failed completion write
+(`failed_completion_write`), that responses after a fatal error move neither
+CQ_TAIL, the completion counter nor FATAL_CAUSE (`responses_after_fatal`),
+and that nothing is taken while CONTROL.ENABLE is clear, while the commands
+already read are taken in order, without a second read, once it is set again
+(`enable_cleared`).
 
 Through the top level (`dv/tests/top`, against the reference model in
 `dv/model`):
@@ -264,13 +316,15 @@ A tag freed exactly once per allocation rests on the table's contract
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Release of n successors after a completion | n + 8 cycles | n + 7 cycles for n = 1, 8, 64, 4,096, spread and same-bank patterns | `make test`, `dv/tests/unit/resolver` |
-| Counter updates per cycle, 8 schedules of NOP trees | at least 0.8 | 0.806 (binary trees, every completion returned), 0.897 (random trees) | `make test`, `dv/tests/unit/resolver` |
+| Release of n successors after a completion | n + 8 cycles | n + 8 cycles for n = 1, 8, 64, 512, 4,096, spread, strided and same-bank patterns and repeated successors; n + 8 for a span that enters its block at the last edge (n = 65) | `make test`, `dv/tests/unit/resolver` (`release_latency`), `dv/tests/unit/resolver_smoke` (`fanout_latency`) |
+| Counter updates per cycle, 8 schedules of NOP trees | at least 0.8 | 0.823 (binary trees, every completion returned), 0.902 (random trees, every completion returned); 0.998 and 0.997 with the leaves held | `make test`, `dv/tests/unit/resolver` (`update_rate`) |
+| Abort completion after the last busy cycle of its schedule, with a unit that picks in the first aborting cycle | (no target) | 6 cycles, for aborts from one to four cycles before the run done | `make test`, `dv/tests/unit/abort` (`abort_around_last_release`) |
 | Matcher decision rate, 4,096 posted receives over 64 communicators, 397 of them wildcards, 512 back-to-back requests | one per 4 cycles | 0.250 per cycle | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`) |
 | Matcher header-to-decision latency, the same condition | at most 24 cycles | 5 to 8 cycles; at most 16 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
 | Ordered store high-water mark under that churn | at most 512 | 406 | `make test`, `dv/tests/unit/matcher` (`churn_with_wildcards`) |
 | Send engine intake: posts, RCV_RDY and FIN, on 8 peers and on one peer | one every 4 cycles | one every 4.00 cycles in each stream | `make test`, `dv/tests/unit/send` (`sustained_rate_many_peers`, `sustained_rate_one_peer`) |
-| Abort of a schedule holding 4,096 posted receives | (no target) | 16,392 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 40 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
+| Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
+| Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.383 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.959 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.959; first beat accepted 0 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` |
@@ -280,9 +334,20 @@ A tag freed exactly once per allocation rests on the table's contract
 | Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.737 beats per cycle on `s_axis_rxd`, write channel 0.795, on both variants | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
 | Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
-| `.ci/run` on 8 cores, one run | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
+| `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
+| Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
+| Compile of a build whose C++ is already in the cache, same load | (no target) | 0.7 s against 34.1 s for the same `mdo_csr` model built into a second folder; the resolver model compiles in 10.8 s with the runtime taken from the cache | `make test` (`build/times.txt`) |
+| Verilator lint of one variant, processor time, same load | (no target) | COE-A 133 s with the DFG peephole pass and 50 s without it, COE-H 44 s without it, all with no warning | `make lint` |
+| Elaboration check of one variant, processor time, same load | (no target) | COE-A 134 s with the two check passes of the old script, 93 s with one; on COE-H the two passes took 158 s of 218 s | `make elab` |
+| Cost of coverage and of the DFG peephole pass, resolver bench, 8 cases, simulation processor time, same load | (no target) | 60.1 s plain, 58.3 s with `--coverage-line --coverage-user`, 51.6 s with `-fno-dfg-peephole`; the spread between repeated runs at this load is about 10%, so neither change measurably slows this bench | `make test` (`dv/tests/unit/resolver`) |
+| Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
+| Processor time of one top-level case, same load | (no target) | single-engine `copy_dag_latency`, 18,600 cycles: 10.7 s, of it 0.2 s in the kernel; four-rank `ring_allreduce_fp32`, 6,647 cycles: 219 s, of it 153 s in the kernel | `make test` (`test_top.py`, `test_quad.py`) |
+| Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
+| Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
-| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count` | `make synth BLOCK=<module> VARIANT=<0 or 1>` |
+| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
+| Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
+| Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
 | Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -299,27 +364,31 @@ found by a test, a probe or by reading. None of them fails CI.
 | Reduction | A receive posted ahead of its send reaches 0.784 beats per cycle with a 1,000-cycle lead and 0.767 with none when the transport answers in 16 to 32 cycles (`test_top_rate.py`, `ahead_1000_short_a`, `_h` and `ahead_0_short_a`, `_h`, marked xfail). With the lead, the 8 prefetched pieces flow and `s_axis_rxd_tready` is then low for 516 cycles until the operand read issued at the match returns (review finding T-03) | The fix of T-03 is not built |
 | Receive data | A reduce response held for its operand is not discarded when its RDMA read times out. It waits for the operand read (6,000 cycles), so the response of another schedule queued behind it times out as well and that schedule aborts with WR_TIMEOUT (`test_top_gate.py`, `held_wr_timeout`, marked xfail, review finding T-04) | The fix of T-04 is not built |
 | Receive data | The held response of a schedule aborted by the host also waits for its operand read before its beats are discarded, so its last beat is taken 2,540 cycles after the ABORT in `held_host_abort`. The case checks the outcomes only | The specification gives no bound on how soon beats of an aborting schedule are discarded |
-| Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it (`wildcard_copies_queued_start_by_other`, `wildcard_copies_queued_start_by_copy_rank` in `test_top_closure.py`, marked xfail: copies leave for all three ranks and RCV_CANCEL follows to each rank but the starter) | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
-| Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
+| Receive engine | `mdo_recv.v` is 1,316 lines, 433 of them outside declarations, port lists and port connections. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
+| Receive engine | The owe and issue queues read their RAM only in cycles without a push, so a push in every cycle keeps a queue's head empty until the pushes pause. The abort walk visits one slot every 4 cycles, and only a visit applies an abort to a posted receive or to one waiting for FIN_ACK | Found by reading. Pushes come from the slot pipeline, which also serves the head checks, so the pushes pause; the matcher takes one unpost every 4 cycles |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
-| Resolver | While another schedule loads, runs go at half rate; up to about 4 edges past the walker can still release vertices after an abort starts | Loader writes share the counter banks |
+| Resolver | While another schedule loads, runs go at half rate; vertices of an aborting schedule can still be released for a few cycles after the abort starts (8 in `abort_during_wide_walk`) | Loader writes share the counter banks. The walker's copy of the aborting flags is one register behind, and the counter pipeline holds four updates |
+| Resolver | The vertex table (18 macros) and the two completion link RAMs (5 macros each) do not follow the array rule of the architecture's timing section: their addresses come from the dequeue logic in the cycle of the access, and the link RAM's read data addresses the next dequeue | A registered address adds a cycle to the release latency, which now meets n + 8 with no cycle to spare |
+| Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A and -6,251.8 ps on COE-H. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement, and these paths are not pipelined yet |
+| Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A and -6,251.8 ps on COE-H. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps, on the tree before the receive engine's bitmaps were replaced by a free slot stack and queues in RAM, which removed that path; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement, and these paths are not pipelined yet |
+| Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
 | Timing | `make synth` of the whole engine takes 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module. Both runs were made on the tree before the last host queue fixes (`mdo_hostq`, `mdo_hostq_cpl` and their wiring in `mdo_coe_top`), not on the final commit. `mdo_reduce` and `mdo_dispatch` are not synthesized as blocks of their own, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 681 | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
-| CI | `.ci/run` took 40 minutes on 8 cores against 30, and used 219 minutes of processor time, so a 2-core machine would need at least 110 minutes against the 100-minute aim and close to CI's 120-minute limit (not run on 2 cores). The long pole of `make test` is the verilation of the four-rank top, about 15 minutes per variant on a loaded machine, before its collectives can start; Verilator's hierarchical mode was tried for it and its top-level pass still ran past 8 minutes | Second attempt at the time target. The four-rank top elaborates the engine four times, and the benches drive and sample the ports from Python every cycle (the loader bench is Python-bound at about 2,000 to 5,000 cycles per second) |
+| CI | `.ci/run` took 40 minutes on 8 cores against 30, and 219 processor-minutes against the aim of about 120, before ccache, coverage, the shared resolver build and the lint and elaboration changes. It has not been run since, on 8 cores or on 2. The builds of the two top levels are the largest items: 1,073 processor-seconds for the four-rank top of COE-A, 673 s of it in one single-threaded verilation that is the long pole of `make test`, and 610 s for the single-engine top. The cost of coverage was measured on the resolver bench only, not on the top levels | The four-rank top is verilated as one design. Building the engine once as a Verilator library for the four ranks (`--lib-create`) is not done yet. Without the DFG peephole pass the verilation takes 97 s instead of 144 s for the single-engine top and 509 s instead of 673 s for the four-rank top, and most of what remains of the latter goes to Verilator's life, expand and function-optimization passes. Its effect on the simulation speed of the top levels is not measured, so the simulation models keep the pass |
+| Coverage | The coverage of each variant over the whole suite is not measured: `make coverage` has been run only on the data of the `mdo_csr` and resolver unit benches. A figure below 90% is printed and does not fail CI | The full suite was not run on this branch. Failing CI on a figure below the target is still to be decided |
+| Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top was not measured with coverage. Counting coverage in the same run as the tests therefore costs more than the pure merge suggests, and on 2 cores it works against the 100-minute target | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. `COVERAGE=0` turns the counters off; whether CI keeps them in `make test` is still to be decided |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | INDEX_FULL is tested at the top level for the send envelope index and the receive started index only, not for the send peer and send matched indexes | Not written yet. The send peer index needs 17 peers whose numbers collide in one communicator, and the send matched index 17 sends matched at once to receive slots of one peer |
-| Errors | An error of run k that arrives while run k + 1 of the same schedule runs aborts run k + 1, against the specification (`earlier_run_errors_dropped` in `test_top_closure.py`, marked xfail: the failing FIN and FIN_ACK completions of run k abort run k + 1 with TRANSPORT) | Errors carry their schedule but not their run |
-| Host queue | CQ_TAIL advances over a completion entry whose write failed and over the OKAY entries behind it (`cq_write_error_in_flight`). CQ_TAIL and counter 1 advance over completion responses that arrive after a submission read error (`cq_responses_after_sq_fatal`). Commands fetched behind a LOAD are taken after CONTROL.ENABLE is cleared (`enable_cleared_with_fetched_commands`). All three are in `test_top_ring.py`, marked xfail | The host queue does not follow the specification's rules for these cases yet |
-| Verification | Not yet built: coverage and place and route (`make pnr`) | Later work |
+| Errors | A FIN_ACK, or the RCV_CANCEL of a receive that has already completed, that waits inside its protocol engine for a control credit until the next run of its schedule has started is numbered with the new run, so a TRANSPORT error or timeout of it would abort that run. The specification charges it to the run of its operation | The transport interface numbers a work request when it takes it from the engine; the send and receive engines do not yet carry the run number with their queued messages. Not tested at the top level |
+| Verification | Not yet built: place and route (`make pnr`) | Later work |
 | Formal | No proof covers a protocol slot. The send engine's free slot stack is part of `mdo_send` (in `mdo_send.v`, not `mdo_send_list.v`) and the receive engine's of `mdo_recv`, so a proof needs a whole engine | Not written yet. A harness of `mdo_send` at reduced sizes is the next step |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 5-stage matcher and 3-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
