@@ -4,11 +4,13 @@
 
 module mdo_resolver_count_formal (
     input logic clk,
-    input logic op_valid,
-    input logic [1:0] op_type,
-    input logic [MDO_VERTEX_W-1:0] op_vertex,
-    input logic [MDO_SCHED_W-1:0] op_sched,
-    input logic [MDO_EPOCH_W-1:0] op_epoch,
+    input logic edge_valid,
+    input logic [MDO_VERTEX_W-1:0] edge_vertex,
+    input logic [MDO_SCHED_W-1:0] edge_sched,
+    input logic [MDO_EPOCH_W-1:0] edge_epoch,
+    input logic ldr_valid,
+    input logic [1:0] ldr_type,
+    input logic [MDO_VERTEX_W-1:0] ldr_vertex,
     input logic next_run
 );
 
@@ -35,11 +37,13 @@ module mdo_resolver_count_formal (
   mdo_resolver_count u_count (
       .clk(clk),
       .rst_n(rst_n),
-      .cnt_op_valid(op_valid),
-      .cnt_op_type(op_type),
-      .cnt_op_vertex(op_vertex),
-      .cnt_op_sched(op_sched),
-      .cnt_op_epoch(op_epoch),
+      .cnt_edge_valid(edge_valid),
+      .cnt_edge_vertex(edge_vertex),
+      .cnt_edge_sched(edge_sched),
+      .cnt_edge_epoch(edge_epoch),
+      .cnt_ldr_valid(ldr_valid),
+      .cnt_ldr_type(ldr_type),
+      .cnt_ldr_vertex(ldr_vertex),
       .cnt_release_valid(release_valid),
       .cnt_release_sched(release_sched),
       .cnt_release_vertex(release_vertex),
@@ -64,6 +68,12 @@ module mdo_resolver_count_formal (
   logic [MDO_INDEG_W-1:0] decrements;
   logic released;
 
+  // one update per cycle, from the edge walk or the loader
+  wire op_valid = edge_valid || ldr_valid;
+  wire [1:0] op_type = ldr_valid ? ldr_type : OP_DEC;
+  wire [MDO_VERTEX_W-1:0] op_vertex = ldr_valid ? ldr_vertex : edge_vertex;
+  wire [MDO_SCHED_W-1:0] op_sched = edge_sched;
+  wire [MDO_EPOCH_W-1:0] op_epoch = edge_epoch;
   wire touch = op_valid && op_vertex == vertex;
   wire quiet = !busy[sched];
   wire released_now = release_valid && release_vertex == vertex;
@@ -73,6 +83,8 @@ module mdo_resolver_count_formal (
   // decrement per in-degree.
   always_comb begin
     assume (rst_n || !op_valid);
+    assume (!(edge_valid && ldr_valid));
+    assume (!ldr_valid || ldr_type != OP_DEC);
     if (touch) begin
       assume (loaded || op_type == OP_SET);
       assume (op_type == OP_DEC || quiet);
@@ -167,89 +179,128 @@ module mdo_resolver_count_formal (
     endcase
   endfunction
 
+  localparam STAGES = 4;
+
   logic [WORD_W-1:0] expect_word;
   wire [WORD_W-1:0] expect_next = apply_update(expect_word, op_type, op_epoch);
-  logic [2:0] stage_vertex;
-  logic [WORD_W-1:0] stage_before[3];
-  logic [WORD_W-1:0] stage_after[3];
-  logic [2:0] stage_dec;
-  logic [2:0] stage_loaded;
+  logic [STAGES-1:0] stage_vertex;
+  logic [STAGES-1:0] stage_dec;
+  logic [STAGES-1:0] stage_loaded;
+  logic [WORD_W-1:0] stage_before[STAGES];
+  logic [WORD_W-1:0] stage_after[STAGES];
 
   always_ff @(posedge clk) begin
     if (touch) begin
       expect_word <= expect_next;
     end
-    stage_vertex <= rst_n ? {stage_vertex[1:0], touch} : 3'b000;
-    stage_dec <= {stage_dec[1:0], op_type == OP_DEC};
-    stage_loaded <= {stage_loaded[1:0], loaded};
+    stage_vertex <= rst_n ? {stage_vertex[STAGES-2:0], touch} : '0;
+    stage_dec <= {stage_dec[STAGES-2:0], op_type == OP_DEC};
+    stage_loaded <= {stage_loaded[STAGES-2:0], loaded};
     stage_before[0] <= expect_word;
     stage_after[0] <= expect_next;
-    for (int k = 1; k < 3; k++) begin
+    for (int k = 1; k < STAGES; k++) begin
       stage_before[k] <= stage_before[k-1];
       stage_after[k] <= stage_after[k-1];
     end
   end
 
   // Invariants for the induction step. The copy that the live table names
-  // holds the word as it was before the oldest update in flight, each
-  // update in flight starts from the result of the one ahead of it, and
-  // the word read in the update stage is the newest.
+  // holds the word as it was before the oldest update in flight, counting
+  // a write still in the registered macro inputs, each update in flight
+  // starts from the result of the one ahead of it, and the word used in
+  // the update stage is the newest.
   wire [MDO_COUNTER_BANK_W-1:0] bank_id = vertex[MDO_COUNTER_BANK_W-1:0];
   wire [INDEX_W-1:0] index = vertex[MDO_VERTEX_W-1:MDO_COUNTER_BANK_W];
   logic [MDO_COUNTER_BANKS-1:0][WORD_W-1:0] bank_word;
 
   for (genvar b = 0; b < MDO_COUNTER_BANKS; b++) begin : g_bank
-    assign bank_word[b] = u_count.g_bank[b].u_bank.bank_live_q[index] ?
-        u_count.g_bank[b].u_bank.u_copy1.mem[index] : u_count.g_bank[b].u_bank.u_copy0.mem[index];
+    wire write0 = u_count.g_bank[b].u_bank.bank_en0_q && u_count.g_bank[b].u_bank.bank_we0_q
+        && u_count.g_bank[b].u_bank.bank_addr0_q == index;
+    wire write1 = u_count.g_bank[b].u_bank.bank_en1_q && u_count.g_bank[b].u_bank.bank_we1_q
+        && u_count.g_bank[b].u_bank.bank_addr1_q == index;
+    wire [WORD_W-1:0] copy0 = write0 ? u_count.g_bank[b].u_bank.bank_wdata_q :
+        u_count.g_bank[b].u_bank.u_copy0.mem[index];
+    wire [WORD_W-1:0] copy1 = write1 ? u_count.g_bank[b].u_bank.bank_wdata_q :
+        u_count.g_bank[b].u_bank.u_copy1.mem[index];
+    assign bank_word[b] = u_count.g_bank[b].u_bank.bank_live_q[index] ? copy1 : copy0;
   end
 
   wire [WORD_W-1:0] stored_word = bank_word[bank_id];
   wire [MDO_INDEG_W-1:0] expect_indeg = expect_word[WORD_W-1-:MDO_INDEG_W];
   wire [MDO_INDEG_W-1:0] expect_live = expect_word[MDO_EPOCH_W+:MDO_INDEG_W];
   wire [MDO_EPOCH_W-1:0] expect_epoch = expect_word[MDO_EPOCH_W-1:0];
-  wire [2:0] design_vertex = {
+  wire [STAGES-1:0] design_vertex = {
     u_count.cnt_valid_c && u_count.cnt_vertex_c == vertex,
-    u_count.cnt_valid_b && u_count.cnt_vertex_b == vertex,
+    u_count.cnt_valid_d && u_count.cnt_vertex_d == vertex,
+    u_count.cnt_valid_r && u_count.cnt_vertex_r == vertex,
     u_count.cnt_valid_a && u_count.cnt_vertex_a == vertex
   };
-  wire [2:0] design_dec = {
-    u_count.cnt_type_c == OP_DEC, u_count.cnt_type_b == OP_DEC, u_count.cnt_type_a == OP_DEC
+  wire [STAGES-1:0] design_dec = {
+    u_count.cnt_type_c == OP_DEC,
+    u_count.cnt_type_d == OP_DEC,
+    u_count.cnt_type_r == OP_DEC,
+    u_count.cnt_type_a == OP_DEC
   };
   wire dec_in_flight = |(stage_vertex & stage_dec);
+  logic oldest_found;
+  logic [WORD_W-1:0] oldest_before;
+  logic oldest_loaded;
+  logic youngest_found;
+  logic [WORD_W-1:0] youngest_after;
+
+  // find the oldest and youngest updates of the vertex in flight
+  always_comb begin
+    oldest_found = 1'b0;
+    oldest_before = '0;
+    oldest_loaded = 1'b0;
+    youngest_found = 1'b0;
+    youngest_after = '0;
+    for (int k = STAGES - 1; k >= 0; k--) begin
+      if (stage_vertex[k] && !oldest_found) begin
+        oldest_found = 1'b1;
+        oldest_before = stage_before[k];
+        oldest_loaded = stage_loaded[k];
+      end
+    end
+    for (int k = 0; k < STAGES; k++) begin
+      if (stage_vertex[k] && !youngest_found) begin
+        youngest_found = 1'b1;
+        youngest_after = stage_after[k];
+      end
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
       assert (design_vertex == stage_vertex);
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < STAGES; k++) begin
         if (stage_vertex[k]) assert (design_dec[k] == stage_dec[k]);
       end
 
-      if (stage_vertex[2]) begin
-        if (stage_loaded[2]) assert (stored_word == stage_before[2]);
-      end else if (stage_vertex[1]) begin
-        if (stage_loaded[1]) assert (stored_word == stage_before[1]);
-      end else if (stage_vertex[0]) begin
-        if (stage_loaded[0]) assert (stored_word == stage_before[0]);
+      if (oldest_found) begin
+        if (oldest_loaded) assert (stored_word == oldest_before);
       end else if (loaded) begin
         assert (stored_word == expect_word);
       end
+      if (youngest_found) assert (expect_word == youngest_after);
 
-      if (stage_vertex[0]) assert (expect_word == stage_after[0]);
-      else if (stage_vertex[1]) assert (expect_word == stage_after[1]);
-      else if (stage_vertex[2]) assert (expect_word == stage_after[2]);
-
-      if (stage_vertex[2] && stage_vertex[1]) assert (stage_before[1] == stage_after[2]);
-      if (stage_vertex[2] && !stage_vertex[1] && stage_vertex[0]) begin
-        assert (stage_before[0] == stage_after[2]);
+      // each update starts from the result of the next older one
+      for (int k = 0; k < STAGES - 1; k++) begin
+        if (stage_vertex[k]) begin
+          for (int older = k + 1; older < STAGES; older++) begin
+            if (stage_vertex[older] && (stage_vertex >> (k + 1)) % (1 << (older - k - 1)) == 0) begin
+              assert (stage_before[k] == stage_after[older]);
+              assert (stage_loaded[k]);
+            end
+          end
+        end
       end
-      if (stage_vertex[1] && stage_vertex[0]) assert (stage_before[0] == stage_after[1]);
-      if (stage_vertex[2] && stage_loaded[2]) assert (u_count.cnt_base_c == stage_before[2]);
-      for (int k = 1; k < 3; k++) begin
-        if (stage_vertex[k] && stage_vertex[k-1]) assert (stage_loaded[k-1]);
+      if (stage_vertex[STAGES-1] && stage_loaded[STAGES-1]) begin
+        assert (u_count.cnt_base_c == stage_before[STAGES-1]);
       end
 
-      if (stage_vertex[2] && stage_dec[2]) assert (u_count.cnt_epoch_c == run_epoch);
-      for (int k = 0; k < 3; k++) begin
+      if (stage_vertex[STAGES-1] && stage_dec[STAGES-1]) assert (u_count.cnt_epoch_c == run_epoch);
+      for (int k = 0; k < STAGES; k++) begin
         if (stage_vertex[k] && stage_dec[k]) assert (run_epoch != '0);
       end
       if (dec_in_flight) assert (!quiet);
