@@ -204,6 +204,74 @@ module matcher_checker (
   a_match_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n) match_open_q <= 2);
 
+  // Reference list of posted receives in posting order. The decision of a
+  // match must name the first eligible one. An unpost takes effect with the
+  // 5-cycle pipeline, after every operation taken before it.
+  localparam int PIPELINE = 5;
+
+  typedef struct packed {
+    logic [11:0] slot;
+    logic [5:0] comm;
+    logic [15:0] rank;
+    logic [31:0] tag;
+    logic any_source;
+    logic any_tag;
+  } posted_t;
+
+  posted_t posted_list[$];
+  posted_t post_envelope_q[4096];
+  logic [53:0] match_key_q[QUEUE_DEPTH];
+  logic [PIPELINE-1:0] unpost_stage_q;
+  logic [11:0] unpost_slot_q[PIPELINE];
+  logic expect_found;
+  logic [11:0] expect_slot;
+
+  always_comb begin
+    automatic logic [53:0] key = match_key_q[match_rd_q];
+    expect_found = 1'b0;
+    expect_slot = '0;
+    foreach (posted_list[index]) begin
+      if (!expect_found && posted_list[index].comm == key[53:48]
+          && (posted_list[index].any_source || posted_list[index].rank == key[47:32])
+          && (posted_list[index].any_tag || posted_list[index].tag == key[31:0])) begin
+        expect_found = 1'b1;
+        expect_slot = posted_list[index].slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_list.delete();
+      unpost_stage_q <= '0;
+    end else begin
+      if (post_take) begin
+        post_envelope_q[rcv_post_slot] <= '{rcv_post_slot, rcv_post_comm, rcv_post_rank, rcv_post_tag,
+                                             rcv_post_any_source, rcv_post_any_tag};
+      end
+      if (match_take) match_key_q[match_wr_q] <= {rcv_match_comm, rcv_match_rank, rcv_match_tag};
+      unpost_stage_q <= {unpost_stage_q[PIPELINE-2:0], unpost_take};
+      unpost_slot_q[0] <= rcv_unpost_slot;
+      for (int stage = 1; stage < PIPELINE; stage++) unpost_slot_q[stage] <= unpost_slot_q[stage-1];
+      if (mat_post_done_valid && mat_post_done_ok) posted_list.push_back(post_envelope_q[mat_post_done_slot]);
+      if ((mat_decision_valid && mat_decision_found) || unpost_stage_q[PIPELINE-1]) begin
+        automatic logic [11:0] leaving = mat_decision_valid ? mat_decision_slot : unpost_slot_q[PIPELINE-1];
+        automatic int found_at = -1;
+        foreach (posted_list[index]) begin
+          if (found_at < 0 && posted_list[index].slot == leaving) found_at = index;
+        end
+        if (found_at >= 0) posted_list.delete(found_at);
+      end
+    end
+  end
+
+  // a decision takes the earliest eligible posted receive
+  a_decision_earliest_found :
+  assert property (@(posedge clk) disable iff (!rst_n) mat_decision_valid |-> mat_decision_found == expect_found);
+  a_decision_earliest_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mat_decision_valid && mat_decision_found |-> mat_decision_slot == expect_slot);
+
   // one post result per post, in order
   a_post_done_has_request :
   assert property (@(posedge clk) disable iff (!rst_n) mat_post_done_valid |-> post_open_q != 0);

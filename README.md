@@ -278,11 +278,11 @@ induction, an error or the 600-second limit of one proof fails the target.
 
 Every proof but one is unbounded. It runs k-induction in smtbmc with yices
 at the depth given, with its base case from reset. `matcher_order` is a
-bounded check of 20 cycles in smtbmc with bitwuzla, which takes the matcher
-from reset through its table clear and three operations (two posts and a
-match, for example). Each harness instantiates the
-module, leaves its inputs free apart from the assumptions in the table,
-and watches one slot, vertex, chunk or tag of any value (a free constant,
+bounded check of 20 cycles in smtbmc with bitwuzla, which takes the
+matcher from reset through its table clear and three operations (two
+posts and a match, for example). Each harness instantiates the module,
+leaves its inputs free apart from the assumptions in the table, and
+watches one slot, vertex, chunk or tag of any value (a free constant,
 `dv/formal/mdo_formal_const.v`). Each property is written as immediate
 assertions for Yosys, and again as concurrent SVA in the unit's bound
 checker, which Verilator runs in every unit test of that unit. The
@@ -293,7 +293,7 @@ with the properties.
 | Proof | Property | Module and size | Mode and depth | Assumptions (input contract) | Concurrent SVA | Result | Processor time |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `store_order` | A lookup by envelope finds an eligible stored receive whenever one is stored, the receive found is eligible and carries its own sequence number, and of two eligible receives the one posted later never wins, over ANY_SOURCE, ANY_TAG and specific entries. A lookup by slot finds exactly that slot | `mdo_matcher_store`, 8 entries, 3-bit slots, 1-bit communicators, 2-bit ranks and tags, 3-bit sequence numbers | prove (k-induction), 8 | One operation every 4 cycles at most, as the matcher issues them. An append only in stage 4 of a post and only while the store is not full. A removal only in stage 4 of a lookup that found an entry. A slot is not appended again while it is stored | `matcher_store_checker`: `a_earliest_found`, `a_earliest_slot` | PASS | 5.2 s |
-| `resolver_release` | A vertex is released only in a run, after exactly as many decrements of that run as its in-degree, and at most once per run. Once its last decrement has left the pipeline it has been released. Decrements of one counter are issued in back-to-back cycles, so the near and far forwarding paths are taken | `mdo_resolver_count`, 16 vertices in 4 counter banks, 3-bit in-degree, 2-bit epochs (wrap and rewrite), 2 schedules | prove (k-induction), 8 | Updates of the watched vertex start with a SET, INC only before its first run, SET, INC and REWRITE only while no decrement of its schedule is in flight. A decrement carries its run's epoch, and a run sends at most one per in-degree. A new run starts only with no decrement of its schedule in flight and not past the last epoch. Updates of every other vertex are free | `resolver_count_checker`: `a_release_after_all`, `a_release_at_last`, `a_release_once` | PASS | 4.2 s |
+| `resolver_release` | A vertex is released only in a run, after exactly as many decrements of that run as its in-degree, and at most once per run. Once its last decrement has left the pipeline it has been released. Updates of one counter may arrive in consecutive cycles, so each of the three forwarding paths is taken | `mdo_resolver_count`, 16 vertices in 4 counter banks, 3-bit in-degree, 2-bit epochs (wrap and rewrite), 2 schedules | prove (k-induction), 8 | Updates of the watched vertex start with a SET, INC only before its first run, SET, INC and REWRITE only while no decrement of its schedule is in flight. A decrement carries its run's epoch, and a run sends at most one per in-degree. A new run starts only with no decrement of its schedule in flight and not past the last epoch. Updates of every other vertex are free | `resolver_count_checker`: `a_release_after_all`, `a_release_at_last`, `a_release_once` | PASS | 4.2 s |
 | `matcher_order` | A match decision finds a receive whenever an eligible one is posted, the receive found is posted and eligible, and of two eligible receives the one posted later never wins, over the exact bins and the ordered store, with ANY_SOURCE, ANY_TAG and specific receives of the same tag and with posts handed back | `mdo_matcher`, 4 sets per bank, 8 slots, 2 communicators, 2-bit ranks and tags, 4-bit sequence numbers, ordered store of 4 entries | bmc, 20 cycles | A slot is posted only while it is neither posted nor on its way. Matches and unposts are free | `matcher_checker`: `a_decision_earliest_found`, `a_decision_earliest_slot` | PASS | 69.7 s |
 | `matcher_latency` | A match request presented after initialization is decided within 24 cycles, and its decision carries its ID | `mdo_matcher`, ordered store of 4 entries, full widths | prove (k-induction), 16 | A match request holds its valid and ID until it is taken. Posts and unposts are free | `matcher_checker`: `a_decision_latency`, `a_decision_pending_age`, `a_match_waiting_age` (bound of 24 cycles) | PASS | 2.2 s |
 | `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.0 s |
@@ -307,8 +307,9 @@ harness also passes, and with 15 it fails, so the matcher's worst case is
 The proofs do not cover the following. The walk that turns a completion
 into one decrement per successor edge is not proved, only the counters.
 The choice between the FIFO head of the exact bins and the ordered store
-in `mdo_matcher` is checked only to the depth of `matcher_order`. No proof covers the send
-or receive engines' slot stacks, which sit inside `mdo_send` and `mdo_recv`.
+in `mdo_matcher` is checked only to the depth of `matcher_order`. No proof
+covers the send or receive engines' slot stacks, which sit inside
+`mdo_send` and `mdo_recv`.
 A tag freed exactly once per allocation rests on the table's contract
 (`a_free_tag_out` checks it in simulation), not on a proof of the table.
 
@@ -390,5 +391,5 @@ found by a test, a probe or by reading. None of them fails CI.
 | Errors | A FIN_ACK, or the RCV_CANCEL of a receive that has already completed, that waits inside its protocol engine for a control credit until the next run of its schedule has started is numbered with the new run, so a TRANSPORT error or timeout of it would abort that run. The specification charges it to the run of its operation | The transport interface numbers a work request when it takes it from the engine; the send and receive engines do not yet carry the run number with their queued messages. Not tested at the top level |
 | Verification | Not yet built: place and route (`make pnr`) | Later work |
 | Formal | No proof covers a protocol slot. The send engine's free slot stack is part of `mdo_send` (in `mdo_send.v`, not `mdo_send_list.v`) and the receive engine's of `mdo_recv`, so a proof needs a whole engine | Not written yet. A harness of `mdo_send` at reduced sizes is the next step |
-| Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 5-stage matcher and 3-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
+| Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 5-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
