@@ -558,10 +558,26 @@ write burst, which works because a response arrives contiguously. A reduce
 receive reserves a chunk and issues the operand read of each piece before the
 piece's RDMA read. It may prefetch the operands of its first 8 pieces when it
 is posted, and prefetching receives together hold at most 32 chunks, half of
-the buffer. A received beat whose operand is still missing stalls the receive
-stream for at most the memory latency, because that read is already in
-flight. Receive data has priority on the write channel, and the channel
+the buffer. Receive data has priority on the write channel, and the channel
 switches between clients only at burst boundaries.
+
+The transport interface takes the first beat of a reduce response only once
+the mover marks the piece's chunk open, so a response never stops midway for
+its operand. The mover opens a chunk when its operand read is complete, when
+that read failed or when the chunk's schedule is aborting. The port decides
+on ``s_axis_rxd_tuser`` in the cycle that the beat is offered, through a copy
+of each tag's chunk number kept in flops beside the context table. A wait at
+the port is bounded by the memory latency, because the operand read of a piece
+is issued before its RDMA read.
+
+Prefetch lets the first 8 pieces of a receive start at once, while the
+operand read of the ninth starts only at the match. A stream that started on
+the prefetched pieces would run dry after 128 beats and wait most of a memory
+latency for the ninth. The receive engine therefore holds the chunks of the
+prefetched pieces closed until the operand of the first piece after them (the
+anchor) is in. The hold is dropped when the receive has no such piece, and
+when its sequencer makes no progress for 32 cycles, so a hold can never wait
+on a chunk or a credit that only the held responses would return.
 
 With 640 cycles of memory latency, 64 reads of 1 KB would supply at most 512
 beats every 648 cycles, about 0.79 beats per cycle. Chunks of 2 KB double the

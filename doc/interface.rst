@@ -1446,10 +1446,26 @@ The transport must deliver RDMA read responses on ``s_axis_rxd`` as follows.
 * The completion of an RDMA read comes after its last beat. A read that
   completes with an error may have delivered all its beats or none.
 
-The engine relies on these rules and does not check them. It may hold
-``s_axis_rxd_tready`` low while it waits for an operand or for the write
-channel. Beats of a timed-out work request, of a tag that is not outstanding
-or of an aborting schedule are accepted and discarded.
+The engine relies on these rules and does not check them.
+
+The engine decides whether to take the first beat of a response from its
+``s_axis_rxd_tuser`` in the cycle that it is offered, so ``s_axis_rxd_tready``
+can depend on the tag of the waiting beat. It holds the first beat of a
+RECV_REDUCE response until the operand of the whole piece has been read from
+memory. A receive whose first pieces had their operands read when it was
+posted also holds the responses of those pieces until the operand of its first
+later piece has been read. Such a hold ends early if the engine cannot issue
+that piece within 32 cycles, for lack of a buffer chunk or a bulk credit.
+Every wait for an operand therefore falls before the first beat of a response.
+After the first beat, and for plain receives and GETs, the engine holds
+``s_axis_rxd_tready`` low only while the write channel is back-pressured.
+
+The first beat of a response is taken without waiting for its operand when
+the tag has timed out, when the tag is not outstanding, when the operand read
+of the piece failed, or when the schedule is aborting. Beats of a timed-out
+work request, of a tag that is not outstanding or of an aborting schedule are
+accepted and discarded. Beats whose operand read failed are accepted and no
+byte of them is written.
 
 Control messages
 ================

@@ -393,6 +393,8 @@ module mdo_coe_top #(
   wire [MDO_CHUNK_W-1:0] rcv_chunk_free_id;
 
   // received data beats with their work request context
+  wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
+  wire [MDO_CHUNK_COUNT-1:0] rcv_chunk_hold;
   wire xp_rxd_valid;
   wire mov_rxd_ready;
   wire [MDO_BEAT_W-1:0] xp_rxd_data;
@@ -938,6 +940,8 @@ module mdo_coe_top #(
       .rcv_chunk_bytes(rcv_chunk_bytes),
       .rcv_chunk_free_valid(rcv_chunk_free_valid),
       .rcv_chunk_free_id(rcv_chunk_free_id),
+      .mov_chunk_open(mov_chunk_open),
+      .rcv_chunk_hold(rcv_chunk_hold),
       .rcv_cpl_valid(rcv_cpl_valid),
       .rsv_rcv_cpl_ready(rsv_rcv_cpl_ready),
       .rcv_cpl_sched(rcv_cpl_sched),
@@ -975,6 +979,7 @@ module mdo_coe_top #(
       .s_axis_rxd_tdata(s_axis_rxd_tdata),
       .s_axis_rxd_tuser(s_axis_rxd_tuser),
       .s_axis_rxd_tlast(s_axis_rxd_tlast),
+      .mov_chunk_open(mov_chunk_open),
       .csr_ctl_credits(csr_ctl_credits),
       .csr_bulk_credits(csr_bulk_credits),
       .csr_credit_load(csr_credit_load),
@@ -1133,6 +1138,8 @@ module mdo_coe_top #(
       .rcv_chunk_bytes(rcv_chunk_bytes),
       .rcv_chunk_free_valid(rcv_chunk_free_valid),
       .rcv_chunk_free_id(rcv_chunk_free_id),
+      .rcv_chunk_hold(rcv_chunk_hold),
+      .mov_chunk_open(mov_chunk_open),
       .xp_rxd_valid(xp_rxd_valid),
       .mov_rxd_ready(mov_rxd_ready),
       .xp_rxd_data(xp_rxd_data),

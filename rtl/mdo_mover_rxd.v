@@ -20,6 +20,9 @@ module mdo_mover_rxd (
     rxd_chunk_count,
     rxd_chunk_done,
     rxd_chunk_error,
+    rxd_chunk_sched,
+    rcv_chunk_hold,
+    mov_chunk_open,
     rxd_rob_valid,
     rxd_rob_chunk,
     rxd_rob_beat,
@@ -85,6 +88,9 @@ module mdo_mover_rxd (
   input wire [MDO_CHUNK_COUNT*5-1:0] rxd_chunk_count;
   input wire [MDO_CHUNK_COUNT-1:0] rxd_chunk_done;
   input wire [MDO_CHUNK_COUNT-1:0] rxd_chunk_error;
+  input wire [MDO_CHUNK_COUNT*MDO_SCHED_W-1:0] rxd_chunk_sched;
+  input wire [MDO_CHUNK_COUNT-1:0] rcv_chunk_hold;
+  output reg [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
   output wire rxd_rob_valid;
   output wire [MDO_CHUNK_W-1:0] rxd_rob_chunk;
   output wire [MDO_CHUNK_BEAT_W-1:0] rxd_rob_beat;
@@ -157,14 +163,32 @@ module mdo_mover_rxd (
     end
   end
 
+  // Open a chunk to the transport port once its operand is complete and the
+  // receive engine no longer holds it, or at once when its read failed or its
+  // schedule aborts. The port takes no beat of a reduce response before its
+  // chunk opens.
+  integer c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mov_chunk_open <= {MDO_CHUNK_COUNT{1'b0}};
+    end else begin
+      for (c = 0; c < MDO_CHUNK_COUNT; c = c + 1) begin
+        mov_chunk_open[c] <= (rxd_chunk_done[c] & !rcv_chunk_hold[c]) | rxd_chunk_error[c] |
+            abt_aborting[rxd_chunk_sched[c*MDO_SCHED_W+:MDO_SCHED_W]];
+      end
+    end
+  end
+
   // plain responses go to the write engine
   assign rxd_plain_valid = rxd_enable && xp_rxd_valid && !xp_rxd_reduce && !mid_q;
   assign rxd_plain_poison = abt_aborting[xp_rxd_sched];
 
   // A reduce beat waits for its operand beat in the chunk. A beat past the end
-  // of a complete chunk is let through poisoned so the burst still finishes.
+  // of a complete chunk, or of a chunk whose read failed, is let through
+  // poisoned so the burst still finishes.
   assign rxd_rob_valid = rxd_enable && xp_rxd_valid && xp_rxd_reduce &&
-      (mid_q || (rxd_tag_any && desc_ready)) && (beat_arrived || chunk_done) &&
+      (mid_q || (rxd_tag_any && desc_ready)) &&
+      (beat_arrived || chunk_done || rxd_chunk_error[xp_rxd_chunk]) &&
       (pending_q < RESULT_DEPTH[5:0]);
   assign rxd_rob_chunk = xp_rxd_chunk;
   assign rxd_rob_beat = beat_q;

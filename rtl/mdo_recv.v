@@ -84,6 +84,8 @@ module mdo_recv (
     rcv_chunk_bytes,
     rcv_chunk_free_valid,
     rcv_chunk_free_id,
+    mov_chunk_open,
+    rcv_chunk_hold,
     rcv_cpl_valid,
     rsv_rcv_cpl_ready,
     rcv_cpl_sched,
@@ -184,6 +186,8 @@ module mdo_recv (
   output wire [MDO_PIECE_BYTES_W:0] rcv_chunk_bytes;
   output wire rcv_chunk_free_valid;
   output wire [MDO_CHUNK_W-1:0] rcv_chunk_free_id;
+  input wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
+  output wire [MDO_CHUNK_COUNT-1:0] rcv_chunk_hold;
   output wire rcv_cpl_valid;
   input wire rsv_rcv_cpl_ready;
   output wire [MDO_SCHED_W-1:0] rcv_cpl_sched;
@@ -1068,7 +1072,9 @@ module mdo_recv (
       .rcv_chunk_addr(rcv_chunk_addr),
       .rcv_chunk_bytes(rcv_chunk_bytes),
       .rcv_chunk_free_valid(rcv_chunk_free_valid),
-      .rcv_chunk_free_id(rcv_chunk_free_id)
+      .rcv_chunk_free_id(rcv_chunk_free_id),
+      .mov_chunk_open(mov_chunk_open),
+      .rcv_chunk_hold(rcv_chunk_hold)
   );
 
   // Per-schedule holdings: slots, queued messages and completions

@@ -50,7 +50,9 @@ module mdo_recv_xfer (
     rcv_chunk_addr,
     rcv_chunk_bytes,
     rcv_chunk_free_valid,
-    rcv_chunk_free_id
+    rcv_chunk_free_id,
+    mov_chunk_open,
+    rcv_chunk_hold
 );
 
   `include "mdo_limits.vh"
@@ -59,6 +61,10 @@ module mdo_recv_xfer (
 
   localparam DESC_WORD_W = MDO_SCHED_W + 1 + MDO_FMT_W + MDO_ROP_W + 1 + 2 * MDO_ADDR_W;
   localparam XFER_WORD_W = MDO_ADDR_W + MDO_LEN_W + MDO_PEER_W;
+  localparam GROUP_COUNT = 4;
+  localparam GROUP_W = 2;
+  localparam LEAD_WAIT_W = 5;
+  localparam LEAD_PATIENCE = 31;
 
   input wire clk;
   input wire rst_n;
@@ -110,6 +116,8 @@ module mdo_recv_xfer (
   output wire [MDO_PIECE_BYTES_W:0] rcv_chunk_bytes;
   output wire rcv_chunk_free_valid;
   output wire [MDO_CHUNK_W-1:0] rcv_chunk_free_id;
+  input wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
+  output wire [MDO_CHUNK_COUNT-1:0] rcv_chunk_hold;
 
   // Descriptor fields kept for the sequencer
   wire [MDO_SCHED_W-1:0] dsc_sched = dsp_rcv_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W];
@@ -291,5 +299,111 @@ module mdo_recv_xfer (
   assign pf_chunk_grant = chunk_owner & mov_chunk_ready;
   assign rcv_chunk_free_valid = issue_free_valid | pf_free_valid;
   assign rcv_chunk_free_id = issue_free_valid ? issue_free_id : pf_free_id;
+
+  // Lead pieces
+
+  // The pieces that take prefetched chunks are issued at once, while the
+  // operand read of the first piece after them starts only now. Their
+  // responses are held at the port until that operand (the anchor) is in,
+  // because a stream started earlier would stall for most of a memory latency
+  // at the anchor. A receive with no anchor, or one whose sequencer makes no
+  // progress for LEAD_PATIENCE cycles (no chunk or no bulk credit), drops its
+  // hold, so a full buffer or an empty credit pool never waits on a hold.
+  reg [MDO_CHUNK_COUNT-1:0] lead_pending_q;
+  reg [LEAD_WAIT_W-1:0] lead_wait_q;
+  reg [GROUP_COUNT-1:0] group_valid_q;
+  reg [GROUP_COUNT-1:0] group_settle_q;
+  reg [GROUP_COUNT-1:0] group_armed_q;
+  reg [MDO_CHUNK_W-1:0] group_anchor_q[0:GROUP_COUNT-1];
+  reg [MDO_CHUNK_COUNT-1:0] group_member_q[0:GROUP_COUNT-1];
+
+  wire lead_any = |lead_pending_q;
+  wire anchor_take = issue_chunk_grant & lead_any;
+  wire lead_progress = pf_consume | issue_chunk_grant | (rcv_rd_valid & xp_rcv_rd_ready);
+  wire lead_drop = (end_valid & end_ready) | (lead_wait_q == LEAD_PATIENCE[LEAD_WAIT_W-1:0]);
+
+  // count cycles without progress while lead chunks wait for their anchor
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_wait_q <= {LEAD_WAIT_W{1'b0}};
+    end else if (!lead_any || lead_progress || lead_drop) begin
+      lead_wait_q <= {LEAD_WAIT_W{1'b0}};
+    end else begin
+      lead_wait_q <= lead_wait_q + 1'b1;
+    end
+  end
+
+  // pick a free group
+  reg [GROUP_W-1:0] group_free;
+  reg group_found;
+  integer g;
+  always @(*) begin
+    group_free  = {GROUP_W{1'b0}};
+    group_found = 1'b0;
+    for (g = GROUP_COUNT - 1; g >= 0; g = g - 1) begin
+      if (!group_valid_q[g]) begin
+        group_free  = g[GROUP_W-1:0];
+        group_found = 1'b1;
+      end
+    end
+  end
+
+  // collect lead chunks and hand them to a group at the anchor
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_pending_q <= {MDO_CHUNK_COUNT{1'b0}};
+    end else if (anchor_take || lead_drop) begin
+      lead_pending_q <= {MDO_CHUNK_COUNT{1'b0}};
+    end else if (pf_consume) begin
+      lead_pending_q[pf_lookup_id] <= 1'b1;
+    end
+  end
+
+  // Release a group once its anchor chunk opens. The open flag of a chunk
+  // just granted still shows its last use for two cycles, so a new group
+  // waits that long before it looks.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q <= {GROUP_COUNT{1'b0}};
+      group_settle_q <= {GROUP_COUNT{1'b0}};
+      group_armed_q <= {GROUP_COUNT{1'b0}};
+    end else begin
+      for (g = 0; g < GROUP_COUNT; g = g + 1) begin
+        if (group_armed_q[g] && mov_chunk_open[group_anchor_q[g]]) begin
+          group_valid_q[g] <= 1'b0;
+          group_armed_q[g] <= 1'b0;
+        end
+        if (group_settle_q[g]) begin
+          group_settle_q[g] <= 1'b0;
+          group_armed_q[g]  <= 1'b1;
+        end
+      end
+      if (anchor_take && group_found) begin
+        group_valid_q[group_free]  <= 1'b1;
+        group_settle_q[group_free] <= 1'b1;
+        group_armed_q[group_free]  <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (anchor_take && group_found) begin
+      group_anchor_q[group_free] <= mov_chunk_id;
+      group_member_q[group_free] <= lead_pending_q;
+    end
+  end
+
+  // held chunks
+  reg [MDO_CHUNK_COUNT-1:0] group_held;
+  always @(*) begin
+    group_held = {MDO_CHUNK_COUNT{1'b0}};
+    for (g = 0; g < GROUP_COUNT; g = g + 1) begin
+      if (group_valid_q[g]) begin
+        group_held = group_held | group_member_q[g];
+      end
+    end
+  end
+
+  assign rcv_chunk_hold = lead_pending_q | group_held;
 
 endmodule

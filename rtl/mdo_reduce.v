@@ -44,53 +44,47 @@ module mdo_reduce #(
   // stage 0: register the operands, which arrive late from the reorder buffer
   reg red_valid_s0;
   reg [15:0] red_user_s0;
-  reg [MDO_FMT_W-1:0] red_format_s0;
-  reg [MDO_ROP_W-1:0] red_operator_s0;
-  reg red_saturate_s0;
   reg [MDO_BEAT_W-1:0] red_a_s0;
   reg [MDO_BEAT_W-1:0] red_b_s0;
 
   always @(posedge clk) begin
-    red_format_s0 <= mov_red_format;
-    red_operator_s0 <= mov_red_operator;
-    red_saturate_s0 <= mov_red_saturate;
     red_a_s0 <= mov_red_data_a;
     red_b_s0 <= mov_red_data_b;
   end
 
-  // stages 1 to 6: format, operator and saturation beside the lanes
-  reg [CONTROL_W-1:0] red_control_s1;
-  reg [CONTROL_W-1:0] red_control_s2;
-  reg [CONTROL_W-1:0] red_control_s3;
-  reg [CONTROL_W-1:0] red_control_s4;
-  reg [CONTROL_W-1:0] red_control_s5;
-  reg [CONTROL_W-1:0] red_control_s6;
-
-  always @(posedge clk) begin
-    red_control_s1 <= {red_saturate_s0, red_operator_s0, red_format_s0};
-    red_control_s2 <= red_control_s1;
-    red_control_s3 <= red_control_s2;
-    red_control_s4 <= red_control_s3;
-    red_control_s5 <= red_control_s4;
-    red_control_s6 <= red_control_s5;
-  end
-
-  // lanes and the output register
+  // Every lane keeps its own copy of the format, operator and saturation
+  // pipeline, because one shared register would drive several thousand
+  // decode inputs across the beat.
   reg [MDO_BEAT_W-1:0] red_data_s7;
 
   generate
     if (VARIANT == MDO_VARIANT_A) begin : g_lanes_a
       wire [MDO_BEAT_W-1:0] result;
       reg  [MDO_BEAT_W-1:0] red_data_s6;
-      wire [ CONTROL_W-1:0] unused_control = red_control_s6;
 
       for (i = 0; i < LANES_A; i = i + 1) begin : g_lane
+        reg [CONTROL_W-1:0] red_control_s0;
+        reg [CONTROL_W-1:0] red_control_s1;
+        reg [CONTROL_W-1:0] red_control_s2;
+        reg [CONTROL_W-1:0] red_control_s3;
+        reg [CONTROL_W-1:0] red_control_s4;
+        reg [CONTROL_W-1:0] red_control_s5;
+
+        always @(posedge clk) begin
+          red_control_s0 <= {mov_red_saturate, mov_red_operator, mov_red_format};
+          red_control_s1 <= red_control_s0;
+          red_control_s2 <= red_control_s1;
+          red_control_s3 <= red_control_s2;
+          red_control_s4 <= red_control_s3;
+          red_control_s5 <= red_control_s4;
+        end
+
         mdo_reduce_lane_a u_lane (
             .clk(clk),
             .lane_a(red_a_s0[i*32+:32]),
             .lane_b(red_b_s0[i*32+:32]),
-            .lane_format(red_format_s0),
-            .lane_operator(red_operator_s0),
+            .lane_format(red_control_s0[MDO_FMT_W-1:0]),
+            .lane_operator(red_control_s0[MDO_FMT_W+:MDO_ROP_W]),
             .lane_format_s5(red_control_s5[MDO_FMT_W-1:0]),
             .lane_operator_s5(red_control_s5[MDO_FMT_W+:MDO_ROP_W]),
             .lane_saturate_s5(red_control_s5[CONTROL_W-1]),
@@ -106,16 +100,33 @@ module mdo_reduce #(
       end
     end else begin : g_lanes_h
       wire [MDO_BEAT_W-1:0] result;
-      wire unused_saturate = red_saturate_s0;
-      wire [1:0] unused_control = {red_control_s4[CONTROL_W-1], red_control_s6[CONTROL_W-1]};
+      wire unused_saturate = mov_red_saturate;
 
       for (i = 0; i < LANES_H; i = i + 1) begin : g_lane
+        reg [CONTROL_W-2:0] red_control_s0;
+        reg [CONTROL_W-2:0] red_control_s1;
+        reg [CONTROL_W-2:0] red_control_s2;
+        reg [CONTROL_W-2:0] red_control_s3;
+        reg [CONTROL_W-2:0] red_control_s4;
+        reg [CONTROL_W-2:0] red_control_s5;
+        reg [CONTROL_W-2:0] red_control_s6;
+
+        always @(posedge clk) begin
+          red_control_s0 <= {mov_red_operator, mov_red_format};
+          red_control_s1 <= red_control_s0;
+          red_control_s2 <= red_control_s1;
+          red_control_s3 <= red_control_s2;
+          red_control_s4 <= red_control_s3;
+          red_control_s5 <= red_control_s4;
+          red_control_s6 <= red_control_s5;
+        end
+
         mdo_reduce_lane_h u_lane (
             .clk(clk),
             .lane_a(red_a_s0[i*64+:64]),
             .lane_b(red_b_s0[i*64+:64]),
-            .lane_format(red_format_s0),
-            .lane_operator(red_operator_s0),
+            .lane_format(red_control_s0[MDO_FMT_W-1:0]),
+            .lane_operator(red_control_s0[MDO_FMT_W+:MDO_ROP_W]),
             .lane_format_s4(red_control_s4[MDO_FMT_W-1:0]),
             .lane_operator_s4(red_control_s4[MDO_FMT_W+:MDO_ROP_W]),
             .lane_format_s6(red_control_s6[MDO_FMT_W-1:0]),

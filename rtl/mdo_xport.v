@@ -90,6 +90,7 @@ module mdo_xport (
     mov_wdone_id,
     mov_wdone_error,
     abt_aborting,
+    mov_chunk_open,
     xp_busy,
     xp_abort_valid,
     xp_abort_sched,
@@ -190,6 +191,7 @@ module mdo_xport (
   input wire [MDO_SLOT_W-1:0] mov_wdone_id;
   input wire mov_wdone_error;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
   output wire [MDO_SCHED_COUNT-1:0] xp_busy;
   output wire xp_abort_valid;
   output wire [MDO_SCHED_W-1:0] xp_abort_sched;
@@ -374,6 +376,7 @@ module mdo_xport (
       .table_sent(table_sent),
       .table_orphan(table_orphan),
       .abt_aborting(abt_aborting),
+      .mov_chunk_open(mov_chunk_open),
       .forward_valid(forward_valid),
       .forward_context(forward_context),
       .response_kept(response_kept),

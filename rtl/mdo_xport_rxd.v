@@ -18,6 +18,7 @@ module mdo_xport_rxd (
     table_sent,
     table_orphan,
     abt_aborting,
+    mov_chunk_open,
     forward_valid,
     forward_context,
     response_kept,
@@ -50,6 +51,8 @@ module mdo_xport_rxd (
   localparam ENTRY_W = 2 + MDO_SCHED_W + MDO_SLOT_W + CONTEXT_W;
   localparam RESPONSE_W = 1 + MDO_SCHED_W + MDO_SLOT_W + CONTEXT_W;
   localparam QUEUE_DEPTH = 3;
+  localparam CHUNK_LSB = MDO_FMT_W + MDO_ROP_W + 1;
+  localparam REDUCE_BIT = CHUNK_LSB + MDO_CHUNK_W;
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +71,7 @@ module mdo_xport_rxd (
   input wire [MDO_WR_COUNT-1:0] table_sent;
   input wire [MDO_WR_COUNT-1:0] table_orphan;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
   output wire forward_valid;
   output wire [RDMA_CONTEXT_W-1:0] forward_context;
   output wire response_kept;
@@ -106,12 +110,40 @@ module mdo_xport_rxd (
   wire [RESPONSE_W-1:0] response_out;
   wire [2:0] response_count_unused;
 
+  // Operand gate
+
+  // The chunk of every reduce read is kept in flops beside the context RAM,
+  // because the gate must decide on TUSER in the cycle that it is offered.
+  reg [MDO_WR_COUNT-1:0] gate_reduce_q;
+  reg [MDO_CHUNK_W-1:0] gate_chunk_q[0:MDO_WR_COUNT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_reduce_q <= {MDO_WR_COUNT{1'b0}};
+    end else if (alloc_valid) begin
+      gate_reduce_q[alloc_tag] <= alloc_context[REDUCE_BIT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      gate_chunk_q[alloc_tag] <= alloc_context[CHUNK_LSB+:MDO_CHUNK_W];
+    end
+  end
+
+  // Hold the first beat of a reduce response until its chunk opens. An orphan
+  // or a tag with no read outstanding passes at once and is dropped below.
+  wire [MDO_WR_TAG_W-1:0] offer_tag = s_axis_rxd_tuser;
+  wire offer_open = !gate_reduce_q[offer_tag] | !table_sent[offer_tag] |
+      table_orphan[offer_tag] | mov_chunk_open[gate_chunk_q[offer_tag]];
+  wire gate_open = middle_q | offer_open;
+
   // Intake
 
   // The context is read as the first beat of a response is taken. The
   // decision to keep or drop the response is made one cycle later, before
   // its completion can free the tag, and holds for every beat of it.
-  wire take = s_axis_rxd_tvalid & ready_q;
+  wire take = s_axis_rxd_tvalid & ready_q & gate_open;
   wire take_first = take & !middle_q;
 
   mdo_xport_lvt #(
@@ -193,7 +225,7 @@ module mdo_xport_rxd (
     end
   end
 
-  assign s_axis_rxd_tready = ready_q;
+  assign s_axis_rxd_tready = ready_q & gate_open;
 
   mdo_fifo #(
       .WIDTH (MDO_BEAT_W + 1),

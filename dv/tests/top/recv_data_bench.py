@@ -710,8 +710,40 @@ async def reduction_error(dut, piece, side="operand", fmt=None, op=D.ROP_SUM, sa
 # Throughput
 
 
-async def throughput(dut, fmt, transport_latency, seed, op=D.ROP_SUM):
-    """256 KiB RECV_REDUCE, 640-cycle memory latency, transport offering one beat per cycle."""
+async def send_after_post(env, peer, tag, data, addr, operand_low, operand_high, delay):
+    """Post the send `delay` cycles after the engine's first read of the operand buffer."""
+    while not env.mem.reads_in(operand_low, operand_high):
+        await RisingEdge(env.dut.clk)
+    first_read = env.mem.reads_in(operand_low, operand_high)[0][0]
+    env.log.info("receive posted: first operand read at cycle %d; posting the send %d cycles later", first_read, delay)
+    await ClockCycles(env.dut.clk, delay)
+    post_send(peer, tag, data, addr)
+
+
+def tready_low_runs(trace, first):
+    """(length, offset from the first beat) of every run of offered beats with tready low, longest first."""
+    runs = []
+    position = first if first is not None else len(trace)
+    while position < len(trace):
+        if trace[position] == 1:
+            end = position
+            while end < len(trace) and trace[end] == 1:
+                end += 1
+            runs.append((end - position, position - first))
+            position = end
+        else:
+            position += 1
+    runs.sort(reverse=True)
+    return runs
+
+
+async def throughput(dut, fmt, transport_latency, seed, op=D.ROP_SUM, send_delay=None):
+    """256 KiB RECV_REDUCE, 640-cycle memory latency, transport offering one beat per cycle.
+
+    With send_delay set, the peer posts its send that many cycles after the
+    receive is posted, so the receive's first pieces find their operands
+    already prefetched.
+    """
     length = 256 * 1024
     what = f"{FORMAT_NAMES[fmt]} {OPERATOR_NAMES[op]}"
     env, transport, (peer,) = await setup(dut, read_latency=640, write_latency=640, transport_latency=transport_latency)
@@ -719,10 +751,14 @@ async def throughput(dut, fmt, transport_latency, seed, op=D.ROP_SUM):
     rng = np.random.default_rng(seed)
     operand, received = operands(rng, fmt, length)
     env.write_host(OPERAND, operand)
-    post_send(peer, 50, received, REMOTE)
+    if send_delay is None:
+        post_send(peer, 50, received, REMOTE)
     image = ScheduleImage(buffers=[Buffer(OPERAND, length), Buffer(RESULT, length)], root=[0])
     image.add(reduce_vertex(fmt, 1, 50, length, op=op))
     handle = await env.load(image)
+    if send_delay is not None:
+        what += f", send {send_delay} cycles after the post"
+        cocotb.start_soon(send_after_post(env, peer, 50, received, REMOTE, OPERAND, OPERAND + length, send_delay))
     meter = PortMeter(dut)
     cqe = await run_schedule(env, handle, limit=400_000, transport=transport)
     meter.running = False
@@ -743,18 +779,7 @@ async def throughput(dut, fmt, transport_latency, seed, op=D.ROP_SUM):
     first_wait = first - offered if first is not None and offered is not None else None
 
     # Find where the receive stream was held
-    runs = []
-    position = first if first is not None else len(meter.rxd)
-    while position < len(meter.rxd):
-        if meter.rxd[position] == 1:
-            end = position
-            while end < len(meter.rxd) and meter.rxd[end] == 1:
-                end += 1
-            runs.append((end - position, position - first))
-            position = end
-        else:
-            position += 1
-    runs.sort(reverse=True)
+    runs = tready_low_runs(meter.rxd, first)
     dut._log.info("longest tready-low runs after the first beat (cycles, at cycle): %s", runs[:6])
     dut._log.info(
         "s_axis_rxd: %d beats in %d cycles, %.3f beats per cycle (%d cycles with no beat offered, %d with tready low)",
@@ -814,3 +839,104 @@ async def throughput_fp64_prod_short(dut):
 @top_test(cycles=400_000)
 async def throughput_fp64_prod_long(dut):
     await throughput(dut, D.FMT_FP64, (640, 700), seed=17, op=D.ROP_PROD)
+
+
+@top_test(cycles=400_000)
+async def throughput_bf16_short_early(dut):
+    await throughput(dut, D.FMT_BF16, (16, 32), seed=20, send_delay=1000)
+
+
+@top_test(cycles=400_000)
+async def throughput_bf16_long_early(dut):
+    await throughput(dut, D.FMT_BF16, (640, 700), seed=21, send_delay=1000)
+
+
+@top_test(cycles=400_000)
+async def throughput_e4m3_short_early(dut):
+    await throughput(dut, D.FMT_E4M3, (16, 32), seed=24, send_delay=1000)
+
+
+@top_test(cycles=400_000)
+async def throughput_e4m3_long_early(dut):
+    await throughput(dut, D.FMT_E4M3, (640, 700), seed=25, send_delay=1000)
+
+
+@top_test(cycles=400_000)
+async def throughput_fp64_short_early(dut):
+    await throughput(dut, D.FMT_FP64, (16, 32), seed=22, send_delay=1000)
+
+
+@top_test(cycles=400_000)
+async def throughput_fp64_long_early(dut):
+    await throughput(dut, D.FMT_FP64, (640, 700), seed=23, send_delay=1000)
+
+
+@top_test(cycles=400_000)
+async def throughput_fp64_prod_short_early(dut):
+    await throughput(dut, D.FMT_FP64, (16, 32), seed=26, op=D.ROP_PROD, send_delay=1000)
+
+
+@top_test(cycles=400_000)
+async def throughput_fp64_prod_long_early(dut):
+    await throughput(dut, D.FMT_FP64, (640, 700), seed=27, op=D.ROP_PROD, send_delay=1000)
+
+
+# Allreduce step
+
+
+@top_test(cycles=400_000)
+async def allreduce_step(dut):
+    """Two schedules of four 64 KiB reduce receives each, one from every peer, run at once.
+
+    Their operand reads and received data share the reorder buffer. The
+    receive rate is measured and reported, and every result is checked.
+    """
+    fmt = D.FMT_BF16 if variant() == D.VARIANT_A else D.FMT_FP64
+    length = 64 * 1024
+    env, transport, peers = await setup(dut, ranks=4, read_latency=640, write_latency=640, transport_latency=(16, 32))
+    transport.set_busy(0)
+    for peer in peers:
+        peer.busy = 0.0
+    rng = np.random.default_rng(30)
+
+    # Build one schedule per half, one receive per peer
+    handles = []
+    expected = []
+    for half in range(2):
+        image = ScheduleImage(buffers=[Buffer(OPERAND + half * 0x10_0000, 4 * length), Buffer(RESULT + half * 0x10_0000, 4 * length)], root=[0, 1, 2, 3])
+        for index, peer in enumerate(peers):
+            offset = index * length
+            tag = 60 + 4 * half + index
+            operand, received = operands(rng, fmt, length)
+            env.write_host(OPERAND + half * 0x10_0000 + offset, operand)
+            post_send(peer, tag, received, REMOTE + half * 0x10_0000 + offset)
+            image.add(reduce_vertex(fmt, index + 1, tag, length, off_a=offset, off_b=offset))
+            expected.append((operand, received, RESULT + half * 0x10_0000 + offset, f"schedule {half} receive from rank {index + 1}"))
+        handles.append(await env.load(image))
+
+    # Run both schedules at once
+    meter = PortMeter(dut)
+    stash = {}
+    cookies = []
+    for handle in handles:
+        cookie = env.next_cookie()
+        cookies.append(cookie)
+        await post_raw(env, run(handle, cookie))
+    for half, cookie in enumerate(cookies):
+        cqe = await wait_cookie(env, cookie, stash, 200_000)
+        env.soft(cqe is not None and cqe.status == D.ST_OK, f"RUN of schedule {half}: {cqe if cqe is not None else 'no completion'}")
+    meter.running = False
+    await settle(env, transport)
+    for operand, received, result_addr, what in expected:
+        check_reduction(env, fmt, operand, received, result_addr, what)
+
+    beats, cycles, idle, stalled = meter.window(meter.rxd)
+    rate = beats / cycles if cycles else 0.0
+    first = meter.rxd.index(2) if 2 in meter.rxd else None
+    dut._log.info("longest tready-low runs after the first beat (cycles, at cycle): %s", tready_low_runs(meter.rxd, first)[:6])
+    print(
+        f"THROUGHPUT allreduce step {FORMAT_NAMES[fmt]}, 8 receives of 64 KiB in two schedules: rxd {rate:.3f} beats per cycle "
+        f"({beats} beats in {cycles} cycles, {idle} with no beat offered, {stalled} with tready low)"
+    )
+    env.soft(beats == 8 * length // D.BEAT_BYTES, f"{beats} receive beats, expected {8 * length // D.BEAT_BYTES}")
+    env.finish(transport_idle=False)

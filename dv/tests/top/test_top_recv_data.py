@@ -66,7 +66,6 @@ def test_recv_throughput_long_a():
     _run(0, "throughput_long_a", ["throughput_bf16_long"])
 
 
-@SHORT_LATENCY_MISS
 def test_recv_throughput_short_a():
     _run(0, "throughput_short_a", ["throughput_bf16_short"])
 
@@ -112,3 +111,44 @@ def test_recv_throughput_prod_long_h():
 @SHORT_LATENCY_MISS
 def test_recv_throughput_prod_short_h():
     _run(1, "throughput_prod_short_h", ["throughput_fp64_prod_short"])
+
+
+# The receive is posted 1,000 cycles before its send, so its first pieces find their operands prefetched
+
+
+def test_recv_throughput_short_early_a():
+    _run(0, "throughput_short_early_a", ["throughput_bf16_short_early"])
+
+
+def test_recv_throughput_long_early_a():
+    _run(0, "throughput_long_early_a", ["throughput_bf16_long_early"])
+
+
+def test_recv_throughput_e4m3_short_early_a():
+    _run(0, "throughput_e4m3_short_early_a", ["throughput_e4m3_short_early"])
+
+
+def test_recv_throughput_e4m3_long_early_a():
+    _run(0, "throughput_e4m3_long_early_a", ["throughput_e4m3_long_early"])
+
+
+def test_recv_throughput_short_early_h():
+    _run(1, "throughput_short_early_h", ["throughput_fp64_short_early"])
+
+
+def test_recv_throughput_long_early_h():
+    _run(1, "throughput_long_early_h", ["throughput_fp64_long_early"])
+
+
+def test_recv_throughput_prod_short_early_h():
+    _run(1, "throughput_prod_short_early_h", ["throughput_fp64_prod_short_early"])
+
+
+def test_recv_throughput_prod_long_early_h():
+    _run(1, "throughput_prod_long_early_h", ["throughput_fp64_prod_long_early"])
+
+
+@pytest.mark.parametrize("variant", [0, 1], ids=["a", "h"])
+def test_recv_allreduce_step(variant):
+    """Receive rate of two schedules' reduce receives sharing the reorder buffer (reported, not a target)."""
+    _run(variant, f"allreduce_step_{'ah'[variant]}", ["allreduce_step"])

@@ -448,6 +448,8 @@ class RxdSource:
                       for name in ("valid", "data", "last") + self.FIELDS}
         for name in ("format", "operator", "saturate"):
             getattr(dut, f"xp_rxd_{name}").value = 0
+        # no receive holds a chunk in this bench
+        dut.rcv_chunk_hold.value = 0
 
     def response(self, addr, data, sched=0, owner=0, ident=0, reduce=0, chunk=0):
         self.responses.append(dict(addr=addr, data=data, sched=sched, owner=owner, id=ident,

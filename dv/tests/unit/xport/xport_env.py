@@ -181,6 +181,8 @@ class Env:
         d.csr_credit_load.value = 0
         d.csr_wr_timeout.value = wr_timeout
         d.abt_aborting.value = 0
+        # every operand chunk counts as complete, so the port gate stays open
+        d.mov_chunk_open.value = (1 << 64) - 1
         d.mov_wdone_valid.value = 0
         d.mov_wdone_owner.value = 0
         d.mov_wdone_id.value = 0
