@@ -145,6 +145,9 @@ module mdo_mover_rxd (
   wire [DESC_W-1:0] desc_word;
   wire result_valid;
   wire [RESULT_W-1:0] result_word;
+  wire fifo_valid;
+  wire slice_ready;
+  wire [RESULT_W-1:0] fifo_word;
   wire result_pop = red_beat_valid & red_beat_ready;
   wire unused_user = |red_out_user[15:2];
 
@@ -276,10 +279,26 @@ module mdo_mover_rxd (
       .fifo_in_valid(red_out_valid),
       .fifo_in_ready(result_ready_unused),
       .fifo_in_data({red_out_user[USER_POISON], red_out_user[USER_LAST], red_out_data}),
-      .fifo_out_valid(result_valid),
-      .fifo_out_ready(red_beat_ready),
-      .fifo_out_data(result_word),
+      .fifo_out_valid(fifo_valid),
+      .fifo_out_ready(slice_ready),
+      .fifo_out_data(fifo_word),
       .fifo_count(result_count_unused)
+  );
+
+  // The result RAM spans several macros, so its read enable must come from
+  // flops. A register slice takes the write engine's ready off that path, and
+  // its two entries add to the room that the pending count reserves.
+  mdo_mover_slice #(
+      .WIDTH(RESULT_W)
+  ) u_result_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_in_valid(fifo_valid),
+      .slice_in_ready(slice_ready),
+      .slice_in_data(fifo_word),
+      .slice_out_valid(result_valid),
+      .slice_out_ready(red_beat_ready),
+      .slice_out_data(result_word)
   );
 
   // result bursts
