@@ -7,7 +7,8 @@ it and worked only from the requirements and the plan. Each finding below is
 a concrete case that broke the plan, with its severity, the fix that the
 design now carries and the test or run that covers it. Rows DR-01 to DR-17
 come from the first review and rows R2-01 to R2-06 from a second review of
-the fixed plan. A covering test marked planned is not written yet. Test files
+the fixed plan. Rows T-03 and T-04 come from a review of the changes made for
+timing, here the operand gate at ``s_axis_rxd``. A covering test marked planned is not written yet. Test files
 are under ``dv/tests`` and run with ``make test``. The protocol model runs
 with ``make model``.
 
@@ -301,3 +302,35 @@ with ``make model``.
      - ``dv/tests/unit/xport``: all 64 control tags usable while reads that
        never complete hold the 192 bulk tags, and credits clamped to
        the pools.
+   * - T-03
+     - A gate on the first beat of each response does not keep 0.9 beats
+       per cycle when a receive is posted well before its send. Its
+       prefetched pieces flow at once, and the first piece whose operand
+       read starts at the match stalls the stream for most of a memory
+       latency, giving about 0.80 beats per cycle.
+     - Medium
+     - The chunks of a receive's prefetched pieces stay closed at the port
+       until the operand of its first later piece is in. The hold is
+       dropped when the receive has no later piece and when its sequencer
+       makes no progress for 32 cycles.
+     - ``dv/tests/top/test_top_recv_data.py``: the ``*_early`` throughput
+       cases post the send 1,000 cycles after the receive, on both variants
+       and at both transport latencies. The first beat then waits about 660
+       cycles with the short latency, and the stream runs at RATE_EARLY.
+   * - T-04
+     - A response held by the gate whose operand read ends in SLVERR waits
+       forever. Responses of other schedules queue behind it, time out and
+       abort, and the owning schedule's abort never completes.
+     - High
+     - The gate opens when the operand read has failed, when the tag has
+       timed out or is not outstanding, and when the schedule is aborting.
+       Beats of a failed operand are taken and written with no byte
+       enabled, and the others are discarded.
+     - ``dv/tests/top/test_top_recv_data.py`` (``reduce_operand_slverr``,
+       ``reduce_operand_slverr_first_piece``, ``reduce_operand_slverr_other``
+       on both variants) and ``dv/tests/top/test_top_errors.py``
+       (``reduce_read_errors``, ``dr08_operand_error_waiting_pieces``,
+       ``reduce_transport_errors``, ``abort_reverse_pieces_rerun``) on
+       COE-A. A timed-out tag held at the gate is not yet tested with a
+       reduce receive.
+

@@ -13,11 +13,6 @@ import pytest  # noqa: E402
 
 from mdo_build import BUILD, run_top  # noqa: E402
 
-SHORT_LATENCY_MISS = pytest.mark.xfail(
-    strict=True,
-    reason="known issue: 0.771 beats per cycle with a short transport latency, under the 0.9 target; "
-    "the engine takes the first 3 beats and then holds tready low for 562 cycles until the first operand arrives",
-)
 FORMATS = {0: ["FP32", "BF16", "FP16", "E4M3", "E5M2", "INT32"], 1: ["FP64", "FP32", "INT64", "INT32"]}
 
 
@@ -74,7 +69,6 @@ def test_recv_throughput_e4m3_long_a():
     _run(0, "throughput_e4m3_long_a", ["throughput_e4m3_long"])
 
 
-@SHORT_LATENCY_MISS
 def test_recv_throughput_e4m3_short_a():
     _run(0, "throughput_e4m3_short_a", ["throughput_e4m3_short"])
 
@@ -99,7 +93,6 @@ def test_recv_throughput_long_h():
     _run(1, "throughput_long_h", ["throughput_fp64_long"])
 
 
-@SHORT_LATENCY_MISS
 def test_recv_throughput_short_h():
     _run(1, "throughput_short_h", ["throughput_fp64_short"])
 
@@ -108,7 +101,6 @@ def test_recv_throughput_prod_long_h():
     _run(1, "throughput_prod_long_h", ["throughput_fp64_prod_long"])
 
 
-@SHORT_LATENCY_MISS
 def test_recv_throughput_prod_short_h():
     _run(1, "throughput_prod_short_h", ["throughput_fp64_prod_short"])
 
