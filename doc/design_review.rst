@@ -164,15 +164,15 @@ with ``make model``.
      - Reads of 2 KB into a 128 KB buffer of 64 chunks, one per read ID.
      - ``dv/tests/unit/mover``: 1.000 beats per cycle streaming at 640-cycle
        latency. ``dv/tests/top/test_top_recv_data.py`` throughput cases:
-       0.959 beats per cycle with a transport latency of 640 to 700 cycles,
-       0.771 with 16 to 32 cycles (a known issue).
+       0.986 beats per cycle with a transport latency of 640 to 700 cycles,
+       1.000 with 16 to 32 cycles.
    * - DR-12
      - The same fault as DR-04. One-beat write bursts would cap writes at
        64 tags per 640 cycles, about 0.1 beats per cycle.
      - High
      - As DR-04
      - ``dv/tests/top/test_top_recv_data.py`` throughput cases measure the
-       write channel beside the receive stream: 0.959 and 0.977 beats per
+       write channel beside the receive stream: 0.986 and 1.000 beats per
        cycle at the two transport latencies.
    * - DR-13
      - One single-port link RAM shared by the ready queues and the
@@ -225,9 +225,11 @@ with ``make model``.
      - A reduce receive prefetches the operands of its first 8 pieces when
        posted, with prefetch limited to half the buffer.
      - ``dv/tests/top/test_top_recv_data.py`` (``throughput_*_long`` and
-       ``throughput_*_short``). With a long transport latency the rate is
-       met. With a short one it is 0.771 beats per cycle against 0.9, listed
-       as a known issue.
+       ``throughput_*_short``). The port also holds the first beat of each
+       reduce response until its operand is in, so the wait for the first
+       operand (about 700 cycles with a short transport latency) falls before
+       the first accepted beat. The rate is 0.986 beats per cycle with a long
+       transport latency and 1.000 with a short one.
    * - R2-01
      - Pending control messages leave in no fixed order. A SND_RDY or ACK
        that leaves after its send has finished, or a RCV_RDY that leaves
@@ -316,7 +318,8 @@ with ``make model``.
      - ``dv/tests/top/test_top_recv_data.py``: the ``*_early`` throughput
        cases post the send 1,000 cycles after the receive, on both variants
        and at both transport latencies. The first beat then waits about 660
-       cycles with the short latency, and the stream runs at RATE_EARLY.
+       cycles with the short latency, and the stream then runs at 1.000 beats
+       per cycle (0.986 with the long latency).
    * - T-04
      - A response held by the gate whose operand read ends in SLVERR waits
        forever. Responses of other schedules queue behind it, time out and

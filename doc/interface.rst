@@ -1454,8 +1454,9 @@ can depend on the tag of the waiting beat. It holds the first beat of a
 RECV_REDUCE response until the operand of the whole piece has been read from
 memory. A receive whose first pieces had their operands read when it was
 posted also holds the responses of those pieces until the operand of its first
-later piece has been read. Such a hold ends early if the engine cannot issue
-that piece within 32 cycles, for lack of a buffer chunk or a bulk credit.
+later piece has been read. Such a hold ends early when no piece of the
+receive can be issued for 32 cycles, for lack of a buffer chunk or a bulk
+credit.
 Every wait for an operand therefore falls before the first beat of a response.
 After the first beat, and for plain receives and GETs, the engine holds
 ``s_axis_rxd_tready`` low only while the write channel is back-pressured.

@@ -134,7 +134,10 @@ Through the top level (`dv/tests/top`, against the reference model in
   saturation settings and with overflow, NaN, infinity and subnormal inputs,
   reduce receives answered in reverse piece order, plain receives from several
   peers with write back-pressure, and SLVERR on an operand read and on a result
-  write in the middle of a reduction, each followed by a normal run.
+  write in the middle of a reduction, each followed by a normal run. The
+  256 KiB throughput cases run with the receive posted just before and 1,000
+  cycles before its send, at short and long transport latencies, and an
+  allreduce step runs eight reduce receives of two schedules at once.
 - The host queue (`test_top_host.py`): interrupt coalescing by count and by
   timer and at the timer's last cycle, fatal ring errors on the submission and
   completion rings and on the interrupt write, ABORT in every handle state and
@@ -194,8 +197,10 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Abort of a schedule holding 4,096 posted receives | (no target) | 16,392 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 40 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
-| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.959 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.959; first beat accepted 0 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` |
-| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.771 on all four (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
+| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
+| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
+| Reduce-on-receive, the same four cases with the send posted 1,000 cycles after the receive | at least 0.9 beats per cycle | 1.000 with transport latency 16 to 32 (first beat accepted after 664 cycles) and 0.986 with 640 to 700 (after 29 cycles); write channel the same | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_early_*`) |
+| Allreduce step: two schedules of four 64 KiB reduce receives each, one per peer, run at once, 640-cycle memory latency, transport latency 16 to 32 cycles | (no target) | 0.979 beats per cycle on both variants (BF16, FP64), 89 cycles with `s_axis_rxd_tready` low in 4,185 | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_allreduce_step`) |
 | Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
 | `.ci/run` on 8 cores, one run | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
@@ -213,7 +218,7 @@ found by a test, a probe or by reading. None of them fails CI.
 
 | Area | Issue | Reason |
 | --- | --- | --- |
-| Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
+| Reduction | The operand gate decides `s_axis_rxd_tready` from `s_axis_rxd_tuser` in the same cycle, through a 256-entry and a 64-entry multiplexer. This input-to-output path of the transport interface is not timed yet, and a held timed-out tag at the gate is not tested with a reduce receive | `mdo_xport` is not synthesized as a block; the T-04 timeout case is left to the top-level error cases |
 | Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
 | Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
