@@ -177,10 +177,6 @@ module mdo_mover_write (
   reg owner_q[0:TAG_COUNT-1];
   reg [MDO_SLOT_W-1:0] id_q[0:TAG_COUNT-1];
   reg [MDO_AXI_ID_W-1:0] high_id;
-  reg [MDO_AXI_ID_W-1:0] low_pick;
-  reg [MDO_AXI_ID_W-1:0] high_pick;
-  reg pick_any_q;
-  reg pick_fresh_q;
 
   // burst in progress
   reg w_busy_q;
@@ -234,42 +230,21 @@ module mdo_mover_write (
   wire b_error = (m_axi_bresp != 2'b00);
 
   // lowest free tag for reduce responses, highest for other bursts
+  assign rxd_tag_any = ~&busy_q;
   always @(*) begin
-    low_pick  = {MDO_AXI_ID_W{1'b0}};
-    high_pick = {MDO_AXI_ID_W{1'b0}};
+    rxd_tag_id = {MDO_AXI_ID_W{1'b0}};
+    high_id = {MDO_AXI_ID_W{1'b0}};
     for (i = TAG_COUNT - 1; i >= 0; i = i - 1) begin
       if (!busy_q[i]) begin
-        low_pick = i[MDO_AXI_ID_W-1:0];
+        rxd_tag_id = i[MDO_AXI_ID_W-1:0];
       end
     end
     for (i = 0; i < TAG_COUNT; i = i + 1) begin
       if (!busy_q[i]) begin
-        high_pick = i[MDO_AXI_ID_W-1:0];
+        high_id = i[MDO_AXI_ID_W-1:0];
       end
     end
   end
-
-  // Register the picks, so that the search stays off the path through the
-  // burst grant into the result FIFO. A pick made from the busy bits before
-  // an allocation may name the tag just taken, so no tag is offered in the
-  // cycle after an allocation.
-  wire tag_taken = rxd_tag_alloc || (grant && (grant_src != SRC_RED));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rxd_tag_id <= {MDO_AXI_ID_W{1'b0}};
-      high_id <= {MDO_AXI_ID_W{1'b0}};
-      pick_any_q <= 1'b0;
-      pick_fresh_q <= 1'b0;
-    end else begin
-      rxd_tag_id <= low_pick;
-      high_id <= high_pick;
-      pick_any_q <= ~&busy_q;
-      pick_fresh_q <= !tag_taken;
-    end
-  end
-
-  assign rxd_tag_any = pick_any_q && pick_fresh_q;
 
   // host queue requests
   mdo_fifo #(

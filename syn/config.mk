@@ -72,14 +72,6 @@ export SYNTH_ARGS = -noabc
 export ABC_AREA = 1
 endif
 
-# The reduce datapath repeats one lane 16 or 32 times. Flattened, its abc run
-# went past an hour, so the lanes keep their boundaries and abc maps each lane
-# type once, with the speed script.
-ifeq ($(BLOCK),mdo_reduce)
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 1000
-endif
-
 # floorplan, used only by later stages
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
