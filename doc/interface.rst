@@ -1456,10 +1456,10 @@ memory. A receive whose first pieces had their operands read when it was
 posted also holds the responses of those pieces until the operand of its first
 later piece has been read. Such a hold ends early when no piece of the
 receive can be issued for 32 cycles, for lack of a buffer chunk or a bulk
-credit.
-Every wait for an operand therefore falls before the first beat of a response.
-After the first beat, and for plain receives and GETs, the engine holds
-``s_axis_rxd_tready`` low only while the write channel is back-pressured.
+credit. Every wait for an operand therefore falls before the first beat of a
+response. After the first beat, and for plain receives and GETs, the engine
+may still hold ``s_axis_rxd_tready`` low while the write channel is
+back-pressured and for a few cycles of its own, but never for an operand.
 
 The first beat of a response is taken without waiting for its operand when
 the tag has timed out, when the tag is not outstanding, when the operand read
