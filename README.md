@@ -186,7 +186,10 @@ Through the top level (`dv/tests/top`, against the reference model in
   saturation settings and with overflow, NaN, infinity and subnormal inputs,
   reduce receives answered in reverse piece order, plain receives from several
   peers with write back-pressure, and SLVERR on an operand read and on a result
-  write in the middle of a reduction, each followed by a normal run.
+  write in the middle of a reduction, each followed by a normal run. The
+  256 KiB throughput cases run with the receive posted just before and 1,000
+  cycles before its send, at short and long transport latencies, and an
+  allreduce step runs eight reduce receives of two schedules at once.
 - The host queue (`test_top_host.py`): interrupt coalescing by count and by
   timer and at the timer's last cycle, fatal ring errors on the submission and
   completion rings and on the interrupt write, ABORT in every handle state and
@@ -282,8 +285,10 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.383 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
-| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.959 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.959; first beat accepted 0 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` |
-| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.771 on all four (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
+| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
+| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
+| Reduce-on-receive, the same four cases with the send posted 1,000 cycles after the receive | at least 0.9 beats per cycle | 1.000 with transport latency 16 to 32 (first beat accepted after 664 cycles) and 0.986 with 640 to 700 (after 29 cycles); write channel the same | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_early_*`) |
+| Allreduce step: two schedules of four 64 KiB reduce receives each, one per peer, run at once, 640-cycle memory latency, transport latency 16 to 32 cycles | (no target) | 0.979 beats per cycle on both variants (BF16, FP64), 89 cycles with `s_axis_rxd_tready` low in 4,185 | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_allreduce_step`) |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.980 with the 1,000-cycle lead and 0.954 without, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.784 with the 1,000-cycle lead (write channel 0.784) and 0.767 without (write channel 0.977), on both variants (missed, see Known issues) | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
 | Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.737 beats per cycle on `s_axis_rxd`, write channel 0.795, on both variants | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
@@ -316,7 +321,7 @@ found by a test, a probe or by reading. None of them fails CI.
 
 | Area | Issue | Reason |
 | --- | --- | --- |
-| Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
+| Reduction | The operand gate decides `s_axis_rxd_tready` from `s_axis_rxd_tuser` in the same cycle, through a 256-entry and a 64-entry multiplexer. This input-to-output path of the transport interface is not timed yet, and a held timed-out tag at the gate is not tested with a reduce receive | `mdo_xport` is not synthesized as a block; the T-04 timeout case is left to the top-level error cases |
 | Reduction | A receive posted ahead of its send reaches 0.784 beats per cycle with a 1,000-cycle lead and 0.767 with none when the transport answers in 16 to 32 cycles (`test_top_rate.py`, `ahead_1000_short_a`, `_h` and `ahead_0_short_a`, `_h`, marked xfail). With the lead, the 8 prefetched pieces flow and `s_axis_rxd_tready` is then low for 516 cycles until the operand read issued at the match returns (review finding T-03) | The fix of T-03 is not built |
 | Receive data | A reduce response held for its operand is not discarded when its RDMA read times out. It waits for the operand read (6,000 cycles), so the response of another schedule queued behind it times out as well and that schedule aborts with WR_TIMEOUT (`test_top_gate.py`, `held_wr_timeout`, marked xfail, review finding T-04) | The fix of T-04 is not built |
 | Receive data | The held response of a schedule aborted by the host also waits for its operand read before its beats are discarded, so its last beat is taken 2,540 cycles after the ABORT in `held_host_abort`. The case checks the outcomes only | The specification gives no bound on how soon beats of an aborting schedule are discarded |
@@ -333,8 +338,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
 | Timing | `make synth` of the whole engine takes 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module. Both runs were made on the tree before the last host queue fixes (`mdo_hostq`, `mdo_hostq_cpl` and their wiring in `mdo_coe_top`), not on the final commit. `mdo_reduce` and `mdo_dispatch` are not synthesized as blocks of their own, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
+| Timing | The reorder buffer's banks take their read address and enable from the client arbitration in the same cycle, and their read data passes the 16-to-1 bank multiplexer before the clients register it, so the buffer does not yet follow the rule for arrays that span several macros | Registering both sides adds two cycles to every client's read, which the stream clients' three-beat FIFOs and the reduce feed do not absorb yet |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
-| Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
+| Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Timing | `mdo_dispatch` misses 533 MHz before placement (-481.8 ps). The RAM paths of the whole-engine run are gone, but each operation-RAM enable flop drives all 68 macros unbuffered (-481.8 ps), the pick (weighted round-robin over 64 schedules, then the kind) still fills the cycle into `in_flight_q` (-291.3 ps), and the port decrements of the transfer count reach its room flags late (in2reg -176.4 ps) | The pick needs a stage of its own or a candidate per kind computed a cycle ahead, the RAM enables need a flop per group of macros, and the port decrements need a register |
 | Timing | The matcher's bin RAMs (`u_bins`, three macros each) and the send engine's descriptor RAM (`u_descriptor`) still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro | Not reworked yet; the dispatcher was done first |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
