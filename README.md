@@ -295,14 +295,14 @@ with the properties.
 
 | Proof | Property | Module and size | Mode and depth | Assumptions (input contract) | Concurrent SVA | Result | Processor time |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `store_order` | A lookup by envelope finds an eligible stored receive whenever one is stored, the receive found is eligible and carries its own sequence number, and of two eligible receives the one posted later never wins, over ANY_SOURCE, ANY_TAG and specific entries. A lookup by slot finds exactly that slot | `mdo_matcher_store`, 8 entries, 3-bit slots, 1-bit communicators, 2-bit ranks and tags, 3-bit sequence numbers | prove (k-induction), 8 | One operation every 4 cycles at most, as the matcher issues them. An append only in stage 4 of a post and only while the store is not full. A removal only in stage 4 of a lookup that found an entry. A slot is not appended again while it is stored | `matcher_store_checker`: `a_earliest_found`, `a_earliest_slot` | PASS | 19.9 s |
-| `resolver_release` | A vertex is released only in a run, after exactly as many decrements of that run as its in-degree, and at most once per run. Once its last decrement has left the pipeline it has been released. Updates of one counter may arrive in consecutive cycles, so each of the three forwarding paths is taken | `mdo_resolver_count`, 16 vertices in 4 counter banks, 3-bit in-degree, 2-bit epochs (wrap and rewrite), 2 schedules | prove (k-induction), 8 | Updates of the watched vertex start with a SET, INC only before its first run, SET, INC and REWRITE only while no decrement of its schedule is in flight. A decrement carries its run's epoch, and a run sends at most one per in-degree. A new run starts only with no decrement of its schedule in flight and not past the last epoch. Updates of every other vertex are free | `resolver_count_checker`: `a_release_after_all`, `a_release_at_last`, `a_release_once` | PASS | 18.8 s |
-| `matcher_order` | A match decision finds a receive whenever an eligible one is posted, the receive found is posted and eligible, and of two eligible receives the one posted later never wins, over the exact bins and the ordered store, with ANY_SOURCE, ANY_TAG and specific receives of the same tag and with posts handed back | `mdo_matcher`, 4 sets per bank, 8 slots, 2 communicators, 2-bit ranks and tags, 4-bit sequence numbers, ordered store of 4 entries | bmc, 20 cycles | A slot is posted only while it is neither posted nor on its way. Matches and unposts are free | `matcher_checker`: `a_decision_earliest_found`, `a_decision_earliest_slot` | PASS | 67.7 s |
-| `matcher_latency` | A match request presented after initialization is decided within 24 cycles, and its decision carries its ID | `mdo_matcher`, ordered store of 4 entries, full widths | prove (k-induction), 16 | A match request holds its valid and ID until it is taken. Posts and unposts are free | `matcher_checker`: `a_decision_latency`, `a_decision_pending_age`, `a_match_waiting_age` (bound of 24 cycles) | PASS | 2.3 s |
-| `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 3.0 s |
-| `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.0 s |
+| `store_order` | A lookup by envelope finds an eligible stored receive whenever one is stored, the receive found is eligible and carries its own sequence number, and of two eligible receives the one posted later never wins, over ANY_SOURCE, ANY_TAG and specific entries. A lookup by slot finds exactly that slot | `mdo_matcher_store`, 8 entries, 3-bit slots, 1-bit communicators, 2-bit ranks and tags, 3-bit sequence numbers | prove (k-induction), 8 | One operation every 4 cycles at most, as the matcher issues them. An append only in stage 4 of a post and only while the store is not full. A removal only in stage 4 of a lookup that found an entry. A slot is not appended again while it is stored | `matcher_store_checker`: `a_earliest_found`, `a_earliest_slot` | PASS | 20.1 s |
+| `resolver_release` | A vertex is released only in a run, after exactly as many decrements of that run as its in-degree, and at most once per run. Once its last decrement has left the pipeline it has been released. Updates of one counter may arrive in consecutive cycles, so each of the three forwarding paths is taken | `mdo_resolver_count`, 16 vertices in 4 counter banks, 3-bit in-degree, 2-bit epochs (wrap and rewrite), 2 schedules | prove (k-induction), 8 | Updates of the watched vertex start with a SET, INC only before its first run, SET, INC and REWRITE only while no decrement of its schedule is in flight. A decrement carries its run's epoch, and a run sends at most one per in-degree. A new run starts only with no decrement of its schedule in flight and not past the last epoch. Updates of every other vertex are free | `resolver_count_checker`: `a_release_after_all`, `a_release_at_last`, `a_release_once` | PASS | 17.8 s |
+| `matcher_order` | A match decision finds a receive whenever an eligible one is posted, the receive found is posted and eligible, and of two eligible receives the one posted later never wins, over the exact bins and the ordered store, with ANY_SOURCE, ANY_TAG and specific receives of the same tag and with posts handed back | `mdo_matcher`, 4 sets per bank, 8 slots, 2 communicators, 2-bit ranks and tags, 4-bit sequence numbers, ordered store of 4 entries | bmc, 20 cycles | A slot is posted only while it is neither posted nor on its way. Matches and unposts are free | `matcher_checker`: `a_decision_earliest_found`, `a_decision_earliest_slot` | PASS | 65.0 s |
+| `matcher_latency` | A match request presented after initialization is decided within 24 cycles, and its decision carries its ID | `mdo_matcher`, ordered store of 4 entries, full widths | prove (k-induction), 16 | A match request holds its valid and ID until it is taken. Posts and unposts are free | `matcher_checker`: `a_decision_latency`, `a_decision_pending_age`, `a_match_waiting_age` (bound of 24 cycles) | PASS | 2.4 s |
+| `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.8 s |
+| `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.1 s |
 
-The whole target took 117 s of wall-clock time and 115 s of processor
+The whole target took 113 s of wall-clock time and 111 s of processor
 time on one core (`make formal`). With the bound set to 16 cycles the `matcher_latency`
 harness also passes, and with 15 it fails, so the matcher's worst case is
 16 cycles.
