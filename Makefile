@@ -15,17 +15,17 @@ export TMPDIR ?= /tmp
 START = @mkdir -p $(BUILD) && date +%s > $(BUILD)/.start_$@
 ELAPSED = @echo "make $@: $$(( $$(date +%s) - $$(cat $(BUILD)/.start_$@) )) s"
 
-.PHONY: all ci lint test coverage elab mutants synth model regs clean
+.PHONY: all ci lint test coverage elab formal mutants synth model regs clean
 
 all: lint test elab
 
-# Everything CI runs. Lint and elaboration run beside the tests, which spend
-# their first minutes building the shared top-level models. Coverage only
+# Everything CI runs. Lint, elaboration and the proofs run beside the tests,
+# which spend their first minutes building the shared top-level models. Coverage only
 # merges what the tests wrote, and the mutant runner skips the baselines that
 # make test has just passed.
 ci:
 	$(START)
-	@$(MAKE) --no-print-directory -j3 lint test elab
+	@$(MAKE) --no-print-directory -j4 lint test elab formal
 	@$(MAKE) --no-print-directory coverage
 	@$(MAKE) --no-print-directory mutants MUTANT_FLAGS="--no-baseline --timeout 3600"
 	$(ELAPSED)
@@ -119,7 +119,6 @@ synth:
 	fi
 
 # SymbiYosys proofs at reduced sizes, dv/formal/*.sby
-.PHONY: formal
 formal:
 	$(START)
 	$(PYTHON) dv/formal/run.py

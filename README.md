@@ -50,15 +50,15 @@ packages of `dv/requirements.txt` into `build/venv`:
 make ci
 ```
 
-It runs `make lint`, `make test` and `make elab` side by side, then
-`make coverage`, which only merges the coverage data that the tests have
+It runs `make lint`, `make test`, `make elab` and `make formal` side by side,
+then `make coverage`, which only merges the coverage data that the tests have
 written, then `make mutants`, whose runner skips the baseline runs of the unit
-benches that `make test` has just passed. `make lint test elab coverage
+benches that `make test` has just passed. `make lint test elab formal coverage
 mutants` runs the same targets one after another.
 
 | Target | What it runs |
 | --- | --- |
-| `make ci` | `lint`, `test` and `elab` side by side, then `coverage`, then `mutants` without baselines |
+| `make ci` | `lint`, `test`, `elab` and `formal` side by side, then `coverage`, then `mutants` without baselines |
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on both variants; waivers and their reasons are in `rtl/lint.vlt` and the `Makefile` |
 | `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel (`JOBS`, default all cores), with coverage counted unless `COVERAGE=0` |
 | `make coverage` | Verilator line and branch coverage of the shipped RTL, per variant, from the data of the last `make test`, and the hits of the checkers' cover points; fails when a variant has no data or a report cannot be read (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
