@@ -9,6 +9,7 @@ const
   TAGS: 2;
   CREDITS: 1;
   ABORTS: 0;
+  CURRENT: 0;
 
   -- Protocol rules, each switchable to replay its counterexample
   CANCEL_ON_FIN: true;
@@ -24,10 +25,16 @@ type
   Rank: scalarset(SENDERS);
   SSlot: scalarset(SEND_SLOTS);
   RSlot: scalarset(RECV_SLOTS);
-  Gen: 0..GENS-1;
-  Tag: 0..TAGS-1;
+  Tag: scalarset(TAGS);
   Depth: 0..CREDITS;
-  Position: 0..RECV_SLOTS;
+  Position: 0..RECV_SLOTS-1;
+  Count: 0..RECV_SLOTS;
+
+  -- A generation is stored relative to the slot that it names. The slot is
+  -- always at CURRENT, and a free moves every reference to the slot one step
+  -- older, modulo GENS. Wrap and alias are the same as with a counter per
+  -- slot, but slots that differ only in their use count are one state.
+  Gen: 0..GENS-1;
 
   SState: enum { S_FREE, S_UNMATCHED, S_MATCHED, S_DONE };
   RState: enum { R_FREE, R_POSTED, R_STARTED, R_FINWAIT, R_CLOSING };
@@ -52,7 +59,6 @@ type
   -- rslot and rgen hold the receive that asked (S_MATCHED) or finished (S_DONE)
   Send: record
     state: SState;
-    gen: Gen;
     tag: Tag;
     rslot: RSlot;
     rgen: Gen;
@@ -65,10 +71,11 @@ type
     taken: boolean;
   end;
 
-  -- R_CLOSING: the receive has ended and waits only for its RCV_CANCELs to leave
+  -- R_CLOSING: the receive has ended and waits only for its RCV_CANCELs to leave.
+  -- seq is the posting order among the receives in the matcher.
   Recv: record
     state: RState;
-    gen: Gen;
+    seq: Position;
     tag: Tag;
     src: Rank;
     any_tag: boolean;
@@ -86,8 +93,6 @@ type
 var
   snd: array [Rank] of array [SSlot] of Send;
   rcv: array [RSlot] of Recv;
-  order: array [0..RECV_SLOTS-1] of RSlot;
-  posted: Position;
   to_rcv: array [Rank] of Channel;
   to_snd: array [Rank] of Channel;
   closed: boolean;
@@ -117,10 +122,10 @@ begin
   return c.count > 0 & c.entry[0].kind = k;
 end;
 
-function next_gen(g: Gen): Gen;
+function older(g: Gen): Gen;
 begin
-  if g = GENS - 1 then return 0; endif;
-  return g + 1;
+  if g = 0 then return GENS - 1; endif;
+  return g - 1;
 end;
 
 -- Envelope
@@ -179,38 +184,57 @@ end;
 
 -- Matcher
 
-function earliest(p: Rank; t: Tag): Position;
+function in_matcher(r: RSlot): boolean;
 begin
-  for i := 0 to RECV_SLOTS - 1 do
-    if i < posted then
-      if recv_accepts(order[i], p, t) then return i; endif;
-    endif;
-  endfor;
-  return RECV_SLOTS;
+  return !isundefined(rcv[r].seq);
 end;
 
-procedure unpost_at(i: Position);
+function posted_count(): Count;
+var n: Count;
 begin
-  for j := 0 to RECV_SLOTS - 2 do
-    if j >= i & j + 1 < posted then
-      order[j] := order[j + 1];
-    endif;
+  n := 0;
+  for r: RSlot do
+    if in_matcher(r) then n := n + 1; endif;
   endfor;
-  posted := posted - 1;
-  undefine order[posted];
+  return n;
 end;
 
+function eligible(p: Rank; t: Tag): boolean;
+begin
+  return exists r: RSlot do in_matcher(r) & recv_accepts(r, p, t) endexists;
+end;
+
+function earliest(p: Rank; t: Tag): RSlot;
+var best: RSlot;
+    found: boolean;
+begin
+  found := false;
+  for r: RSlot do
+    if in_matcher(r) & recv_accepts(r, p, t) then
+      if !found then
+        best := r;
+        found := true;
+      elsif rcv[r].seq < rcv[best].seq then
+        best := r;
+      endif;
+    endif;
+  endfor;
+  assert found "matcher decision without an eligible receive";
+  return best;
+end;
+
+-- Close the gap that a leaving receive makes in the posting order
 procedure unpost(r: RSlot);
-var i: Position;
 begin
-  i := RECV_SLOTS;
-  for j := 0 to RECV_SLOTS - 1 do
-    if j < posted then
-      if order[j] = r then i := j; endif;
+  assert in_matcher(r) "posted receive missing from the matcher";
+  for q: RSlot do
+    if in_matcher(q) then
+      if rcv[q].seq > rcv[r].seq then
+        rcv[q].seq := rcv[q].seq - 1;
+      endif;
     endif;
   endfor;
-  assert i < RECV_SLOTS "posted receive missing from the matcher";
-  unpost_at(i);
+  undefine rcv[r].seq;
 end;
 
 -- Generation references, for the no-alias check at reuse
@@ -283,6 +307,58 @@ begin
   endexists endexists;
 end;
 
+-- Generation advance
+
+procedure age_send_message(var m: Msg; s: SSlot);
+begin
+  switch m.kind
+  case SND_RDY, ACK, FIN_ACK, FIN:
+    if m.sslot = s then m.sgen := older(m.sgen); endif;
+  else
+  endswitch;
+end;
+
+procedure age_recv_message(var m: Msg; r: RSlot);
+begin
+  switch m.kind
+  case ACK, FIN_ACK, RCV_RDY, FIN, RCV_CANCEL:
+    if m.rslot = r then m.rgen := older(m.rgen); endif;
+  else
+  endswitch;
+end;
+
+procedure age_send_references(p: Rank; s: SSlot);
+begin
+  for i := 0 to CREDITS - 1 do
+    if i < to_rcv[p].count then age_send_message(to_rcv[p].entry[i], s); endif;
+    if i < to_snd[p].count then age_send_message(to_snd[p].entry[i], s); endif;
+  endfor;
+  for r: RSlot do
+    if !isundefined(rcv[r].sslot) then
+      if rcv[r].speer = p & rcv[r].sslot = s then
+        rcv[r].sgen := older(rcv[r].sgen);
+      endif;
+    endif;
+  endfor;
+end;
+
+procedure age_recv_references(r: RSlot);
+begin
+  for p: Rank do
+    for i := 0 to CREDITS - 1 do
+      if i < to_rcv[p].count then age_recv_message(to_rcv[p].entry[i], r); endif;
+      if i < to_snd[p].count then age_recv_message(to_snd[p].entry[i], r); endif;
+    endfor;
+    for s: SSlot do
+      if !isundefined(snd[p][s].rslot) then
+        if snd[p][s].rslot = r then
+          snd[p][s].rgen := older(snd[p][s].rgen);
+        endif;
+      endif;
+    endfor;
+  endfor;
+end;
+
 -- Slot reset
 
 procedure clear_send(p: Rank; s: SSlot);
@@ -303,6 +379,7 @@ end;
 procedure clear_recv(r: RSlot);
 begin
   rcv[r].state := R_FREE;
+  undefine rcv[r].seq;
   undefine rcv[r].tag;
   undefine rcv[r].src;
   undefine rcv[r].any_tag;
@@ -319,10 +396,21 @@ begin
   rcv[r].orphan := false;
 end;
 
+-- Drop the envelope once no RCV_RDY can still carry it
+procedure forget_envelope(r: RSlot);
+begin
+  if !exists p: Rank do rcv[r].owe_rcv_rdy[p] endexists then
+    undefine rcv[r].tag;
+    undefine rcv[r].src;
+    undefine rcv[r].any_tag;
+    undefine rcv[r].any_source;
+  endif;
+end;
+
 -- Free a receive slot and advance its generation
 procedure free_recv(r: RSlot);
 begin
-  rcv[r].gen := next_gen(rcv[r].gen);
+  age_recv_references(r);
   clear_recv(r);
 end;
 
@@ -331,6 +419,12 @@ procedure close_recv(r: RSlot);
 begin
   if owes_any(r) then
     rcv[r].state := R_CLOSING;
+    forget_envelope(r);
+    if !rcv[r].owe_fin then
+      undefine rcv[r].speer;
+      undefine rcv[r].sslot;
+      undefine rcv[r].sgen;
+    endif;
   else
     free_recv(r);
   endif;
@@ -384,16 +478,14 @@ end;
 
 -- Free a send slot and advance its generation; receives reading it lose their peer
 procedure free_send(p: Rank; s: SSlot);
-var g: Gen;
 begin
-  g := snd[p][s].gen;
   for r: RSlot do
-    if holds(r, p, s, g) & snd[p][s].state != S_DONE then
+    if holds(r, p, s, CURRENT) & snd[p][s].state != S_DONE then
       assert ABORTS = 1 "send freed while a receive still reads it";
       rcv[r].orphan := true;
     endif;
   endfor;
-  snd[p][s].gen := next_gen(g);
+  age_send_references(p, s);
   clear_send(p, s);
 end;
 
@@ -423,9 +515,10 @@ begin
       rcv[r].owe_rcv_rdy[q] := false;
     endif;
   endfor;
+  forget_envelope(r);
 
   -- check the send still exists and was read by no other receive
-  if snd[p][s].gen = g & (snd[p][s].state = S_UNMATCHED | snd[p][s].state = S_MATCHED)
+  if g = CURRENT & (snd[p][s].state = S_UNMATCHED | snd[p][s].state = S_MATCHED)
      & !snd[p][s].taken then
     snd[p][s].taken := true;
   else
@@ -436,20 +529,19 @@ end;
 
 -- SND_RDY and ACK take the same path; the ACK's receive slot is only a hint
 procedure announce(p: Rank; m: Msg);
-var i: Position;
+var r: RSlot;
 begin
   if started(p, m.sslot, m.sgen) then return; endif;
-  i := earliest(p, m.tag);
-  if i = RECV_SLOTS then return; endif;
-  start(order[i], p, m.sslot, m.sgen);
-  unpost_at(i);
+  if !eligible(p, m.tag) then return; endif;
+  r := earliest(p, m.tag);
+  unpost(r);
+  start(r, p, m.sslot, m.sgen);
 end;
 
 startstate "idle"
 begin
   for p: Rank do
     for s: SSlot do
-      snd[p][s].gen := 0;
       clear_send(p, s);
     endfor;
     to_rcv[p].count := 0;
@@ -460,13 +552,8 @@ begin
     endfor;
   endfor;
   for r: RSlot do
-    rcv[r].gen := 0;
     clear_recv(r);
   endfor;
-  for i := 0 to RECV_SLOTS - 1 do
-    undefine order[i];
-  endfor;
-  posted := 0;
   closed := false;
 end;
 
@@ -484,7 +571,7 @@ ruleset p: Rank; s: SSlot; t: Tag do
     !closed & snd[p][s].state = S_FREE
   ==>
   begin
-    if send_referenced(p, s, snd[p][s].gen) then
+    if send_referenced(p, s, CURRENT) then
       assert ABORTS = 1 "send generation reused while still named";
     else
       snd[p][s].state := S_UNMATCHED;
@@ -494,28 +581,46 @@ ruleset p: Rank; s: SSlot; t: Tag do
   end;
 endruleset;
 
-procedure post_recv(r: RSlot; t: Tag; at: boolean);
+procedure post_recv(r: RSlot);
 begin
   rcv[r].state := R_POSTED;
-  rcv[r].any_tag := at;
-  if !at then rcv[r].tag := t; endif;
-  order[posted] := r;
-  posted := posted + 1;
+  rcv[r].seq := posted_count();
+end;
+
+procedure post_from(r: RSlot; p: Rank);
+begin
+  post_recv(r);
+  rcv[r].src := p;
+  rcv[r].any_source := false;
+  rcv[r].owe_rcv_rdy[p] := true;
 end;
 
 -- A receive from one rank, with a specific tag or ANY_TAG
-ruleset r: RSlot; t: Tag; at: boolean; p: Rank do
+ruleset r: RSlot; t: Tag; p: Rank do
   rule "post receive"
-    !closed & rcv[r].state = R_FREE & (!at | t = 0)
+    !closed & rcv[r].state = R_FREE
   ==>
   begin
-    if recv_referenced(r, rcv[r].gen) then
+    if recv_referenced(r, CURRENT) then
       assert ABORTS = 1 "receive generation reused while still named";
     else
-      post_recv(r, t, at);
-      rcv[r].src := p;
-      rcv[r].any_source := false;
-      rcv[r].owe_rcv_rdy[p] := true;
+      post_from(r, p);
+      rcv[r].tag := t;
+      rcv[r].any_tag := false;
+    endif;
+  end;
+endruleset;
+
+ruleset r: RSlot; p: Rank do
+  rule "post ANY_TAG receive"
+    !closed & rcv[r].state = R_FREE
+  ==>
+  begin
+    if recv_referenced(r, CURRENT) then
+      assert ABORTS = 1 "receive generation reused while still named";
+    else
+      post_from(r, p);
+      rcv[r].any_tag := true;
     endif;
   end;
 endruleset;
@@ -526,10 +631,12 @@ ruleset r: RSlot; t: Tag do
     !closed & rcv[r].state = R_FREE
   ==>
   begin
-    if recv_referenced(r, rcv[r].gen) then
+    if recv_referenced(r, CURRENT) then
       assert ABORTS = 1 "receive generation reused while still named";
     else
-      post_recv(r, t, false);
+      post_recv(r);
+      rcv[r].tag := t;
+      rcv[r].any_tag := false;
       rcv[r].any_source := true;
       for p: Rank do
         rcv[r].owe_rcv_rdy[p] := true;
@@ -545,7 +652,7 @@ ruleset r: RSlot do
   ==>
   begin
     if !rcv[r].orphan then
-      assert snd[rcv[r].speer][rcv[r].sslot].gen = rcv[r].sgen
+      assert rcv[r].sgen = CURRENT
              & snd[rcv[r].speer][rcv[r].sslot].state != S_FREE
              & snd[rcv[r].speer][rcv[r].sslot].state != S_DONE "data read from a finished send";
     endif;
@@ -565,7 +672,7 @@ ruleset p: Rank; s: SSlot do
     undefine m;
     m.kind := SND_RDY;
     m.sslot := s;
-    m.sgen := snd[p][s].gen;
+    m.sgen := CURRENT;
     m.tag := snd[p][s].tag;
     push(to_rcv[p], m);
     snd[p][s].owe_snd_rdy := false;
@@ -580,7 +687,7 @@ ruleset p: Rank; s: SSlot do
     undefine m;
     m.kind := ACK;
     m.sslot := s;
-    m.sgen := snd[p][s].gen;
+    m.sgen := CURRENT;
     m.rslot := snd[p][s].rslot;
     m.rgen := snd[p][s].rgen;
     m.tag := snd[p][s].tag;
@@ -597,7 +704,7 @@ ruleset p: Rank; s: SSlot do
     undefine m;
     m.kind := FIN_ACK;
     m.sslot := s;
-    m.sgen := snd[p][s].gen;
+    m.sgen := CURRENT;
     m.rslot := snd[p][s].rslot;
     m.rgen := snd[p][s].rgen;
     push(to_rcv[p], m);
@@ -617,12 +724,15 @@ ruleset r: RSlot; p: Rank do
     undefine m;
     m.kind := RCV_RDY;
     m.rslot := r;
-    m.rgen := rcv[r].gen;
+    m.rgen := CURRENT;
     m.any_tag := rcv[r].any_tag;
     m.any_source := rcv[r].any_source;
     if !rcv[r].any_tag then m.tag := rcv[r].tag; endif;
     push(to_snd[p], m);
     rcv[r].owe_rcv_rdy[p] := false;
+    if rcv[r].state != R_POSTED then
+      forget_envelope(r);
+    endif;
   end;
 
   rule "send RCV_CANCEL"
@@ -633,7 +743,7 @@ ruleset r: RSlot; p: Rank do
     undefine m;
     m.kind := RCV_CANCEL;
     m.rslot := r;
-    m.rgen := rcv[r].gen;
+    m.rgen := CURRENT;
     push(to_snd[p], m);
     rcv[r].owe_cancel[p] := false;
     if rcv[r].state = R_CLOSING then
@@ -653,7 +763,7 @@ ruleset r: RSlot do
     m.sslot := rcv[r].sslot;
     m.sgen := rcv[r].sgen;
     m.rslot := r;
-    m.rgen := rcv[r].gen;
+    m.rgen := CURRENT;
     push(to_snd[rcv[r].speer], m);
     rcv[r].owe_fin := false;
     if rcv[r].aborting & FREE_WITHOUT_FIN_ACK then
@@ -694,7 +804,7 @@ endruleset;
 
 function fin_live(p: Rank; m: Msg): boolean;
 begin
-  return snd[p][m.sslot].gen = m.sgen
+  return m.sgen = CURRENT
          & (snd[p][m.sslot].state = S_UNMATCHED | snd[p][m.sslot].state = S_MATCHED);
 end;
 
@@ -723,7 +833,7 @@ begin
   s := m.sslot;
 
   -- check the FIN is expected
-  if snd[p][s].gen = m.sgen then
+  if m.sgen = CURRENT then
     assert snd[p][s].state != S_FREE | ABORTS = 1 "FIN for a free send slot at its own generation";
     assert snd[p][s].state != S_DONE | ABORTS = 1 "second FIN for one send";
   endif;
@@ -748,6 +858,7 @@ begin
     if CANCEL_ON_FIN then
       snd[p][s].owe_snd_rdy := false;
       snd[p][s].owe_ack := false;
+      undefine snd[p][s].tag;
     endif;
     snd[p][s].owe_fin_ack := true;
   endif;
@@ -820,8 +931,8 @@ ruleset p: Rank do
 
     -- drop it at a free slot; with abort the next generation can equal the old one
     if rcv[r].state = R_FREE then
-      assert ABORTS = 1 | rcv[r].gen != m.rgen "FIN_ACK for a free receive slot at its own generation";
-    elsif rcv[r].gen = m.rgen then
+      assert ABORTS = 1 | m.rgen != CURRENT "FIN_ACK for a free receive slot at its own generation";
+    elsif m.rgen = CURRENT then
       -- an aborted receive held for its RCV_CANCELs counts as free
       if !(rcv[r].state = R_CLOSING & rcv[r].aborting) then
         assert rcv[r].state = R_FINWAIT & !rcv[r].owe_fin "FIN_ACK before FIN";
@@ -912,7 +1023,13 @@ invariant "one send of a rank per receive request"
 invariant "matcher holds the posted receives"
   forall r: RSlot do
     (rcv[r].state = R_POSTED & !rcv[r].aborting)
-    = (exists i: 0..RECV_SLOTS-1 do i < posted & order[i] = r endexists)
+    = in_matcher(r)
+  endforall
+  & forall a: RSlot do forall b: RSlot do
+    (a != b & in_matcher(a) & in_matcher(b)) -> rcv[a].seq != rcv[b].seq
+  endforall endforall
+  & forall r: RSlot do
+    in_matcher(r) -> rcv[r].seq < posted_count()
   endforall;
 
 function settled(): boolean;
