@@ -65,7 +65,7 @@ mutants` runs the same targets one after another.
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, and setup slack at the slow corner before placement (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block |
-| `make model` | The Murphi model of the rendezvous protocol under rumur, in two configurations (outside CI; needs the Debian package `rumur`) |
+| `make model` | The Murphi model of the rendezvous protocol under rumur, in three configurations (outside CI; needs the Debian package `rumur`) |
 | `make regs` | Regenerates the C register header |
 
 Every bench builds through `dv/lib/mdo_build.py`, which keeps one build per
@@ -284,8 +284,10 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.980 with the 1,000-cycle lead and 0.954 without, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.784 with the 1,000-cycle lead (write channel 0.784) and 0.767 without (write channel 0.977), on both variants (missed, see Known issues) | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
 | Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.737 beats per cycle on `s_axis_rxd`, write channel 0.795, on both variants | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
-| Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
-| Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
+| Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2 tags, 2-bit generations | no error, within five minutes | no error, 61,874 states, 1 s with 4 threads | `make model` |
+| Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1 tag, 1-bit generations | no error, within five minutes | no error, 366,616 states, 7 s with 4 threads | `make model` |
+| Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 1 tag, 1-bit generations | no error, within five minutes | no error, 3,561,665 states, 100 s with 4 threads | `make model` |
+| Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 2 tags, 1-bit generations | no error, within five minutes | no error, 14,457,685 states, 426 s with 4 threads (past five minutes, so not in `make model`) | `dv/protocol/run.sh build/protocol three` |
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
 | Compile of a build whose C++ is already in the cache, same load | (no target) | 0.7 s against 34.1 s for the same `mdo_csr` model built into a second folder; the resolver model compiles in 10.8 s with the runtime taken from the cache | `make test` (`build/times.txt`) |
@@ -332,7 +334,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 681 | It needs one read and one write per cycle; banking over single-port macros is later work |
-| Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
+| Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | CI | `.ci/run` took 40 minutes on 8 cores against 30, and 219 processor-minutes against the aim of about 120, before ccache, coverage, the shared resolver build and the lint and elaboration changes. It has not been run since, on 8 cores or on 2. The builds of the two top levels are the largest items: 1,073 processor-seconds for the four-rank top of COE-A, 673 s of it in one single-threaded verilation that is the long pole of `make test`, and 610 s for the single-engine top. The cost of coverage was measured on the resolver bench only, not on the top levels | The four-rank top is verilated as one design. Building the engine once as a Verilator library for the four ranks (`--lib-create`) is not done yet. Without the DFG peephole pass the verilation takes 97 s instead of 144 s for the single-engine top and 509 s instead of 673 s for the four-rank top, and most of what remains of the latter goes to Verilator's life, expand and function-optimization passes. Its effect on the simulation speed of the top levels is not measured, so the simulation models keep the pass |
 | Coverage | The coverage of each variant over the whole suite is not measured: `make coverage` has been run only on the data of the `mdo_csr` and resolver unit benches. A figure below 90% is printed and does not fail CI | The full suite was not run on this branch. Failing CI on a figure below the target is still to be decided |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top was not measured with coverage. Counting coverage in the same run as the tests therefore costs more than the pure merge suggests, and on 2 cores it works against the 100-minute target | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. `COVERAGE=0` turns the counters off; whether CI keeps them in `make test` is still to be decided |
