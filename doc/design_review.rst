@@ -169,15 +169,15 @@ with ``make model``.
      - Reads of 2 KB into a 128 KB buffer of 64 chunks, one per read ID.
      - ``dv/tests/unit/mover``: 1.000 beats per cycle streaming at 640-cycle
        latency. ``dv/tests/top/test_top_recv_data.py`` throughput cases:
-       0.959 beats per cycle with a transport latency of 640 to 700 cycles,
-       0.771 with 16 to 32 cycles (a known issue).
+       0.986 beats per cycle with a transport latency of 640 to 700 cycles,
+       1.000 with 16 to 32 cycles.
    * - DR-12
      - The same fault as DR-04. One-beat write bursts would cap writes at
        64 tags per 640 cycles, about 0.1 beats per cycle.
      - High
      - As DR-04
      - ``dv/tests/top/test_top_recv_data.py`` throughput cases measure the
-       write channel beside the receive stream: 0.959 and 0.977 beats per
+       write channel beside the receive stream: 0.986 and 1.000 beats per
        cycle at the two transport latencies.
    * - DR-13
      - One single-port link RAM shared by the ready queues and the
@@ -202,6 +202,9 @@ with ``make model``.
        ``dv/tests/quad/test_quad_wildcard.py`` (``wildcard_before_specific``):
        on four engines, an ANY_SOURCE receive posted before a specific receive
        with the same tag takes the message that arrives first.
+       ``make formal`` (``store_order``) proves that a store lookup returns
+       the earliest eligible entry, and (``matcher_latency``) that a match
+       request is decided within 24 cycles.
    * - DR-15
      - Two banks of 2,048 sets with 2 ways overflow about 115 exact
        envelopes into the store under churn, so store demand peaks near 600
@@ -230,9 +233,11 @@ with ``make model``.
      - A reduce receive prefetches the operands of its first 8 pieces when
        posted, with prefetch limited to half the buffer.
      - ``dv/tests/top/test_top_recv_data.py`` (``throughput_*_long`` and
-       ``throughput_*_short``). With a long transport latency the rate is
-       met. With a short one it is 0.771 beats per cycle against 0.9, listed
-       as a known issue.
+       ``throughput_*_short``). The port also holds the first beat of each
+       reduce response until its operand is in, so the wait for the first
+       operand (about 700 cycles with a short transport latency) falls before
+       the first accepted beat. The rate is 0.986 beats per cycle with a long
+       transport latency and 1.000 with a short one.
    * - R2-01
      - Pending control messages leave in no fixed order. A SND_RDY or ACK
        that leaves after its send has finished, or a RCV_RDY that leaves
@@ -361,31 +366,38 @@ with ``make model``.
      - A gate on the first beat of each response does not keep 0.9 beats
        per cycle when a receive is posted well before its send. Its
        prefetched pieces flow at once, and the first piece whose operand
-       read was issued at the match stalls the stream for most of a memory
-       latency inside the measured window (about 0.80).
+       read starts at the match stalls the stream for most of a memory
+       latency, giving about 0.80 beats per cycle.
      - Medium
-     - Once a receive's stream has started, no response of it waits for an
-       operand, for example by holding the first response until the
-       operands cover a memory latency of beats.
-     - ``dv/tests/top/test_top_rate.py`` (``ahead_1000_long``,
-       ``ahead_1000_short``, ``ahead_0_long``, ``ahead_0_short`` on both
-       variants): the send is posted 1,000 cycles after the receive and as
-       its RCV_RDY leaves. With a short transport latency the rate is 0.784
-       and 0.767 beats per cycle against 0.9, listed as a known issue.
+     - The chunks of a receive's prefetched pieces stay closed at the port
+       until the operand of its first later piece is in. The hold is
+       dropped when the receive has no later piece and when its sequencer
+       makes no progress for 32 cycles.
+     - ``dv/tests/top/test_top_recv_data.py``: the ``*_early`` throughput
+       cases post the send 1,000 cycles after the receive, on both variants
+       and at both transport latencies. The first beat then waits about 660
+       cycles with the short latency, and the stream then runs at 1.000 beats
+       per cycle (0.986 with the long latency).
+       ``dv/tests/top/test_top_rate.py`` (``ahead_1000_*``, ``ahead_0_*``
+       on both variants) posts the send 1,000 cycles after the receive and
+       as its RCV_RDY leaves.
    * - T-04
      - A response held by the gate whose operand read ends in SLVERR waits
-       forever. Responses of other schedules queue behind it on the one
-       receive stream, time out and abort, and the owning schedule's abort
-       never completes.
+       forever. Responses of other schedules queue behind it, time out and
+       abort, and the owning schedule's abort never completes.
      - High
-     - The gate also opens when the operand read failed, when the tag is an
-       orphan or when the schedule is aborting, and the beats are then
-       discarded.
-     - ``dv/tests/top/test_top_gate.py`` (``held_operand_slverr``,
+     - The gate opens when the operand read has failed, when the tag has
+       timed out or is not outstanding, and when the schedule is aborting.
+       Beats of a failed operand are taken and written with no byte
+       enabled, and the others are discarded.
+     - ``dv/tests/top/test_top_recv_data.py`` (``reduce_operand_slverr``,
+       ``reduce_operand_slverr_first_piece``, ``reduce_operand_slverr_other``
+       on both variants) and ``dv/tests/top/test_top_errors.py``
+       (``reduce_read_errors``, ``dr08_operand_error_waiting_pieces``,
+       ``reduce_transport_errors``, ``abort_reverse_pieces_rerun``) on
+       COE-A. ``dv/tests/top/test_top_gate.py`` (``held_operand_slverr``,
        ``held_wr_timeout``, ``held_host_abort``): a held reduce response
-       with another schedule's response queued behind it. The timeout case
-       fails (the other schedule times out as well) and is listed as a
-       known issue.
+       with another schedule's response queued behind it.
    * - T-05
      - With registered copies of the aborting flags, a unit picks or
        releases work of a schedule in the cycle after the abort unit has
