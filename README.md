@@ -357,6 +357,11 @@ A tag freed exactly once per allocation rests on the table's contract
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 2 tags, 1-bit generations | no error, within five minutes | no error, 14,457,685 states, 426 s with 4 threads (past five minutes, so not in `make model`) | `dv/protocol/run.sh build/protocol three` |
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
+| Processor time of the cold build of the four-rank top, engine verilated once as a library, at a load average of 15 to 28 | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | COE-A: engine verilation 141.0 s, compile at `-O0` 167.2 s, four-rank top around it 0.6 s and 14.2 s, 323 s in all against 1,073 s when the four ranks were verilated as one design; COE-H: 120.5 s, 150.3 s, 0.6 s and 5.8 s, 277 s in all | `make test JOBS=3` (`build/times.txt`) |
+| Processor time of all builds of `make test`, cold cache, same load | (no target) | 3,347 s: single-engine tops 1,467 s (COE-A verilation 115.2 s and compile 643.8 s, COE-H 119.9 s and 588.1 s, with coverage), four-rank tops 600 s, unit benches 1,280 s | `make test JOBS=3` (`build/times.txt`) |
+| `make test` with `JOBS=3`, cold cache, at a load average of 15 to 28 on the 8 cores, before the last changes to the mover, receive engine, reduce datapath and transport interface | (part of `.ci/run`: under 30 minutes on 8 cores, under 100 minutes on 2) | 3,587 s (60 minutes) wall and 145 processor-minutes (8,423 s user, 263 s system): 388 passed, 9 xfailed, 6 xpassed. Builds 3,347 s; the cases about 5,340 s, of which roughly 2,230 s single-engine top cases, 1,680 s four-rank cases and 1,430 s unit cases (split by their summed pytest durations); `make coverage` afterwards 6 s | `make test JOBS=3` under `/usr/bin/time` |
+| Single-engine top `copy_dag_latency`, COE-A, with coverage, and the cost of the DFG peephole pass | (no target) | simulation 18.3 and 15.8 s of processor time in two runs; verilation with coverage 128.5 s with the pass and 96.3 s without it, built side by side; the simulation without the pass was not measured | `dv/lib/mdo_build.py` called alone |
+| Four-rank `ring_allreduce_fp32` on the engine library, COE-A, same load | (no target) | 361 s of processor time with the cold build of 317 s, so about 44 s of simulation, against 219 s of simulation on the design verilated whole | `pytest dv/tests/quad/test_quad.py` (one case) under `/usr/bin/time` |
 | Compile of a build whose C++ is already in the cache, same load | (no target) | 0.7 s against 34.1 s for the same `mdo_csr` model built into a second folder; the resolver model compiles in 10.8 s with the runtime taken from the cache | `make test` (`build/times.txt`) |
 | Verilator lint of one variant, processor time, same load | (no target) | COE-A 133 s with the DFG peephole pass and 50 s without it, COE-H 44 s without it, all with no warning | `make lint` |
 | Elaboration check of one variant, processor time, same load | (no target) | COE-A 134 s with the two check passes of the old script, 93 s with one; on COE-H the two passes took 158 s of 218 s | `make elab` |
@@ -408,9 +413,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| CI | `.ci/run` took 40 minutes on 8 cores against 30, and 219 processor-minutes against the aim of about 120, before ccache, coverage, the shared resolver build and the lint and elaboration changes. It has not been run since, on 8 cores or on 2. The builds of the two top levels are the largest items: 1,073 processor-seconds for the four-rank top of COE-A, 673 s of it in one single-threaded verilation that is the long pole of `make test`, and 610 s for the single-engine top. The cost of coverage was measured on the resolver bench only, not on the top levels | The four-rank top is verilated as one design. Building the engine once as a Verilator library for the four ranks (`--lib-create`) is not done yet. Without the DFG peephole pass the verilation takes 97 s instead of 144 s for the single-engine top and 509 s instead of 673 s for the four-rank top, and most of what remains of the latter goes to Verilator's life, expand and function-optimization passes. Its effect on the simulation speed of the top levels is not measured, so the simulation models keep the pass |
-| Coverage | The coverage of each variant over the whole suite is not measured: `make coverage` has been run only on the data of the `mdo_csr` and resolver unit benches. A figure below 90% is printed and does not fail CI | The full suite was not run on this branch. Failing CI on a figure below the target is still to be decided |
-| Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top was not measured with coverage. Counting coverage in the same run as the tests therefore costs more than the pure merge suggests, and on 2 cores it works against the 100-minute target | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. `COVERAGE=0` turns the counters off; whether CI keeps them in `make test` is still to be decided |
+| CI | `.ci/run` has not been run since the 40-minute run on 8 cores, on 8 cores or on 2. `make test` alone took 60 minutes and 145 processor-minutes with `JOBS=3` (see Measured results). Adding the last measured lint (about 3 processor-minutes), elaboration (about 4), formal (about 5), coverage (under 1) and mutants (34 rows of about 28 s, about 16) gives an estimate of about 173 processor-minutes, under the 200 that two cores give in 100 minutes but above the aim of about 120. The single-engine tops are now the largest builds, 760 and 708 processor-seconds with coverage. Lint, elaboration, mutants and formal were not run with this change | The engine of the four-rank top is built once as a Verilator library (`--lib-create`). Verilator's `--hierarchical` mode was tried first with `mdo_coe_top` as its block: it verilated the engine in 103 processor-seconds, but its top-level pass read and elaborated the whole RTL again and was stopped after 282 processor-seconds at 2.7 GB. Every model keeps the DFG peephole pass: without it the single-engine top verilates in 96 s instead of 129 s, at most about 2 processor-minutes per run over the four large builds, and its effect on simulation speed is not measured |
+| Coverage | Over the whole of `make test` (`JOBS=3`), measured before the last changes to the mover, receive engine, reduce datapath and transport interface: COE-A 99.5% of lines and 98.2% of branches, COE-H 99.1% and 96.5%, and 13 of 13 cover points in each. A figure below 90% is printed and does not fail CI | Failing CI on a figure below the target is still to be decided |
+| Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | INDEX_FULL is tested at the top level for the send envelope index and the receive started index only, not for the send peer and send matched indexes | Not written yet. The send peer index needs 17 peers whose numbers collide in one communicator, and the send matched index 17 sends matched at once to receive slots of one peer |
