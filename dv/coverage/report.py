@@ -74,14 +74,14 @@ def merge(dat_files, merged):
 
 
 def user_points(counts):
-    """(hit, total) of the cover points written in the bound checkers."""
-    hit = total = 0
+    """{(file, line, name): count} of the cover points written in the bound checkers."""
+    points = {}
     for key, count in counts.items():
         fields = dict(part.split(VALUE, 1) for part in key.split(FIELD) if VALUE in part)
         if fields.get("page", "").startswith("v_user"):
-            total += 1
-            hit += count > 0
-    return hit, total
+            where = (Path(fields.get("f", "?")).name, int(fields.get("l", 0)), fields.get("o", "?"))
+            points[where] = points.get(where, 0) + count
+    return points
 
 
 def read_info(path):
@@ -163,11 +163,18 @@ def report(variant, build, rows, out):
 
     line_rate = 100.0 * totals[0] / totals[1]
     branch_rate = 100.0 * totals[2] / totals[3] if totals[3] else 100.0
-    hit, total = user_points(counts)
+    points = user_points(counts)
+    hit = sum(count > 0 for count in points.values())
     text = [f"variant {variant}"] + lines + [
         f"  total lines {totals[0]}/{totals[1]} {line_rate:.1f}%, branches {totals[2]}/{totals[3]} {branch_rate:.1f}%",
-        f"  cover points of the checkers {hit}/{total}",
+        f"  cover points of the checkers {hit}/{len(points)}",
     ]
+
+    # List every cover point with its hits, and print the ones not hit
+    with (folder / f"cover_points_{variant}.txt").open("w") as table:
+        for (name, line, label), count in sorted(points.items()):
+            table.write(f"{name}:{line} {label} {count}\n")
+    text += [f"  not hit: {name}:{line} {label}" for (name, line, label), count in sorted(points.items()) if count == 0]
     print("\n".join(text), flush=True)
     out.write("\n".join(text) + "\n")
     return line_rate, branch_rate
