@@ -264,12 +264,12 @@ def ordered_cases(module_path, first=(), last=()):
 
 
 def top_build(variant):
-    """The shared build of mdo_coe_top with its port checker, one per variant."""
+    """The shared build of mdo_coe_top with its port checker and cover points, one per variant."""
     letter = "ah"[variant]
     return build(
         name=f"top/{letter}",
         toplevel="mdo_coe_top",
-        sources=file_list(letter) + [ROOT / "dv" / "sva" / "top_checker.sv"],
+        sources=file_list(letter) + [ROOT / "dv" / "sva" / "top_checker.sv", ROOT / "dv" / "sva" / "top_cover.sv"],
         parameters={"VARIANT": variant},
     )
 

@@ -8,7 +8,7 @@ TOPLEVEL = "mdo_quad_top"
 
 
 def quad_build(variant):
-    """Build mdo_quad_top with the port checker bound on every engine; return its folder."""
+    """Build mdo_quad_top with the port checker and cover points bound on every engine; return its folder."""
     letter = "ah"[variant]
     start = time.monotonic()
     folder = build(
@@ -17,6 +17,7 @@ def quad_build(variant):
         sources=file_list(letter)
         + [
             ROOT / "dv" / "sva" / "top_checker.sv",
+            ROOT / "dv" / "sva" / "top_cover.sv",
             ROOT / "dv" / "tb" / "mdo_quad_top.v",
             ROOT / "dv" / "tb" / "mdo_quad_top.vlt",
         ],
