@@ -5,7 +5,7 @@ from pathlib import Path
 from mdo_build import ROOT, rtl_files, run
 
 HERE = Path(__file__).resolve().parent
-SOURCES = rtl_files(["mdo_ram_sp", "mdo_csr"]) + [ROOT / "dv" / "sva" / "csr_checker.sv"]
+SOURCES = rtl_files(["mdo_ram_sp", "mdo_csr"]) + [ROOT / "dv" / "sva" / "csr_checker.sv", ROOT / "dv" / "sva" / "csr_cover.sv"]
 
 
 def test_csr():
