@@ -10,7 +10,8 @@ from mdo_build import ROOT, rtl_files
 HERE = Path(__file__).resolve().parent
 SOURCES = rtl_files(["mdo_ram_sp", "mdo_matcher_bins", "mdo_matcher_slots", "mdo_matcher_store",
                      "mdo_matcher"]) + [
-    ROOT / "dv" / "sva" / "matcher_checker.sv"
+    ROOT / "dv" / "sva" / "matcher_checker.sv",
+    ROOT / "dv" / "sva" / "matcher_cover.sv",
 ]
 # Short cases first, so that a run stopped at its first failure ends early
 FULL_WIDTH_TESTS = [
