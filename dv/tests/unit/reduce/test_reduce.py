@@ -30,7 +30,8 @@ def bench(variant, testcases, label, env):
     build_dir = mdo_build.build(
         f"reduce/{letter}",
         "mdo_reduce",
-        mdo_build.file_list(letter) + [mdo_build.ROOT / "dv" / "sva" / "reduce_checker.sv"],
+        mdo_build.file_list(letter)
+        + [mdo_build.ROOT / "dv" / "sva" / "reduce_checker.sv", mdo_build.ROOT / "dv" / "sva" / "reduce_cover.sv"],
         parameters={"VARIANT": variant},
     )
     env = dict(env, MDO_VARIANT=str(variant))
