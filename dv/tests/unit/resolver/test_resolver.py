@@ -14,7 +14,7 @@ from mdo_build import ROOT, file_list  # noqa: E402
 
 SOURCES = [
     path for path in file_list("a") if path.name.startswith("mdo_resolver") or path.name == "mdo_ram_sp.v"
-] + [ROOT / "dv" / "sva" / "resolver_checker.sv"]
+] + [ROOT / "dv" / "sva" / "resolver_checker.sv", ROOT / "dv" / "sva" / "resolver_cover.sv"]
 
 TESTS = [
     "small_graphs",

@@ -16,7 +16,7 @@ SOURCES = rtl_files(
         "mdo_resolver_cplq",
         "mdo_resolver",
     ]
-) + [ROOT / "dv" / "sva" / "resolver_checker.sv"]
+) + [ROOT / "dv" / "sva" / "resolver_checker.sv", ROOT / "dv" / "sva" / "resolver_cover.sv"]
 
 
 def test_resolver_smoke():
