@@ -8,7 +8,10 @@ import mdo_build
 from mdo_build import ROOT, rtl_files, run
 
 HERE = Path(__file__).resolve().parent
-SOURCES = rtl_files(["mdo_ram_sp", "mdo_hash_index"]) + [ROOT / "dv" / "sva" / "hash_index_checker.sv"]
+SOURCES = rtl_files(["mdo_ram_sp", "mdo_hash_index"]) + [
+    ROOT / "dv" / "sva" / "hash_index_checker.sv",
+    ROOT / "dv" / "sva" / "hash_index_cover.sv",
+]
 PARAMETERS = {"KEY_W": 40, "VALUE_W": 24, "TAG_W": 8}
 ENV = {"HIX_KEY_W": "40", "HIX_VALUE_W": "24", "HIX_TAG_W": "8"}
 
