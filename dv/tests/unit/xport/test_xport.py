@@ -16,7 +16,7 @@ SOURCES = rtl_files([
     "mdo_xport_inbox",
     "mdo_xport_rdma",
     "mdo_xport",
-]) + [ROOT / "dv" / "sva" / "xport_checker.sv"]
+]) + [ROOT / "dv" / "sva" / "xport_checker.sv", ROOT / "dv" / "sva" / "xport_cover.sv"]
 
 
 def test_xport():
