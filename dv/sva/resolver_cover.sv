@@ -3,12 +3,15 @@
 module resolver_cover (
     clk,
     rst_n,
+    ldr_sched_wr_valid,
+    ldr_sched_wr_handle,
     ldr_vtx_wr_valid,
     ldr_vtx_wr_edge_count,
     rsv_rewrite_valid,
     ldr_rewrite_ready,
     hq_run_valid,
     rsv_run_ready,
+    hq_run_handle,
     rsv_run_done_valid,
     dsp_cpl_valid,
     rsv_dsp_cpl_ready,
@@ -29,12 +32,15 @@ module resolver_cover (
 
   input logic clk;
   input logic rst_n;
+  input logic ldr_sched_wr_valid;
+  input logic [MDO_SCHED_W-1:0] ldr_sched_wr_handle;
   input logic ldr_vtx_wr_valid;
   input logic [MDO_ECOUNT_W-1:0] ldr_vtx_wr_edge_count;
   input logic rsv_rewrite_valid;
   input logic ldr_rewrite_ready;
   input logic hq_run_valid;
   input logic rsv_run_ready;
+  input logic [MDO_SCHED_W-1:0] hq_run_handle;
   input logic rsv_run_done_valid;
   input logic dsp_cpl_valid;
   input logic rsv_dsp_cpl_ready;
@@ -61,6 +67,19 @@ module resolver_cover (
     mov_cpl_valid && rsv_mov_cpl_ready
   };
   wire [2:0] cpl_count = $countones(cpl_takes);
+
+  // Note the schedules that have run since their load
+  wire run_take = hq_run_valid && rsv_run_ready;
+  logic [MDO_SCHED_COUNT-1:0] ran_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ran_q <= '0;
+    end else begin
+      if (ldr_sched_wr_valid) ran_q[ldr_sched_wr_handle] <= 1'b0;
+      if (run_take) ran_q[hq_run_handle] <= 1'b1;
+    end
+  end
 
   // Count a burst of releases of one schedule
   logic [15:0] walk_count_q;
@@ -117,10 +136,12 @@ module resolver_cover (
   c_three_completions :
   cover property (@(posedge clk) disable iff (!rst_n) cpl_count >= 3'd3);
   c_completion_beside_run :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_count != '0 && hq_run_valid && rsv_run_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_count != '0 && run_take);
 
   // runs
-  c_rerun_rewrite :
+  c_rerun :
+  cover property (@(posedge clk) disable iff (!rst_n) run_take && ran_q[hq_run_handle]);
+  c_epoch_rewrite :
   cover property (@(posedge clk) disable iff (!rst_n) rsv_rewrite_valid && ldr_rewrite_ready);
   c_run_done :
   cover property (@(posedge clk) disable iff (!rst_n) rsv_run_done_valid);

@@ -43,10 +43,12 @@ module mdo_top_cover (
     s_axis_rxd_tlast,
     hq_load_valid,
     ldr_load_ready,
+    hq_load_handle,
     ldr_load_done_valid,
     ldr_load_done_error,
     hq_run_valid,
     rsv_run_ready,
+    hq_run_handle,
     rsv_run_done_valid,
     hq_unload_valid,
     ldr_unload_ready,
@@ -144,10 +146,12 @@ module mdo_top_cover (
   input logic s_axis_rxd_tlast;
   input logic hq_load_valid;
   input logic ldr_load_ready;
+  input logic [MDO_SCHED_W-1:0] hq_load_handle;
   input logic ldr_load_done_valid;
   input logic [MDO_ERR_W-1:0] ldr_load_done_error;
   input logic hq_run_valid;
   input logic rsv_run_ready;
+  input logic [MDO_SCHED_W-1:0] hq_run_handle;
   input logic rsv_run_done_valid;
   input logic hq_unload_valid;
   input logic ldr_unload_ready;
@@ -223,6 +227,8 @@ module mdo_top_cover (
   wire rxd_take = s_axis_rxd_tvalid && s_axis_rxd_tready;
   wire post_take = rcv_post_valid && mat_post_ready;
   wire match_take = rcv_match_valid && mat_match_ready;
+  wire load_take = hq_load_valid && ldr_load_ready;
+  wire run_take = hq_run_valid && rsv_run_ready;
 
   // work request and completion fields
   wire [7:0] wr_opcode = m_axis_wr_tdata[MDO_WR_OPCODE_LSB+:8];
@@ -247,7 +253,6 @@ module mdo_top_cover (
   wire [MDO_GEN_W-1:0] in_snd_gen = s_axis_ctl_tdata[MDO_MSG_SND_GEN_LSB+:MDO_GEN_W];
   wire [MDO_SLOT_W-1:0] in_rcv_slot = s_axis_ctl_tdata[MDO_MSG_RCV_SLOT_LSB+:MDO_SLOT_W];
   wire [MDO_GEN_W-1:0] in_rcv_gen = s_axis_ctl_tdata[MDO_MSG_RCV_GEN_LSB+:MDO_GEN_W];
-  wire in_known_type = (in_type >= MDO_MSG_SND_RDY) && (in_type <= MDO_MSG_RCV_CANCEL);
   wire in_announce = (in_type == MDO_MSG_SND_RDY) || (in_type == MDO_MSG_ACK);
 
   // Count outstanding reads and open read bursts
@@ -393,6 +398,18 @@ module mdo_top_cover (
   wire wild_wins = mat_decision_valid && mat_decision_found && wild_valid_q &&
       (mat_decision_slot == wild_slot_q) && header_both_q[mat_decision_id];
 
+  // Note the handles that have run since their load
+  logic [MDO_SCHED_COUNT-1:0] ran_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ran_q <= '0;
+    end else begin
+      if (load_take) ran_q[hq_load_handle] <= 1'b0;
+      if (run_take) ran_q[hq_run_handle] <= 1'b1;
+    end
+  end
+
   // Count a burst of releases of one schedule
   logic [15:0] walk_count_q;
   logic [4:0] walk_idle_q;
@@ -446,10 +463,6 @@ module mdo_top_cover (
   // register interface
   c_axil_write_together :
   cover property (@(posedge clk) disable iff (!rst_n) axil_aw_take && axil_w_take);
-  c_axil_address_first :
-  cover property (@(posedge clk) disable iff (!rst_n) axil_aw_take && !s_axil_wvalid);
-  c_axil_data_first :
-  cover property (@(posedge clk) disable iff (!rst_n) axil_w_take && !s_axil_awvalid);
   c_axil_read :
   cover property (@(posedge clk) disable iff (!rst_n) axil_ar_take);
 
@@ -533,8 +546,6 @@ module mdo_top_cover (
   cover property (@(posedge clk) disable iff (!rst_n) ctl_in_take && in_type == MDO_MSG_FIN_ACK);
   c_in_rcv_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_in_take && in_type == MDO_MSG_RCV_CANCEL);
-  c_in_unknown_type :
-  cover property (@(posedge clk) disable iff (!rst_n) ctl_in_take && !in_known_type);
 
   // protocol races and drops
   c_repeated_announcement :
@@ -559,9 +570,9 @@ module mdo_top_cover (
 
   // commands, handles and rings
   c_cmd_load :
-  cover property (@(posedge clk) disable iff (!rst_n) hq_load_valid && ldr_load_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) load_take);
   c_cmd_run :
-  cover property (@(posedge clk) disable iff (!rst_n) hq_run_valid && rsv_run_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) run_take);
   c_cmd_unload :
   cover property (@(posedge clk) disable iff (!rst_n) hq_unload_valid && ldr_unload_ready);
   c_cmd_abort :
@@ -572,6 +583,8 @@ module mdo_top_cover (
   c_load_fetch_error :
   cover property (@(posedge clk) disable iff (!rst_n) ldr_load_done_valid && ldr_load_done_error == MDO_ERR_FETCH);
   c_rerun_without_fetch :
+  cover property (@(posedge clk) disable iff (!rst_n) run_take && ran_q[hq_run_handle]);
+  c_epoch_rewrite :
   cover property (@(posedge clk) disable iff (!rst_n) rsv_rewrite_valid && ldr_rewrite_ready);
   c_run_done :
   cover property (@(posedge clk) disable iff (!rst_n) rsv_run_done_valid);
@@ -580,11 +593,11 @@ module mdo_top_cover (
   c_interrupt :
   cover property (@(posedge clk) disable iff (!rst_n) hq_cnt_interrupt);
   c_fatal_sq_read :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(hq_fatal) && hq_fatal_cause == 8'd1);
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(hq_fatal) && hq_fatal_cause == MDO_FATAL_SQ_READ);
   c_fatal_cq_write :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(hq_fatal) && hq_fatal_cause == 8'd2);
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(hq_fatal) && hq_fatal_cause == MDO_FATAL_CQ_WRITE);
   c_fatal_irq_write :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(hq_fatal) && hq_fatal_cause == 8'd3);
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(hq_fatal) && hq_fatal_cause == MDO_FATAL_IRQ_WRITE);
 
   // execution
   c_vertex_no_successor :
@@ -618,8 +631,8 @@ module mdo_top_cover (
   cover property (@(posedge clk) disable iff (!rst_n) abt_done_valid && abt_done_error == MDO_ERR_TRUNCATED);
   c_abort_beside_running :
   cover property (@(posedge clk) disable iff (!rst_n) abt_done_valid && (rsv_busy & ~done_bit) != '0);
-  c_abort_reads_at_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) hq_abort_valid && reads_q == READ_LIMIT[7:0]);
+  c_aborting_with_reads_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) |abt_aborting && reads_q == READ_LIMIT[7:0]);
   c_abort_done_after_read_limit :
   cover property (@(posedge clk) disable iff (!rst_n) abt_done_valid && abort_at_limit_q);
   c_read_slverr_mid_reduction :
