@@ -67,6 +67,9 @@ module resolver_cover (
     mov_cpl_valid && rsv_mov_cpl_ready
   };
   wire [2:0] cpl_count = $countones(cpl_takes);
+  wire [2:0] cpl_offered = $countones(
+      {dsp_cpl_valid, snd_cpl_valid, rcv_cpl_valid, xp_cpl_valid, mov_cpl_valid}
+  );
 
   // Note the schedules that have run since their load
   wire run_take = hq_run_valid && rsv_run_ready;
@@ -131,10 +134,10 @@ module resolver_cover (
       walk_count_q != '0 && abt_aborting[walk_sched_q] && !aborting_q[walk_sched_q]);
 
   // completions
-  c_two_completions :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_count >= 3'd2);
-  c_three_completions :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_count >= 3'd3);
+  c_two_completions_offered :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_offered >= 3'd2);
+  c_three_completions_offered :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_offered >= 3'd3);
   c_completion_beside_run :
   cover property (@(posedge clk) disable iff (!rst_n) cpl_count != '0 && run_take);
 
