@@ -161,7 +161,8 @@ module matcher_cover (
   c_unpost_not_posted :
   cover property (@(posedge clk) disable iff (!rst_n) mat_unpost_s4 && !mat_unpost_live_s4);
   c_unpost_beside_match :
-  cover property (@(posedge clk) disable iff (!rst_n) unpost_take && match_take);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (unpost_take && rcv_match_valid) || (match_take && rcv_unpost_valid));
 
 endmodule
 

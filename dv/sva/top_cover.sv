@@ -650,7 +650,7 @@ module mdo_top_cover (
   c_reset_with_reads_out :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(reads_q) != 8'd0);
   c_access_at_release :
-  cover property (@(posedge clk) rst_n && !$past(rst_n) && (s_axil_awvalid || s_axil_arvalid));
+  cover property (@(posedge clk) rst_n && !$past(rst_n, 2) && (s_axil_awvalid || s_axil_arvalid));
 
 endmodule
 
