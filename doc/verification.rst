@@ -1,0 +1,497 @@
+==========================
+Murdo-COE verification
+==========================
+
+The engine is verified in simulation against a transaction-level reference
+model written from the interface specification. Every bench runs on Verilator
+under cocotb, with the SystemVerilog checkers of ``dv/sva`` bound into the RTL,
+assertions on and random initial state. A bench fails on the first assertion
+that fires, on a mismatch against its model, or on a watchdog time-out.
+
+Testbench
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Part
+     - Files
+     - Contents
+   * - Reference model
+     - ``dv/model``
+     - The engine at its ports: registers, handles and commands, load checks,
+       dependency release, the rendezvous protocol, the hashed indexes,
+       completion rings, interrupt coalescing and reduction numerics. It is
+       written from the specification alone.
+   * - Unit benches
+     - ``dv/tests/unit/<unit>``
+     - One bench per unit, each against a Python model of the unit or an
+       independent implementation, with the unit's bound checker.
+   * - Single-engine top
+     - ``dv/tests/top``, ``dv/lib/mdo_env.py``, ``dv/lib/mdo_transport.py``
+     - ``mdo_coe_top`` with cocotbext-axi on every AXI port, a host memory
+       model with set latencies and injected error responses, and a
+       transport model that emulates peer ranks.
+   * - Four-rank top
+     - ``dv/tests/quad``, ``dv/tb/mdo_quad_top.v``, ``dv/lib/mdo_fabric.py``
+     - Four engines joined by a Python fabric that runs whole collectives.
+   * - Checkers
+     - ``dv/sva/<unit>_checker.sv``, ``dv/sva/top_checker.sv``
+     - Concurrent assertions on handshakes, FIFOs and invariants, bound into
+       each unit and at the top-level ports.
+   * - Cover points
+     - ``dv/sva/<unit>_cover.sv``, ``dv/sva/top_cover.sv``
+     - The cover points of the test plan below, as SVA ``cover property``
+       statements bound into the same modules.
+
+Results are checked as follows.
+
+* Memory contents and completion ring entries are compared with the
+  reference model after every run. The transaction order on ``m_axi`` is
+  not compared, because the specification leaves it free.
+* Every control message on the transport streams is checked by the protocol
+  scoreboard (``dv/model/protocol.py``) against the rules of the
+  specification, and counters 4 and 5 against the drops it predicts.
+* Reductions are compared bit for bit with NumPy and ml-dtypes (BF16, FP8) and
+  with softfloatpy (FP16, FP32, FP64).
+* Collectives on the four-rank top are compared with the collective model
+  (``dv/model/collective.py``) and with NumPy.
+
+Running
+=======
+
+``make test`` builds every model with Verilator line and user coverage and
+runs every bench. Each simulation writes its own coverage file under
+``build/coverage``. ``make coverage`` merges them per variant and reports the
+lines and branches of the shipped RTL and the hits of every cover point. It
+also writes the hits of each cover point to
+``build/coverage/cover_points_<a or h>.txt`` and prints the points that were
+not hit.
+
+To run one bench with coverage, set ``MDO_COVERAGE_DIR`` as ``make test``
+does:
+
+.. code-block:: sh
+
+   MDO_COVERAGE_DIR=$PWD/build/coverage python -m pytest -p no:cacheprovider \
+       "dv/tests/top/test_top_host.py::test_top_host[abort_64_reads]"
+   make coverage
+
+Cover points
+============
+
+A cover point is a concurrent ``cover property`` in a cover module of its
+own, bound like the checker of the same unit. The cover modules of the
+registers, the matcher, the reduce datapath, the resolver, the hashed index
+and the transport interface are built into the benches that list the
+checker of the same unit. ``top_cover.sv`` is bound to ``mdo_coe_top`` in
+the single-engine and four-rank builds. It watches the top-level ports and
+the ports of the units as they are wired inside ``mdo_coe_top``, never the
+inside of a unit. Where a cover point depends on state kept in the cover
+module (for example the last generation sent for each slot), its row in the
+test plan says so.
+
+Every cover point of a variant must be hit by the benches of that variant.
+The FP8 points exist only in COE-A builds and the FP64, product and bitwise
+points only in COE-H builds.
+
+Test plan
+=========
+
+Each row names a feature or corner case of the specification, the tests that
+reach it and the cover points that show it was reached. Tests are given as
+file and case. Cover points are given as file and name, and the files are in
+``dv/sva``.
+
+Ports and registers
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Register writes with address and data together, address first and
+       data first
+     - ``unit/csr/csr_tests.py`` ``write_channel_order``
+     - ``csr_cover.sv`` ``c_write_together``, ``c_write_address_first``,
+       ``c_write_data_first``; ``top_cover.sv`` ``c_axil_write_together``,
+       ``c_axil_read``
+   * - Register responses held by the host, and a read beside a write
+     - ``unit/csr/csr_tests.py`` ``write_channel_order``,
+       ``reset_in_traffic``
+     - ``csr_cover.sv`` ``c_write_response_held``,
+       ``c_read_response_held``, ``c_read_beside_write``
+   * - Table commands while the loader looks up the same table (BUSY stays
+       set)
+     - ``unit/csr/csr_tests.py`` ``communicator_table``, ``rank_map``
+     - ``csr_cover.sv`` ``c_comm_command_behind_lookup``,
+       ``c_rankmap_command_behind_lookup``
+   * - 64 reads outstanding on ``m_axi``
+     - ``top/test_top_host.py`` ``abort_64_reads``
+     - ``top_cover.sv`` ``c_reads_at_limit``
+   * - Read data of different IDs interleaved
+     - ``top/test_top_recv_data.py`` ``reduce_sweep``
+     - ``top_cover.sv`` ``c_read_interleaved``
+   * - 16-beat write bursts and partial write strobes (ends of a transfer,
+       completion entries, interrupt messages)
+     - ``top/test_top.py`` ``load_run_rerun_unload``;
+       ``top/test_top_host.py`` ``irq_by_count``
+     - ``top_cover.sv`` ``c_write_burst_16``, ``c_write_partial_strobes``
+   * - SLVERR and DECERR on R and B
+     - ``top/test_top_host.py`` ``copy_read_errors``, ``copy_write_errors``
+     - ``top_cover.sv`` ``c_read_slverr``, ``c_read_decerr``,
+       ``c_write_slverr``, ``c_write_decerr``
+
+Transport
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Work requests of each opcode
+     - ``top/test_top_protocol.py`` (all cases), ``top/test_top_closure.py``
+       ``put_transport_error``
+     - ``top_cover.sv`` ``c_wr_send_inline``, ``c_wr_rdma_read``,
+       ``c_wr_rdma_write``
+   * - A SEND_INLINE and its control beat accepted in either order
+     - ``top/test_top_protocol.py`` ``many_transfers_heavy_backpressure``
+     - ``top_cover.sv`` ``c_ctl_ahead_of_wr``, ``c_wr_ahead_of_ctl``
+   * - Every tag of the control pool (64) and of the bulk pool (192)
+       outstanding
+     - ``unit/xport/xport_tests.py`` ``test_tag_pools``;
+       ``top/test_top_errors.py`` ``dr08_operand_error_waiting_pieces``
+     - ``xport_cover.sv`` ``c_control_tags_all_out``,
+       ``c_bulk_tags_all_out``; ``top_cover.sv`` ``c_bulk_tags_all_out``
+   * - CREDIT_LOAD while work requests are outstanding (ignored)
+     - ``unit/xport/xport_tests.py`` ``test_credits``
+     - ``xport_cover.sv`` ``c_credit_load_while_busy``
+   * - Completions with an error status, for a tag that is not outstanding
+       (dropped), and in the cycle of a new work request
+     - ``unit/xport/xport_tests.py`` ``test_completion_routing``;
+       ``top/test_top_errors.py`` ``reduce_transport_errors``;
+       ``top/test_top_reset.py`` ``stale_after_reset``
+     - ``xport_cover.sv`` ``c_completion_error``,
+       ``c_completion_not_outstanding``, ``c_completion_beside_request``,
+       ``c_abort_transport``; ``top_cover.sv`` ``c_cpl_error``,
+       ``c_cpl_unknown_tag``
+   * - Work request timeout
+     - ``unit/xport/xport_tests.py`` ``test_timeout``;
+       ``top/test_top_host.py`` ``counters_wr_timeouts``
+     - ``xport_cover.sv`` ``c_timeout``; ``top_cover.sv``
+       ``c_wr_timeout``, ``c_abort_wr_timeout``
+   * - Multi-beat read responses, ``s_axis_rxd_tready`` held low, and data
+       beats of a tag that is not outstanding (discarded)
+     - ``top/test_top_recv_data.py`` ``reduce_operand_slverr``;
+       ``top/test_top_reset.py`` ``stale_after_reset``
+     - ``top_cover.sv`` ``c_rxd_multi_beat``, ``c_rxd_held``;
+       ``xport_cover.sv`` ``c_data_not_outstanding``
+
+Control messages and protocol rules
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Every message type sent, with RCV_RDY specific, ANY_SOURCE and
+       ANY_TAG
+     - ``top/test_top_protocol.py`` (all cases); ``top/test_top_wildcard.py``
+       ``any_source_three_peers_at_once``, ``wildcard_first_sends_later``
+     - ``top_cover.sv`` ``c_out_snd_rdy``, ``c_out_rcv_rdy_specific``,
+       ``c_out_rcv_rdy_any_source``, ``c_out_rcv_rdy_any_tag``,
+       ``c_out_ack``, ``c_out_fin``, ``c_out_fin_ack``, ``c_out_rcv_cancel``
+   * - Every message type received, a wildcard RCV_RDY, and a message of an
+       unknown TYPE (dropped)
+     - ``top/test_top_protocol.py`` (all cases); ``top/test_top_races.py``
+       ``wildcard_answer_restarted_on_fin``; ``unit/xport/xport_tests.py``
+       ``test_control_demux``
+     - ``top_cover.sv`` ``c_in_snd_rdy``, ``c_in_rcv_rdy_specific``,
+       ``c_in_rcv_rdy_wildcard``, ``c_in_ack``, ``c_in_fin``,
+       ``c_in_fin_ack``, ``c_in_rcv_cancel``; ``xport_cover.sv``
+       ``c_message_unknown_type``
+   * - A SND_RDY or ACK that repeats the peer, send slot and generation of the
+       one before it (duplicate check)
+     - ``top/test_top_protocol.py`` ``duplicate_snd_rdy``,
+       ``duplicate_ack_and_snd_rdy``
+     - ``top_cover.sv`` ``c_repeated_announcement``
+   * - Drops of announcements that find no posted operation (counter 5)
+     - ``top/test_top_host.py`` ``counters_message_drops``
+     - ``top_cover.sv`` ``c_unmatched_drop_send``,
+       ``c_unmatched_drop_receive``
+   * - Late FIN and FIN_ACK at another generation of a reused slot (dropped,
+       counter 4)
+     - ``top/test_top_protocol.py`` ``stale_fin_and_fin_ack``
+     - ``top_cover.sv`` ``c_fin_after_slot_reuse``,
+       ``c_fin_ack_after_slot_reuse``, ``c_stale_drop_send``,
+       ``c_stale_drop_receive``
+   * - Truncated receive
+     - ``top/test_top_protocol.py`` ``truncated_receive``
+     - ``top_cover.sv`` ``c_abort_truncated``
+
+Tag matcher
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - The earlier of a specific and a wildcard receive wins, in both
+       posting orders
+     - ``unit/matcher/store_tests.py`` ``wildcard_before_and_after_specific``
+     - ``matcher_cover.sv`` ``c_wildcard_before_specific``,
+       ``c_specific_before_wildcard``
+   * - Decisions for ANY_SOURCE, ANY_TAG and both, and a header that finds no
+       receive
+     - ``unit/matcher/store_tests.py`` ``wildcard_before_and_after_specific``,
+       ``oldest_store_entry_wins``
+     - ``matcher_cover.sv`` ``c_decision_any_source``,
+       ``c_decision_any_tag``, ``c_decision_both_wildcards``,
+       ``c_decision_none``
+   * - One decision every 4 cycles
+     - ``unit/matcher/matcher_tests.py`` ``back_to_back_rate``
+     - ``matcher_cover.sv`` ``c_match_every_fourth_cycle``
+   * - Receives in the ordered store, the store full, and a receive handed
+       back
+     - ``unit/matcher/store_tests.py`` ``exact_overflow_keeps_order``,
+       ``full_store_handed_back``
+     - ``matcher_cover.sv`` ``c_post_into_store``, ``c_store_full``,
+       ``c_post_handed_back``
+   * - Unposts from a bin, from the store, of a receive no longer posted,
+       and beside a match
+     - ``unit/matcher/matcher_tests.py`` ``unpost_positions``,
+       ``reset_in_traffic``; ``unit/matcher/store_tests.py``
+       ``store_removal_positions``
+     - ``matcher_cover.sv`` ``c_unpost_from_bin``, ``c_unpost_from_store``,
+       ``c_unpost_not_posted``, ``c_unpost_beside_match``
+
+Host rings and commands
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - LOAD, RUN, UNLOAD and ABORT taken, and a run finished
+     - ``top/test_top.py`` ``load_run_rerun_unload``;
+       ``top/test_top_host.py`` ``abort_handle_states``
+     - ``top_cover.sv`` ``c_cmd_load``, ``c_cmd_run``, ``c_cmd_unload``,
+       ``c_cmd_abort``, ``c_run_done``
+   * - A load rejected by its checks, and a load whose fetch fails
+     - ``top/test_top.py`` ``loader_rejections``, ``fetch_error``
+     - ``top_cover.sv`` ``c_load_rejected``, ``c_load_fetch_error``
+   * - Rerun without a refetch, and the counter rewrite before a run at the
+       last epoch
+     - ``top/test_top.py`` ``load_run_rerun_unload``, ``rerun_epoch_wrap``;
+       ``unit/resolver/resolver_tb.py`` ``epoch_wrap``
+     - ``top_cover.sv`` ``c_rerun_without_fetch``, ``c_epoch_rewrite``;
+       ``resolver_cover.sv`` ``c_rerun``, ``c_epoch_rewrite``
+   * - Completion ring wrap
+     - ``top/test_top.py`` ``completion_ring_wrap``
+     - ``top_cover.sv`` ``c_cq_wrap``
+   * - Interrupt message written
+     - ``top/test_top_host.py`` ``irq_by_count``
+     - ``top_cover.sv`` ``c_interrupt``
+   * - Fatal errors of cause 1, 2 and 3
+     - ``top/test_top_host.py`` ``fatal_sq_read``, ``fatal_cq_write``,
+       ``irq_write_error``
+     - ``top_cover.sv`` ``c_fatal_sq_read``, ``c_fatal_cq_write``,
+       ``c_fatal_irq_write``
+
+Execution
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Vertices with no successor and with 4,096 successors, and a walk of
+       4,096 releases
+     - ``unit/resolver/resolver_tb.py`` ``release_latency``;
+       ``top/test_top_errors.py`` ``dr06_abort_rerun_during_long_walk``
+     - ``resolver_cover.sv`` ``c_vertex_no_successor``,
+       ``c_vertex_4096_successors``, ``c_release_walk_4096``;
+       ``top_cover.sv`` ``c_vertex_no_successor``,
+       ``c_vertex_4096_successors``, ``c_release_walk_4096``
+   * - Releases and local picks of different schedules back to back
+     - ``unit/resolver/resolver_tb.py`` ``update_rate``;
+       ``top/test_top_closure.py`` ``ready_queue_append_while_popped``
+     - ``resolver_cover.sv`` ``c_release_other_schedule``;
+       ``top_cover.sv`` ``c_local_pick_other_schedule``
+   * - Completions offered on several ports at once, and a completion taken
+       beside a run start
+     - ``unit/resolver/resolver_tb.py`` ``random_graphs``,
+       ``completion_beside_run_start``
+     - ``resolver_cover.sv`` ``c_two_completions_offered``,
+       ``c_three_completions_offered``, ``c_completion_beside_run``,
+       ``c_run_done``
+   * - An abort that starts during a walk
+     - ``unit/resolver/resolver_tb.py`` ``abort_during_wide_walk``
+     - ``resolver_cover.sv`` ``c_abort_during_walk``
+
+Errors and abort
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - An abort completed with each error code
+     - ``top/test_top_errors.py`` ``reduce_read_errors``,
+       ``plain_write_errors``, ``reduce_transport_errors``;
+       ``top/test_top_host.py`` ``counters_wr_timeouts``,
+       ``abort_handle_states``; ``top/test_top.py`` ``run_timeout``;
+       ``top/test_top_closure.py`` ``index_full_send``;
+       ``top/test_top_protocol.py`` ``truncated_receive``
+     - ``top_cover.sv`` ``c_abort_axi_read``, ``c_abort_axi_write``,
+       ``c_abort_transport``, ``c_abort_wr_timeout``,
+       ``c_abort_run_timeout``, ``c_abort_index_full``, ``c_abort_host``,
+       ``c_abort_truncated``
+   * - An abort that completes while another schedule runs on
+     - ``top/test_top_errors.py`` ``reduce_read_errors``
+     - ``top_cover.sv`` ``c_abort_beside_running``
+
+Hashed indexes
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Lookups, inserts, deletes and updates, with lookups back to back
+     - ``unit/hash_index/hash_index_tb.py`` ``back_to_back``, ``throughput``
+     - ``hash_index_cover.sv`` ``c_lookup``, ``c_insert``, ``c_delete``,
+       ``c_update``, ``c_lookups_back_to_back``
+   * - A key found in bank 0, in bank 1 and in the stash, and a key not found
+     - ``unit/hash_index/hash_index_tb.py`` ``churn_at_capacity``,
+       ``adversarial_full``
+     - ``hash_index_cover.sv`` ``c_hit_in_bank_0``, ``c_hit_in_bank_1``,
+       ``c_hit_in_stash``, ``c_miss``
+   * - An insert that finds no room (INDEX_FULL)
+     - ``unit/hash_index/hash_index_tb.py`` ``adversarial_full``;
+       ``top/test_top_closure.py`` ``index_full_send``
+     - ``hash_index_cover.sv`` ``c_insert_full``; ``top_cover.sv``
+       ``c_abort_index_full``
+
+Reduction numerics
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - FP8 reductions in plain and saturating mode through the engine
+     - ``top/test_top_recv_data.py`` ``reduce_sweep`` (``a-E4M3``)
+     - ``top_cover.sv`` ``c_reduce_fp8_plain``, ``c_reduce_fp8_saturate``
+   * - FP32 NaN and subnormal inputs
+     - ``unit/reduce/test_reduce.py`` ``test_reduce_pair`` (``a-FP32-SUM``,
+       ``h-FP32-SUM``)
+     - ``reduce_cover.sv`` ``c_fp32_nan_in``, ``c_fp32_subnormal_in``
+   * - COE-H FP64 NaN and subnormal inputs, product and bitwise operators
+     - ``unit/reduce/test_reduce.py`` ``test_reduce_pair`` (``h-FP64-SUM``,
+       ``h-FP64-PROD``, ``h-INT64-XOR``)
+     - ``reduce_cover.sv`` ``c_fp64_nan_in``, ``c_fp64_subnormal_in``,
+       ``c_product``, ``c_bitwise``
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Reset with reads outstanding
+     - ``top/test_top.py`` ``reset_in_mid_traffic``
+     - ``top_cover.sv`` ``c_reset_with_reads_out``
+   * - A register access in the first cycle after reset, and before the
+       tables are clear
+     - ``top/test_top_host.py`` ``reset_first_cycle_write``;
+       ``unit/csr/csr_tests.py`` ``status_and_port_values``,
+       ``doorbell_and_credit_load``
+     - ``top_cover.sv`` ``c_access_at_release``; ``csr_cover.sv``
+       ``c_access_before_ready``
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Corner case
+     - Tests
+     - Cover points
+   * - A wildcard receive posted before a specific receive with the same tag.
+       The header matches both, and the wildcard wins.
+     - ``top/test_top_wildcard.py`` ``wildcard_first_sends_later``;
+       ``unit/matcher/store_tests.py`` ``wildcard_before_and_after_specific``
+     - ``top_cover.sv`` ``c_wildcard_before_specific``;
+       ``matcher_cover.sv`` ``c_wildcard_before_specific``
+   * - An acknowledgment arriving after its slot was freed and reused. The
+       cover module keeps the last generation the engine sent for each
+       slot, and the point is an ACK, FIN or FIN_ACK that names another one.
+     - ``top/test_top_wildcard.py`` ``late_ack_after_receive_slot_reused``;
+       ``top/test_top_protocol.py`` ``stale_fin_and_fin_ack``
+     - ``top_cover.sv`` ``c_ack_after_slot_reuse``,
+       ``c_fin_after_slot_reuse``, ``c_fin_ack_after_slot_reuse``
+   * - An abort with 64 reads outstanding, and its completion. The cover
+       module counts the reads outstanding on ``m_axi``.
+     - ``top/test_top_host.py`` ``abort_64_reads``
+     - ``top_cover.sv`` ``c_aborting_with_reads_at_limit``,
+       ``c_abort_done_after_read_limit``
+   * - Vertices with zero and with 4,096 successors
+     - ``unit/resolver/resolver_tb.py`` ``release_latency``;
+       ``top/test_top_errors.py`` ``dr06_abort_rerun_during_long_walk``
+     - ``resolver_cover.sv`` ``c_vertex_no_successor``,
+       ``c_vertex_4096_successors``, ``c_release_walk_4096``;
+       ``top_cover.sv`` ``c_vertex_no_successor``,
+       ``c_vertex_4096_successors``, ``c_release_walk_4096``
+   * - FP8 overflow, NaN and subnormals. Overflow is an input pair of one
+       sign whose magnitudes are each at least 256 (E4M3) or 32,768 (E5M2),
+       so the sum always rounds past the largest finite value.
+     - ``unit/reduce/test_reduce.py`` ``test_reduce_pair`` (``a-E4M3-SUM``,
+       ``a-E5M2-SUM``); ``top/test_top_recv_data.py`` ``reduce_sweep``
+       (``a-E4M3``)
+     - ``reduce_cover.sv`` ``c_e4m3_nan_in``, ``c_e4m3_subnormal_in``,
+       ``c_e5m2_nan_in``, ``c_e5m2_infinity_in``, ``c_e5m2_subnormal_in``,
+       ``c_e4m3_overflow_to_nan``, ``c_e4m3_overflow_saturated``,
+       ``c_e5m2_overflow_to_infinity``, ``c_e5m2_overflow_saturated``,
+       ``c_e4m3_subnormal_out``, ``c_e5m2_subnormal_out``
+   * - SLVERR in the middle of a reduction, on an operand read and on a
+       result write, while reduced beats are still leaving the datapath
+       (within 64 cycles of the last one)
+     - ``top/test_top_recv_data.py`` ``reduce_operand_slverr``,
+       ``reduce_result_slverr``
+     - ``top_cover.sv`` ``c_read_slverr_mid_reduction``,
+       ``c_write_slverr_mid_reduction``
