@@ -1,6 +1,6 @@
-==========================
+======================
 Murdo-COE verification
-==========================
+======================
 
 The engine is verified in simulation against a transaction-level reference
 model written from the interface specification. Every bench runs on Verilator
@@ -52,7 +52,7 @@ Results are checked as follows.
   not compared, because the specification leaves it free.
 * Every control message on the transport streams is checked by the protocol
   scoreboard (``dv/model/protocol.py``) against the rules of the
-  specification, and counters 4 and 5 against the drops it predicts.
+  specification, and the drop counters against the drops it predicts.
 * Reductions are compared bit for bit with NumPy and ml-dtypes (BF16, FP8) and
   with softfloatpy (FP16, FP32, FP64).
 * Collectives on the four-rank top are compared with the collective model
