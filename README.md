@@ -347,7 +347,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Coverage | The coverage of each variant over the whole suite is not measured. `make coverage` has been run on the data of the benches behind the cover-point figure in Measured results only, not on the four-rank top, the COE-H single-engine top or the other unit benches. On that data the report gives 97.3% of lines and 95.5% of branches for COE-A, but it leaves out of its totals every file that has no data, so a partial run overstates the figures. A figure below 90% is printed and does not fail CI | The full suite was not run on this branch. Failing CI on a figure below the target is still to be decided |
 | Coverage | `csr_cover.sv` `c_read_beside_write` and `c_read_response_held` are not hit. No case of the register bench offers a read in the cycle in which a write is taken, or holds `s_axil_rready` low under a read response | Not written yet |
 | Coverage | `top_cover.sv` `c_read_interleaved` is not hit. The host memory model of the top-level benches returns the beats of each read burst together, so read data of different IDs never interleaves on `m_axi` | The memory model does not interleave bursts yet |
-| Coverage | `top_cover.sv` `c_bulk_tags_all_out` is not hit by the top-level cases that were run, and `c_in_rcv_cancel` by none of them. The transport interface bench holds all 192 bulk tags (`xport_cover.sv` `c_bulk_tags_all_out`). A RCV_CANCEL reaches an engine only from a peer whose ANY_SOURCE receive was started by another rank, which the four-rank wildcard benches do and the single-engine peers do not | The four-rank top was not run with the cover points |
+| Coverage | `top_cover.sv` `c_bulk_tags_all_out` and `c_in_rcv_cancel` are not hit by the top-level cases that were run. The transport interface bench holds all 192 bulk tags (`xport_cover.sv` `c_bulk_tags_all_out`). A RCV_CANCEL reaches an engine only from a peer whose ANY_SOURCE receive was started by another rank, which the four-rank wildcard benches do and the single-engine peers do not | The four-rank top was not run with the cover points |
 | Coverage | `xport_cover.sv` `c_data_not_outstanding` is not hit. No case of the transport interface bench sends a data beat on a tag that is not outstanding. The top-level reset bench does (`stale_after_reset`), but the top-level cover module has no point for it | Not written yet |
 | Coverage | The test plan has no cover points yet for the weighted round-robin shares and the LIMIT of a schedule, interrupts by timer apart from by count, a full completion ring, CONTROL.ENABLE cleared with commands fetched, INCARNATION, the control path running while bulk credit is exhausted, or the dispatcher, send engine, receive engine, mover, loader, host queue and abort unit apart from what `top_cover.sv` sees at their ports | The dispatcher, the receive engine and the mover were being changed while the cover points were written, and the rest is not written yet |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top was not measured with coverage. Counting coverage in the same run as the tests therefore costs more than the pure merge suggests, and on 2 cores it works against the 100-minute target | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. `COVERAGE=0` turns the counters off; whether CI keeps them in `make test` is still to be decided |
