@@ -1,6 +1,8 @@
 // Engine cover points
 
-module mdo_top_cover (
+module mdo_top_cover #(
+    parameter VARIANT = 0
+) (
     clk,
     rst_n,
     s_axil_awvalid,
@@ -640,11 +642,15 @@ module mdo_top_cover (
   c_write_slverr_mid_reduction :
   cover property (@(posedge clk) disable iff (!rst_n) b_take && m_axi_bresp == RESP_SLVERR && reducing);
 
-  // reduction formats
-  c_reduce_fp8_plain :
-  cover property (@(posedge clk) disable iff (!rst_n) fp8_beat && !mov_red_saturate);
-  c_reduce_fp8_saturate :
-  cover property (@(posedge clk) disable iff (!rst_n) fp8_beat && mov_red_saturate);
+  // FP8 reductions, COE-A only
+  generate
+    if (VARIANT == MDO_VARIANT_A) begin : g_fp8
+      c_reduce_fp8_plain :
+      cover property (@(posedge clk) disable iff (!rst_n) fp8_beat && !mov_red_saturate);
+      c_reduce_fp8_saturate :
+      cover property (@(posedge clk) disable iff (!rst_n) fp8_beat && mov_red_saturate);
+    end
+  endgenerate
 
   // reset
   c_reset_with_reads_out :
@@ -654,4 +660,8 @@ module mdo_top_cover (
 
 endmodule
 
-bind mdo_coe_top mdo_top_cover u_top_cover (.*);
+bind mdo_coe_top mdo_top_cover #(
+    .VARIANT(VARIANT)
+) u_top_cover (
+    .*
+);
