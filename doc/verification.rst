@@ -273,7 +273,7 @@ Tag matcher
    * - Unposts from a bin, from the store, of a receive no longer posted,
        and beside a match
      - ``unit/matcher/matcher_tests.py`` ``unpost_positions``,
-       ``reset_in_traffic``; ``unit/matcher/store_tests.py``
+       ``churn_mixed``; ``unit/matcher/store_tests.py``
        ``store_removal_positions``
      - ``matcher_cover.sv`` ``c_unpost_from_bin``, ``c_unpost_from_store``,
        ``c_unpost_not_posted``, ``c_unpost_beside_match``
