@@ -196,22 +196,93 @@ the dispatcher. The receive engine can hand a descriptor back when it cannot
 post it yet. The dispatcher then keeps it at the head of its queue and serves
 other schedules meanwhile.
 
-A pick takes three cycles. In the first the dispatcher chooses the queue from
-flags held in flops and reads the queue's head and tail. In the second it
-reads the link and operation RAMs at the head, and in the third it writes the
-new head and offers the descriptor. A queue can be picked again in the cycle
-its new head is written, so each queue gives one descriptor every two cycles
-and the dispatcher as a whole one per cycle. The heads are kept in two copies
-with a live-value flag per queue, one written by pops and one by releases into
-an empty queue, and the tails in two copies, one read by releases and one by
-picks. Reads of a word written in the same cycle are forwarded.
+A pop passes through five stages, and every RAM in them takes its address,
+write data and enables from flops and has its read data registered before
+any logic uses it.
 
-Each schedule has a stack of handed-back receives, linked through a hand-back
-link RAM of its own, and the dispatcher serves that stack before the
-schedule's RECV queue. A hand-back is pushed in the cycle after it arrives,
-whatever else happens, so the dispatcher takes one hand-back every cycle and
-its hand-back port needs no ready and no buffer. Several hand-backs of one
-schedule go out again in the reverse order of their arrival.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - P0
+     - Choose the queue from flags held in flops (non-empty, pop in flight,
+       aborting, under the limit, room in the output buffer).
+   * - P1
+     - Read the head and tail of the queue from flops, decide whether the
+       head is also the tail, and load the address flops of the link and
+       operation RAMs.
+   * - P2
+     - Read the link RAM and the operation RAM at the head.
+   * - P3
+     - Register both read words.
+   * - P4
+     - Write the new head, or mark the queue empty, and push the descriptor
+       into the output buffer of its class.
+
+The heads and tails of the 320 queues (64 schedules, 5 kinds) sit in flops,
+so a pick reads them without a RAM cycle. The new head of a queue is known
+only in P4, so a queue is not picked again until its pop has passed P3. A
+pick in the cycle of that pop's P4 reads the head in the cycle after it is
+written. Each queue therefore gives one descriptor every 4 cycles, and the
+dispatcher as a whole one per cycle over different queues.
+
+Releases take four stages of their own: R1 reads the kind of the vertex
+from the kind RAM, R2 registers it, R3 appends the vertex to its queue, and
+R4 writes the link from the old tail. The kind RAM is kept in two copies,
+because the loader writes each copy in turn and a release reads the copy
+that is free. A queue is empty after a pop only if the popped head is
+still its tail when the head is written in P4. An append in R3 that finds
+the popped head as its tail links behind a vertex whose link the pop has
+already read, so the pop takes the appended vertex as its next head. Every
+stage from P1 to P4 compares its head with the tail that R3 appends behind,
+which covers an append in any cycle of the pop.
+
+Each schedule has a stack of handed-back receives, and the dispatcher
+serves that stack before the schedule's RECV queue. A hand-back is pushed
+in the cycle after it arrives, whatever else happens, so the dispatcher
+takes one hand-back every cycle and its hand-back port needs no ready and
+no buffer. The top two entries of each stack sit in flops and the rest in a
+hand-back link RAM. A pop takes the top at once and reads the entry below
+the new top from the RAM, which arrives in P4. A push in the meantime puts
+the old top in the second place itself, and the read is then ignored. A
+pick from a stack waits in the cycle after a hand-back arrives, so that the
+read of the pick and the write of the hand-back never meet on the RAM's
+single port. Several hand-backs of one schedule go out again in the
+reverse order of their arrival.
+
+Aborts
+~~~~~~
+
+The dispatcher registers ``abt_aborting`` once and uses that copy for
+every decision. While a schedule's copy is set, its queues and stacks are
+emptied in every cycle, releases and hand-backs of it are dropped, and it
+is never picked. A pop that was picked before the abort is dropped in P4,
+where the flag is checked again before hand-out.
+
+Each schedule has a 4-bit run number that advances when its copy of the
+flag rises. A release or hand-back is tagged with the run number of the
+cycle in which it arrives on its port, and the tag travels with the entry
+through the queue, the link RAM and the pop pipeline. An entry whose tag
+no longer matches is stale. A stale release is dropped in R3 and never
+joins a queue, because a vertex can be linked only once at a time. A stale
+pop is dropped in P4 and leaves the queue alone, because the queue was
+emptied by the abort and may already hold work of the next run.
+
+``dsp_busy`` of a schedule is registered once, so it lags the dispatcher's
+state by exactly one cycle. It is set from the cycle in which a release or
+a hand-back of the schedule is on its port, while any of its queues or
+stacks holds an entry, while a pick of it is in P1 to P4, and while a
+descriptor of it waits in an output buffer. It therefore covers work from
+the pick on, without a gap between the stages.
+
+The abort unit must keep a schedule aborting until every unit's ``busy``
+bit for it has been low for a settle time. For the dispatcher that time
+must cover its registered copy of ``abt_aborting`` and the one-cycle lag
+of ``dsp_busy``, two cycles in all, so that no descriptor of the schedule
+is still on its way to an output buffer when the error completion is
+posted.
 
 Rendezvous
 ----------
@@ -375,12 +446,23 @@ Receive engine
 --------------
 
 The receive engine (``mdo_recv``) runs every slot operation through a
-two-stage slot pipeline. Stage 0 picks one operation per cycle (a post, a
-matcher result, a start, a FIN_ACK, a read completion, a write response, a
-drain of pending work or an abort visit) and reads the slot word. Stage 1
-(``mdo_recv_update``) computes the new word, writes it back and forwards it
-to the next operation, so two operations on one slot in consecutive cycles
-see each other's effect. Its other files hold one stage or table each.
+six-stage slot pipeline, one operation per cycle. Stage 0 picks the
+operation (a post, a matcher result, a start, a FIN_ACK, a read completion, a
+write response, the end of a transfer's pieces, a head check of the owe queue
+or an abort visit). Stage 1 holds the slot number in flops and asks the slot
+table and the two link tables for the slot's words. The words come back in
+stage 4, where ``mdo_recv_update`` applies the receiver rules, and every
+result of stage 4 is registered in stage 5 before it reaches a queue, a
+table or a counter.
+
+Each of the three tables (``mdo_recv_table``) is two single-port copies with
+a live-value table of 4,096 bits. The copy holding a slot's newest word is
+looked up in stage 1, so the macros take their address, write data and
+enables from flops, and their read data is registered before stage 4 uses
+it. A read leaves the macros one cycle after it is asked for, and the word
+returns three cycles after that. The three writes asked for in between are
+forwarded into stage 4, so an operation always sees every earlier operation
+on its slot, however close behind it follows.
 
 .. list-table::
    :header-rows: 1
@@ -391,17 +473,57 @@ see each other's effect. Its other files hold one stage or table each.
    * - ``mdo_recv_front``
      - Inbound SND_RDY, ACK and FIN_ACK, the started index, matcher requests
    * - ``mdo_recv_update``
-     - Stage 1: slot states, pending work, FIN and abort rules, message build
+     - Stage 4: slot states, pending work, the queued mark, FIN and abort
+       rules, message build
+   * - ``mdo_recv_table``
+     - One table of the pipeline: two single-port copies, the live-value
+       table and the forwarding
    * - ``mdo_recv_list``
      - Slot lists per schedule and the abort walk
    * - ``mdo_recv_out``
      - Queues of control messages, completions, index updates and unposts,
-       and the rank map lookup of outgoing copies
+       the withdrawal of queued RCV_RDYs, and the rank map lookup of
+       outgoing copies
+   * - ``mdo_recv_stack``
+     - Free slot stack
+   * - ``mdo_recv_queue``
+     - Queues of slot numbers: slots that owe a message, transfers to
+       sequence
    * - ``mdo_recv_xfer``
      - Transfer words, the piece sequencer (``mdo_recv_issue``) and the
        operand prefetch (``mdo_recv_prefetch``)
-   * - ``mdo_recv_bitmap``
-     - Free slots, slots that owe a message, transfers to sequence
+
+Free slots are kept in a stack. Its top eight entries sit in a ring of
+flops and the rest in a single-port RAM, which the ring spills to when it
+holds six and refills from when it holds fewer than three. The RAM is
+written with every slot number while the slot table is cleared after reset,
+so the first posts take slots 0, 1, 2 and so on. A post pops the top, and a
+slot is pushed back only by the stage 5 write that frees it, so no slot is
+ever free twice. The slot freed last is taken first.
+
+Slots that owe a control message wait in the owe queue, and started
+transfers wait for the piece sequencer in the issue queue. Each queue is a
+single-port RAM of 4,096 slot numbers behind a head queue of four entries in
+flops. A write takes the port before a read, and a push goes straight to the
+head queue while the RAM is empty. No cycle looks at more than eight
+entries of either queue.
+
+A slot enters the owe queue at most once. Its slot word carries a queued
+mark, which stage 4 sets when an operation leaves the slot owing a message
+and the mark is clear, and the slot number is pushed in stage 5. A head check
+pops the slot at stage 0 and reads the slot word like any other operation.
+It sends one owed message, and puts the slot back at the tail when the slot
+still owes another (a further ANY_SOURCE copy or RCV_CANCEL), or clears the
+mark when it owes nothing. A FIN that becomes owed while the head check of
+its slot is in the pipeline is therefore seen by the head check, or it finds
+the mark cleared and queues the slot again. The queued mark is kept when a
+slot is freed and posted again, so an entry left in the queue serves
+whoever holds the slot when it reaches the head, and a slot is never queued
+twice.
+
+An operation that may push a control message, a completion, an index update
+or an unpost is granted only while that queue has room for every such
+operation between stages 1 and 5. The queues hold eight entries each.
 
 A receive with ANY_SOURCE or ANY_TAG is posted to the matcher with its flags,
 like any other. An ANY_SOURCE post also reads the size and rank map base of
@@ -415,24 +537,37 @@ copy is read from the rank map as the message leaves the output queue, on
 the loader's port when the loader leaves it free, one cycle before the
 message is offered to the transport interface.
 
-When an ANY_SOURCE receive starts, the copies that have not left stop, and a
-cancel walk begins over the ranks below the copy cursor, less the local rank
-and the rank whose announcement started it. Each drain sends one RCV_CANCEL
+When an ANY_SOURCE receive starts, the copies that have not left stop. A copy
+that is already in the control queue, waiting for control credit, is
+withdrawn there and never offered to the transport interface, and the copy
+cursor is set back to the rank of the first withdrawn copy. A cancel walk
+then begins over the ranks below the copy cursor, less the local rank and
+the rank whose announcement started it. Each drain sends one RCV_CANCEL
 with its peer looked up as for a copy. FIN and the walk drain in any order.
 A receive whose FIN_ACK arrives before the walk ends completes and is held
 in a closing state until the walk ends, and only then is the slot freed.
-An aborted ANY_SOURCE receive walks the same way over every copy that left.
+An aborted ANY_SOURCE receive withdraws its queued copies in the same way
+and walks over every copy that left. A receive of a specific source whose
+RCV_RDY is still queued at its start or its unpost withdraws it too, so an
+aborted receive whose RCV_RDY never left is freed at once. A withdrawn
+message leaves its schedule's holdings when it is withdrawn, not when the
+queue reaches it, so an abort does not wait for control credit that another
+schedule holds. During the withdrawal the RCV_RDY in the queue's output
+register is not offered.
 
 Each schedule's slots form a doubly linked list, with the head and tail in
 flops and the previous and next links in two tables of 4,096 entries. A post
-appends its slot, and a free unlinks it, in stage 1 of the operation
+appends its slot, and a free unlinks it, in stage 4 of the operation
 concerned. The next link of a tail is never read, so each operation writes
-each table at most once. An abort walks its schedule's list at one slot per
-cycle, in the pipeline's idle cycles, and repeats the pass while the
-schedule is still aborting, because a visit can find a queue full and leave
-the slot for the next pass. A free of the slot that the walk points at moves
-the walk on to that slot's successor in the same cycle. Aborting schedules
-are walked in turn.
+each table at most once. An abort walks its schedule's list. A visit is
+granted only with room in the unpost and index queues, so no visit is
+wasted, and the next visit waits until the last one reaches stage 4 and
+finds its successor, which gives one visit every 4 cycles, the matcher's
+unpost rate. Only a visit applies an abort to a posted receive or to one
+waiting for FIN_ACK, and the pass repeats while the schedule is still
+aborting and has slots. A free of the slot that the walk points at moves the
+walk on to that slot's successor in the same cycle. Aborting schedules are
+walked in turn.
 
 .. list-table::
    :header-rows: 1
@@ -442,11 +577,25 @@ are walked in turn.
      - Cycles
      - Bound
    * - 4,096 posted receives of one schedule
-     - 16,392
+     - 16,403
      - One matcher unpost every 4 cycles
    * - 8 posted receives beside 4,088 of another schedule
-     - 40
+     - 51
      - Own slots only
+
+The intake is measured in the unit bench with a matcher model that takes a
+request every 2 cycles, so that the matcher does not set the rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 18 32
+
+   * - Sustained intake (unit bench ``dv/tests/unit/recv``)
+     - Measured
+     - Test
+   * - Posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each
+     - 0.500, 0.383 and 0.346 per cycle
+     - ``test_sustained_intake``
 
 Matching
 --------
@@ -592,10 +741,26 @@ write burst, which works because a response arrives contiguously. A reduce
 receive reserves a chunk and issues the operand read of each piece before the
 piece's RDMA read. It may prefetch the operands of its first 8 pieces when it
 is posted, and prefetching receives together hold at most 32 chunks, half of
-the buffer. A received beat whose operand is still missing stalls the receive
-stream for at most the memory latency, because that read is already in
-flight. Receive data has priority on the write channel, and the channel
+the buffer. Receive data has priority on the write channel, and the channel
 switches between clients only at burst boundaries.
+
+The transport interface takes the first beat of a reduce response only once
+the mover marks the piece's chunk open, so a response never stops midway for
+its operand. The mover opens a chunk when its operand read is complete, when
+that read failed or when the chunk's schedule is aborting. The port decides
+on ``s_axis_rxd_tuser`` in the cycle that the beat is offered, through a copy
+of each tag's chunk number kept in flops beside the context table. A wait at
+the port is bounded by the memory latency, because the operand read of a piece
+is issued before its RDMA read.
+
+Prefetch lets the first 8 pieces of a receive start at once, while the
+operand read of the ninth starts only at the match. A stream that started on
+the prefetched pieces would run dry after 128 beats and wait most of a memory
+latency for the ninth. The receive engine therefore holds the chunks of the
+prefetched pieces closed until the operand of the first piece after them (the
+anchor) is in. The hold is dropped when the receive has no such piece, and
+when its sequencer makes no progress for 32 cycles, so a hold can never wait
+on a chunk or a credit that only the held responses would return.
 
 With 640 cycles of memory latency, 64 reads of 1 KB would supply at most 512
 beats every 648 cycles, about 0.79 beats per cycle. Chunks of 2 KB double the
@@ -715,7 +880,7 @@ RAMs
 
 Every RAM sits behind ``mdo_ram_sp``, which has one port, a registered read of
 one cycle and whole-word writes, because the ASAP7 macros are single-port
-without a write mask. The dispatcher's head, tail and ready link tables and
+without a write mask. The dispatcher's ready link table and
 the mover's result FIFO sit behind ``mdo_ram_1r1w``, which has one read and
 one write port and maps to the platform's register files. A read of the word written in the same cycle
 returns an undefined value, and the simulation model returns X for it. A table that needs a read and a write in one cycle is
@@ -789,7 +954,7 @@ width, where every macro is charged 1,000 um2 on top of its own area for its
 halo and pin access. Deep RAMs are split by the upper address bits, and the
 row of the last read selects the read data, so the views rely on a macro
 holding its read data until its next read. The table lists every RAM
-instance of the engine, 125 in all, which map to 681 macros.
+instance of the engine, 121 in all, which map to 669 macros.
 
 .. list-table::
    :header-rows: 1
@@ -862,19 +1027,9 @@ instance of the engine, 125 in all, which map to 681 macros.
      - 1 ``fakeram7_2048x39``
    * - ``u_dispatch.u_back_link``
      - 1
-     - 17,408 x 16
+     - 17,408 x 20
      - 1RW
      - 9 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_head_a``
-     - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
-   * - ``u_dispatch.u_head_b``
-     - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
    * - ``u_dispatch.u_kind_a``
      - 1
      - 17,408 x 3
@@ -887,7 +1042,7 @@ instance of the engine, 125 in all, which map to 681 macros.
      - 9 ``fakeram7_2048x39``
    * - ``u_dispatch.u_link``
      - 1
-     - 17,408 x 15
+     - 17,408 x 19
      - 1R1W
      - 136 ``fakeregfile_128x64``
    * - ``u_dispatch.u_op_ram``
@@ -895,16 +1050,6 @@ instance of the engine, 125 in all, which map to 681 macros.
      - 17,408 x 245
      - 1RW
      - 68 ``fakeram7_256x256``
-   * - ``u_dispatch.u_tail_append``
-     - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
-   * - ``u_dispatch.u_tail_pick``
-     - 1
-     - 320 x 15
-     - 1R1W
-     - 3 ``fakeregfile_128x64``
    * - ``u_matcher.u_bins.g_cell[*].u_way``
      - 8
      - 1,024 x 79
@@ -1022,9 +1167,24 @@ instance of the engine, 125 in all, which map to 681 macros.
      - 2 ``fakeram7_2048x39``
    * - ``u_recv.u_slots.u_copy*``
      - 2
-     - 4,096 x 330
+     - 4,096 x 331
      - 1RW
      - 18 ``fakeram7_2048x39``
+   * - ``u_recv.u_free.u_ram``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_owe.u_ram``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
+   * - ``u_recv.u_issue.u_ram``
+     - 1
+     - 4,096 x 12
+     - 1RW
+     - 2 ``fakeram7_2048x39``
    * - ``u_recv.u_xfer.u_desc``
      - 1
      - 4,096 x 142

@@ -51,22 +51,23 @@ packages of `dv/requirements.txt` into `build/venv`:
 make ci
 ```
 
-It runs `make lint`, `make test` and `make elab` side by side, then
-`make coverage`, which only merges the coverage data that the tests have
+It runs `make lint`, `make test`, `make elab` and `make formal` side by side,
+then `make coverage`, which only merges the coverage data that the tests have
 written, then `make mutants`, whose runner skips the baseline runs of the unit
-benches that `make test` has just passed. `make lint test elab coverage
+benches that `make test` has just passed. `make lint test elab formal coverage
 mutants` runs the same targets one after another.
 
 | Target | What it runs |
 | --- | --- |
-| `make ci` | `lint`, `test` and `elab` side by side, then `coverage`, then `mutants` without baselines |
+| `make ci` | `lint`, `test`, `elab` and `formal` side by side, then `coverage`, then `mutants` without baselines |
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on both variants; waivers and their reasons are in `rtl/lint.vlt` and the `Makefile` |
 | `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel (`JOBS`, default all cores), with coverage counted unless `COVERAGE=0` |
 | `make coverage` | Verilator line and branch coverage of the shipped RTL, per variant, from the data of the last `make test`, and the hits of the checkers' cover points; fails when a variant has no data or a report cannot be read (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, and setup slack at the slow corner before placement (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block |
-| `make model` | The Murphi model of the rendezvous protocol under rumur, in two configurations (outside CI; needs the Debian package `rumur`) |
+| `make formal` | The SymbiYosys proofs of `dv/formal` at reduced sizes (see Formal proofs); fails on any proof that does not pass, is undecided, errors or runs past its time limit |
+| `make model` | The Murphi model of the rendezvous protocol under rumur, in three configurations (outside CI; needs the Debian package `rumur`) |
 | `make regs` | Regenerates the C register header |
 
 Every bench builds through `dv/lib/mdo_build.py`, which keeps one build per
@@ -195,7 +196,10 @@ Through the top level (`dv/tests/top`, against the reference model in
   saturation settings and with overflow, NaN, infinity and subnormal inputs,
   reduce receives answered in reverse piece order, plain receives from several
   peers with write back-pressure, and SLVERR on an operand read and on a result
-  write in the middle of a reduction, each followed by a normal run.
+  write in the middle of a reduction, each followed by a normal run. The
+  256 KiB throughput cases run with the receive posted just before and 1,000
+  cycles before its send, at short and long transport latencies, and an
+  allreduce step runs eight reduce receives of two schedules at once.
 - The host queue (`test_top_host.py`): interrupt coalescing by count and by
   timer and at the timer's last cycle, fatal ring errors on the submission and
   completion rings and on the interrupt write, ABORT in every handle state and
@@ -274,6 +278,53 @@ ANY_SOURCE receives raced by two senders, ANY_TAG from one peer with two tags,
 both wildcards, and an ANY_SOURCE receive posted before a specific one), under
 random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 
+## Formal proofs
+
+`make formal` runs `dv/formal/run.py`, which proves each `.sby` file of
+`dv/formal` with SymbiYosys and prints the mode, depth, sizes, result and
+processor time of each proof as it goes. The sizes are localparams, so the
+runner copies `rtl/` into `build/formal/<proof>` and sets the values named
+by the `# size` lines at the head of the `.sby` file in that copy. A proof
+passes only when SymbiYosys reports PASS. A counterexample, an undecided
+induction, an error or the 600-second limit of one proof fails the target.
+
+Every proof but one is unbounded. It runs k-induction in smtbmc with yices
+at the depth given, with its base case from reset. `matcher_order` is a
+bounded check of 20 cycles in smtbmc with bitwuzla, which takes the
+matcher from reset through its table clear and three operations (two
+posts and a match, for example). Each harness instantiates the module,
+leaves its inputs free apart from the assumptions in the table, and
+watches one slot, vertex, chunk or tag of any value (a free constant,
+`dv/formal/mdo_formal_const.v`). Each property is written as immediate
+assertions for Yosys, and again as concurrent SVA in the unit's bound
+checker, which Verilator runs in every unit test of that unit. The
+harnesses also carry the invariants that make the induction step go
+through. They refer to the module's internal state and are proved along
+with the properties.
+
+| Proof | Property | Module and size | Mode and depth | Assumptions (input contract) | Concurrent SVA | Result | Processor time |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `store_order` | A lookup by envelope finds an eligible stored receive whenever one is stored, the receive found is eligible and carries its own sequence number, and of two eligible receives the one posted later never wins, over ANY_SOURCE, ANY_TAG and specific entries. A lookup by slot finds exactly that slot | `mdo_matcher_store`, 8 entries, 3-bit slots, 1-bit communicators, 2-bit ranks and tags, 3-bit sequence numbers | prove (k-induction), 8 | One operation every 4 cycles at most, as the matcher issues them. An append only in stage 4 of a post and only while the store is not full. A removal only in stage 4 of a lookup that found an entry. A slot is not appended again while it is stored | `matcher_store_checker`: `a_earliest_found`, `a_earliest_slot` | PASS | 20.1 s |
+| `resolver_release` | A vertex is released only in a run, after exactly as many decrements of that run as its in-degree, and at most once per run. Once its last decrement has left the pipeline it has been released. Updates of one counter may arrive in consecutive cycles, so each of the three forwarding paths is taken | `mdo_resolver_count`, 16 vertices in 4 counter banks, 3-bit in-degree, 2-bit epochs (wrap and rewrite), 2 schedules | prove (k-induction), 8 | Updates of the watched vertex start with a SET, INC only before its first run, SET, INC and REWRITE only while no decrement of its schedule is in flight. A decrement carries its run's epoch, and a run sends at most one per in-degree. A new run starts only with no decrement of its schedule in flight and not past the last epoch. Updates of every other vertex are free | `resolver_count_checker`: `a_release_after_all`, `a_release_at_last`, `a_release_once` | PASS | 17.8 s |
+| `matcher_order` | A match decision finds a receive whenever an eligible one is posted, the receive found is posted and eligible, and of two eligible receives the one posted later never wins, over the exact bins and the ordered store, with ANY_SOURCE, ANY_TAG and specific receives of the same tag and with posts handed back | `mdo_matcher`, 4 sets per bank, 8 slots, 2 communicators, 2-bit ranks and tags, 4-bit sequence numbers, ordered store of 4 entries | bmc, 20 cycles | A slot is posted only while it is neither posted nor on its way. Matches and unposts are free | `matcher_checker`: `a_decision_earliest_found`, `a_decision_earliest_slot` | PASS | 65.0 s |
+| `matcher_latency` | A match request presented after initialization is decided within 24 cycles, and its decision carries its ID | `mdo_matcher`, ordered store of 4 entries, full widths | prove (k-induction), 16 | A match request holds its valid and ID until it is taken. Posts and unposts are free | `matcher_checker`: `a_decision_latency`, `a_decision_pending_age`, `a_match_waiting_age` (bound of 24 cycles) | PASS | 2.4 s |
+| `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.8 s |
+| `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.1 s |
+
+The whole target took 113 s of wall-clock time and 111 s of processor
+time on one core (`make formal`). With the bound set to 16 cycles the `matcher_latency`
+harness also passes, and with 15 it fails, so the matcher's worst case is
+16 cycles.
+
+The proofs do not cover the following. The walk that turns a completion
+into one decrement per successor edge is not proved, only the counters.
+The choice between the FIFO head of the exact bins and the ordered store
+in `mdo_matcher` is checked only to the depth of `matcher_order`. No proof
+covers the send or receive engines' slot stacks, which sit inside
+`mdo_send` and `mdo_recv`.
+A tag freed exactly once per allocation rests on the table's contract
+(`a_free_tag_out` checks it in simulation), not on a proof of the table.
+
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
@@ -285,16 +336,23 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Matcher header-to-decision latency, the same condition | at most 24 cycles | 5 to 8 cycles; at most 16 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
 | Ordered store high-water mark under that churn | at most 512 | 406 | `make test`, `dv/tests/unit/matcher` (`churn_with_wildcards`) |
 | Send engine intake: posts, RCV_RDY and FIN, on 8 peers and on one peer | one every 4 cycles | one every 4.00 cycles in each stream | `make test`, `dv/tests/unit/send` (`sustained_rate_many_peers`, `sustained_rate_one_peer`) |
-| Abort of a schedule holding 4,096 posted receives | (no target) | 16,392 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 40 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
+| Dispatcher picks over 32 queues (8 schedules, 4 kinds), engines always ready | one per cycle | 0.999 per cycle | `make test`, `dv/tests/unit/dispatch` (`pops_across_queues_every_cycle`) |
+| Dispatcher pops from one queue alone, SEND, RECV and NOP | at least one per 4 cycles | 0.250 per cycle in each | `make test`, `dv/tests/unit/dispatch` (`single_queue_pop_rate`) |
+| Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
+| Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.383 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
-| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.959 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.959; first beat accepted 0 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` |
-| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.771 on all four (missed, see Known issues); write channel 0.977 | `make test`, `dv/tests/top/test_top_recv_data.py` |
+| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
+| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
+| Reduce-on-receive, the same four cases with the send posted 1,000 cycles after the receive | at least 0.9 beats per cycle | 1.000 with transport latency 16 to 32 (first beat accepted after 664 cycles) and 0.986 with 640 to 700 (after 29 cycles); write channel the same | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_early_*`) |
+| Allreduce step: two schedules of four 64 KiB reduce receives each, one per peer, run at once, 640-cycle memory latency, transport latency 16 to 32 cycles | (no target) | 0.979 beats per cycle on both variants (BF16, FP64), 89 cycles with `s_axis_rxd_tready` low in 4,185 | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_allreduce_step`) |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.980 with the 1,000-cycle lead and 0.954 without, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.784 with the 1,000-cycle lead (write channel 0.784) and 0.767 without (write channel 0.977), on both variants (missed, see Known issues) | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
 | Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.737 beats per cycle on `s_axis_rxd`, write channel 0.795, on both variants | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
-| Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2-bit generations | no error | no error, 8,996,404 states, 287 s | `make model` |
-| Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1-bit generations | no error | no error, 3,877,304 states, 92 s | `make model` |
+| Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2 tags, 2-bit generations | no error, within five minutes | no error, 61,874 states, 1 s with 4 threads | `make model` |
+| Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1 tag, 1-bit generations | no error, within five minutes | no error, 366,616 states, 7 s with 4 threads | `make model` |
+| Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 1 tag, 1-bit generations | no error, within five minutes | no error, 3,561,665 states, 100 s with 4 threads | `make model` |
+| Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 2 tags, 1-bit generations | no error, within five minutes | no error, 14,457,685 states, 426 s with 4 threads (past five minutes, so not in `make model`) | `dv/protocol/run.sh build/protocol three` |
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
 | Compile of a build whose C++ is already in the cache, same load | (no target) | 0.7 s against 34.1 s for the same `mdo_csr` model built into a second folder; the resolver model compiles in 10.8 s with the runtime taken from the cache | `make test` (`build/times.txt`) |
@@ -307,9 +365,10 @@ random latency and back-pressure for three seeds (`test_quad_wildcard.py`).
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Cover points of the test plan (`doc/verification.rst`) and of the bound checkers, on 38 single-engine COE-A top-level cases and 31 runs of the register, matcher, reduce, resolver, hashed index and transport interface unit benches | every point hit | COE-A 145 of 151, COE-H 54 of 55 (see Known issues for the points not hit). The COE-H figure comes from the unit benches only. Measured before the two FP8 points of `top_cover.sv` were placed in a COE-A generate block, which left their conditions unchanged | `make coverage`, after those benches ran with `MDO_COVERAGE_DIR` set as `make test` sets it |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
-| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +243.2 ps `mdo_abort` (in to register, register to register +575.3 ps); +42.5 ps `mdo_resolver` with its submodules (in to register, from `ldr_vtx_wr_valid` to the vertex table address; register to register +535.0 ps, 156,355 cells, 127 `fakeram7_2048x39`) | `make synth BLOCK=<module> VARIANT=<0 or 1>` with NUM_CORES=2 |
+| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
-| Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | -46.6 ps `mdo_abort`, input to register from `snd_busy` to `abt_done_error`; +469.0 ps register to register; 14,122 cells (the same block without the run filter at its transport error input: -32.9 ps, 12,930 cells) (missed, see Known issues) | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
+| Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
+| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | -481.8 ps from `op_we_q` to the write enables of the 68 operation-RAM macros; -291.3 ps from `p1_valid_q` through the pick to `in_flight_q`; in2reg -176.4 ps from `rsv_cpl_taken_sched` to the transfer count's `room_two_q`; reg2out +688.4 ps; 248,430 cells, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 26 minutes, 952 MB. Before the count moved to P1: -716.7 ps through the count (missed, see Known issues) | `make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -322,12 +381,12 @@ found by a test, a probe or by reading. None of them fails CI.
 
 | Area | Issue | Reason |
 | --- | --- | --- |
-| Reduction | Reduce-on-receive reaches 0.771 beats per cycle, not 0.9, when the transport answers in 16 to 32 cycles (`test_recv_throughput_short_a`, `_e4m3_short_a`, `_short_h`, `_prod_short_h`, marked xfail). The engine takes the first 3 beats of a response and then holds `s_axis_rxd_tready` low for 562 cycles until the first operand arrives, so the operand wait falls inside the measured window. After it the stream runs at 0.977 | Second attempt at the target. The intake does not gate a response's first beat on its operand yet; a per-tag gate on TUSER is designed but not built |
+| Reduction | The operand gate decides `s_axis_rxd_tready` from `s_axis_rxd_tuser` in the same cycle, through a 256-entry and a 64-entry multiplexer. This input-to-output path of the transport interface is not timed yet, and a held timed-out tag at the gate is not tested with a reduce receive | `mdo_xport` is not synthesized as a block; the T-04 timeout case is left to the top-level error cases |
 | Reduction | A receive posted ahead of its send reaches 0.784 beats per cycle with a 1,000-cycle lead and 0.767 with none when the transport answers in 16 to 32 cycles (`test_top_rate.py`, `ahead_1000_short_a`, `_h` and `ahead_0_short_a`, `_h`, marked xfail). With the lead, the 8 prefetched pieces flow and `s_axis_rxd_tready` is then low for 516 cycles until the operand read issued at the match returns (review finding T-03) | The fix of T-03 is not built |
 | Receive data | A reduce response held for its operand is not discarded when its RDMA read times out. It waits for the operand read (6,000 cycles), so the response of another schedule queued behind it times out as well and that schedule aborts with WR_TIMEOUT (`test_top_gate.py`, `held_wr_timeout`, marked xfail, review finding T-04) | The fix of T-04 is not built |
 | Receive data | The held response of a schedule aborted by the host also waits for its operand read before its beats are discarded, so its last beat is taken 2,540 cycles after the ABORT in `held_host_abort`. The case checks the outcomes only | The specification gives no bound on how soon beats of an aborting schedule are discarded |
-| Receive engine | An ANY_SOURCE copy that is already queued for control credit when its receive starts still leaves, and a RCV_CANCEL to its rank follows it (`wildcard_copies_queued_start_by_other`, `wildcard_copies_queued_start_by_copy_rank` in `test_top_closure.py`, marked xfail: copies leave for all three ranks and RCV_CANCEL follows to each rank but the starter) | The copy counts as sent once queued. The protocol rules make this safe, but it is looser than the specification's "copies that have not left are cancelled" |
-| Receive engine | `mdo_recv.v` is 1,106 lines, about 570 of them logic. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
+| Receive engine | `mdo_recv.v` is 1,316 lines, 433 of them outside declarations, port lists and port connections. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
+| Receive engine | The owe and issue queues read their RAM only in cycles without a push, so a push in every cycle keeps a queue's head empty until the pushes pause. The abort walk visits one slot every 4 cycles, and only a visit applies an abort to a posted receive or to one waiting for FIN_ACK | Found by reading. Pushes come from the slot pipeline, which also serves the head checks, so the pushes pause; the matcher takes one unpost every 4 cycles |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
 | Resolver | While another schedule loads, runs go at half rate; vertices of an aborting schedule can still be released for a few cycles after the abort starts (8 in `abort_during_wide_walk`) | Loader writes share the counter banks. The walker's copy of the aborting flags is one register behind, and the counter pipeline holds four updates |
@@ -335,14 +394,19 @@ found by a test, a probe or by reading. None of them fails CI.
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A and -6,251.8 ps on COE-H. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement. The figures predate the pipelined abort unit and the resolver's registered edge RAM and counter banks, which meet timing as blocks (see Measured results); the whole engine has not been synthesized since |
+| Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A and -6,251.8 ps on COE-H. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps, on the tree before the receive engine's bitmaps were replaced by a free slot stack and queues in RAM, which removed that path; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement, and these paths are not pipelined yet |
+| Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
 | Timing | `make synth` of the whole engine takes 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module. Both runs were made on the tree before the last host queue fixes (`mdo_hostq`, `mdo_hostq_cpl` and their wiring in `mdo_coe_top`), not on the final commit. `mdo_reduce` and `mdo_dispatch` are not synthesized as blocks of their own, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes |
-| Timing | `mdo_abort` synthesized alone misses by -46.6 ps on its input paths from the `*_busy` ports through the drain check to `abt_done_error` and `running_q`. The run-number compare at the transport error input added 1,192 cells and moved the worst path from -32.9 ps | The unit's busy and error inputs are not registered yet |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
+| Timing | The reorder buffer's banks take their read address and enable from the client arbitration in the same cycle, and their read data passes the 16-to-1 bank multiplexer before the clients register it, so the buffer does not yet follow the rule for arrays that span several macros | Registering both sides adds two cycles to every client's read, which the stream clients' three-beat FIFOs and the reduce feed do not absorb yet |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
-| Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget; with its ports timed as the stage registers that drive them inside `mdo_reduce` it has +237.1 ps and +284.0 ps | The lane alone is synthesized, not the whole datapath |
-| RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros of the engine's 681 | It needs one read and one write per cycle; banking over single-port macros is later work |
-| Protocol model | `make model` checks 2 ranks with 2 send and 2 receive slots and 3 ranks with one send slot per sender, not 3 slots per side: the 3 + 3 run (`dv/protocol/run.sh build/protocol three`) found no error in 19,290,000 states and was cut at 30 minutes with about 4.8 million states queued. The configuration with aborts runs past five minutes and is run only by `dv/protocol/run.sh build/protocol abort` | State space; `dv/protocol/rules.rst` says what the model leaves out |
+| Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
+| Timing | `mdo_dispatch` misses 533 MHz before placement (-481.8 ps). The RAM paths of the whole-engine run are gone, but each operation-RAM enable flop drives all 68 macros unbuffered (-481.8 ps), the pick (weighted round-robin over 64 schedules, then the kind) still fills the cycle into `in_flight_q` (-291.3 ps), and the port decrements of the transfer count reach its room flags late (in2reg -176.4 ps) | The pick needs a stage of its own or a candidate per kind computed a cycle ahead, the RAM enables need a flop per group of macros, and the port decrements need a register |
+| Timing | The matcher's bin RAMs (`u_bins`, three macros each) and the send engine's descriptor RAM (`u_descriptor`) still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro | Not reworked yet; the dispatcher was done first |
+| Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
+| RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
+| Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
+| Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` took 40 minutes on 8 cores against 30, and 219 processor-minutes against the aim of about 120, before ccache, coverage, the shared resolver build and the lint and elaboration changes. It has not been run since, on 8 cores or on 2. The builds of the two top levels are the largest items: 1,073 processor-seconds for the four-rank top of COE-A, 673 s of it in one single-threaded verilation that is the long pole of `make test`, and 610 s for the single-engine top. The cost of coverage was measured on the resolver bench only, not on the top levels | The four-rank top is verilated as one design. Building the engine once as a Verilator library for the four ranks (`--lib-create`) is not done yet. Without the DFG peephole pass the verilation takes 97 s instead of 144 s for the single-engine top and 509 s instead of 673 s for the four-rank top, and most of what remains of the latter goes to Verilator's life, expand and function-optimization passes. Its effect on the simulation speed of the top levels is not measured, so the simulation models keep the pass |
 | Coverage | The coverage of each variant over the whole suite is not measured. `make coverage` has been run on the data of the benches behind the cover-point figure in Measured results only, not on the four-rank top, the COE-H single-engine top or the other unit benches. On that data the report gives 97.3% of lines and 95.5% of branches for COE-A, but it leaves out of its totals every file that has no data, so a partial run overstates the figures. A figure below 90% is printed and does not fail CI | The full suite was not run on this branch. Failing CI on a figure below the target is still to be decided |
 | Coverage | `csr_cover.sv` `c_read_beside_write` and `c_read_response_held` are not hit. No case of the register bench offers a read in the cycle in which a write is taken, or holds `s_axil_rready` low under a read response | Not written yet |
@@ -355,5 +419,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | INDEX_FULL is tested at the top level for the send envelope index and the receive started index only, not for the send peer and send matched indexes | Not written yet. The send peer index needs 17 peers whose numbers collide in one communicator, and the send matched index 17 sends matched at once to receive slots of one peer |
 | Errors | A FIN_ACK, or the RCV_CANCEL of a receive that has already completed, that waits inside its protocol engine for a control credit until the next run of its schedule has started is numbered with the new run, so a TRANSPORT error or timeout of it would abort that run. The specification charges it to the run of its operation | The transport interface numbers a work request when it takes it from the engine; the send and receive engines do not yet carry the run number with their queued messages. Not tested at the top level |
-| Verification | Not yet built: formal proofs and place and route (`make pnr`) | Later work |
+| Verification | Not yet built: place and route (`make pnr`) | Later work |
+| Formal | No proof covers a protocol slot. The send engine's free slot stack is part of `mdo_send` (in `mdo_send.v`, not `mdo_send_list.v`) and the receive engine's of `mdo_recv`, so a proof needs a whole engine | Not written yet. A harness of `mdo_send` at reduced sizes is the next step |
+| Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 5-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
