@@ -363,7 +363,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Processor time of one top-level case, same load | (no target) | single-engine `copy_dag_latency`, 18,600 cycles: 10.7 s, of it 0.2 s in the kernel; four-rank `ring_allreduce_fp32`, 6,647 cycles: 219 s, of it 153 s in the kernel | `make test` (`test_top.py`, `test_quad.py`) |
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
-| Cover points of the test plan (`doc/verification.rst`) and of the bound checkers, on 38 single-engine COE-A top-level cases and 31 runs of the register, matcher, reduce, resolver, hashed index and transport interface unit benches | every point hit | COE-A 145 of 151, COE-H 54 of 55 (see Known issues for the points not hit). The COE-H figure comes from the unit benches only. Measured before the two FP8 points of `top_cover.sv` were placed in a COE-A generate block, which left their conditions unchanged | `make coverage`, after those benches ran with `MDO_COVERAGE_DIR` set as `make test` sets it |
+| Cover points of the test plan (`doc/verification.rst`) and of the bound checkers, on 38 single-engine COE-A top-level cases and 31 runs of the register, matcher, reduce, resolver, hashed index and transport interface unit benches | every point hit | COE-A 145 of 151, COE-H 54 of 55 (see Known issues for the points not hit). The COE-H figure comes from the unit benches only. Measured before the two FP8 points of `top_cover.sv` were placed in a COE-A generate block, which left their conditions unchanged, and before the latest receive engine, dispatcher, mover and reduce changes; the cover modules were only linted against those | `make coverage`, after those benches ran with `MDO_COVERAGE_DIR` set as `make test` sets it |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
