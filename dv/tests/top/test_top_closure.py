@@ -27,17 +27,12 @@ CASES = [
 ]
 
 # Cases that fail on the design, each with its reason
-COPIES_LEAVE = "an ANY_SOURCE copy queued for control credit when its receive starts still leaves, and a RCV_CANCEL follows it"
-KNOWN = {
-    "wildcard_copies_queued_start_by_other": COPIES_LEAVE,
-    "wildcard_copies_queued_start_by_copy_rank": COPIES_LEAVE,
-    "earlier_run_errors_dropped": "errors carry their schedule but not their run, so an error of run k aborts run k + 1",
-}
+KNOWN = {}
 
 
 def _params():
     for case in CASES:
-        marks = [pytest.mark.xfail(strict=False, reason=KNOWN[case])] if case in KNOWN else []
+        marks = [pytest.mark.xfail(strict=True, reason=KNOWN[case])] if case in KNOWN else []
         yield pytest.param(case, marks=marks, id=case)
 
 

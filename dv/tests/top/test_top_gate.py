@@ -17,15 +17,12 @@ from mdo_build import BUILD, run_top  # noqa: E402
 CASES = ["held_operand_slverr", "held_wr_timeout", "held_host_abort"]
 
 # Cases that fail on the design, each with its reason
-KNOWN = {
-    "held_wr_timeout": "a response held for its operand is not discarded when its work request times out, so the "
-    "other schedule's response behind it times out as well and that schedule aborts with WR_TIMEOUT",
-}
+KNOWN = {}
 
 
 def _params():
     for case in CASES:
-        marks = [pytest.mark.xfail(strict=False, reason=KNOWN[case])] if case in KNOWN else []
+        marks = [pytest.mark.xfail(strict=True, reason=KNOWN[case])] if case in KNOWN else []
         yield pytest.param(case, marks=marks, id=case)
 
 

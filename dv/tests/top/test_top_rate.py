@@ -17,21 +17,14 @@ from mdo_build import BUILD, run_top  # noqa: E402
 CASES = ["ahead_1000_short", "ahead_1000_long", "ahead_0_short", "ahead_0_long", "allreduce_step"]
 
 # Cases that miss on the design, with the figure measured
-KNOWN = {
-    "ahead_1000_short_a": "0.784 beats per cycle: the first 8 pieces flow on prefetched operands, then tready is low "
-    "for 516 cycles until the operand read issued at the match arrives",
-    "ahead_0_short_a": "0.767 beats per cycle: 3 beats are taken, then tready is low for 573 cycles until the first operand arrives",
-    "ahead_1000_short_h": "0.784 beats per cycle: the first 8 pieces flow on prefetched operands, then tready is low "
-    "for 516 cycles until the operand read issued at the match arrives",
-    "ahead_0_short_h": "0.767 beats per cycle: 3 beats are taken, then tready is low for 573 cycles until the first operand arrives",
-}
+KNOWN = {}
 
 
 def _params():
     for variant in (0, 1):
         for case in CASES:
             name = f"{case}_{'ah'[variant]}"
-            marks = [pytest.mark.xfail(strict=False, reason=KNOWN[name])] if name in KNOWN else []
+            marks = [pytest.mark.xfail(strict=True, reason=KNOWN[name])] if name in KNOWN else []
             yield pytest.param(variant, case, marks=marks, id=name)
 
 

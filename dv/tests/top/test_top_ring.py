@@ -16,19 +16,12 @@ from mdo_build import BUILD, run_top  # noqa: E402
 CASES = ["cq_write_error_in_flight", "cq_responses_after_sq_fatal", "enable_cleared_with_fetched_commands"]
 
 # Cases that fail on the design, each with its reason
-KNOWN = {
-    "cq_write_error_in_flight": "CQ_TAIL advances over the failed completion entry and over the OKAY entries behind it "
-    "(four writes in flight, the second fails: CQ_TAIL moves by 4, the model gives 1)",
-    "cq_responses_after_sq_fatal": "CQ_TAIL and counter 1 advance over completion responses that arrive after a submission "
-    "read error (four in flight: CQ_TAIL moves by 4 and counter 1 by 3, the model gives 0)",
-    "enable_cleared_with_fetched_commands": "commands fetched behind a LOAD are taken after CONTROL.ENABLE is cleared "
-    "(SQ_HEAD reaches 6 with ENABLE clear, expected 1)",
-}
+KNOWN = {}
 
 
 def _params():
     for case in CASES:
-        marks = [pytest.mark.xfail(strict=False, reason=KNOWN[case])] if case in KNOWN else []
+        marks = [pytest.mark.xfail(strict=True, reason=KNOWN[case])] if case in KNOWN else []
         yield pytest.param(case, marks=marks, id=case)
 
 
