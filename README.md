@@ -376,7 +376,6 @@ A tag freed exactly once per allocation rests on the table's contract
 | Elaboration check of one variant, processor time, same load | (no target) | COE-A 134 s with the two check passes of the old script, 93 s with one; on COE-H the two passes took 158 s of 218 s | `make elab` |
 | Cost of coverage and of the DFG peephole pass, resolver bench, 8 cases, simulation processor time, same load | (no target) | 60.1 s plain, 58.3 s with `--coverage-line --coverage-user`, 51.6 s with `-fno-dfg-peephole`; the spread between repeated runs at this load is about 10%, so neither change measurably slows this bench | `make test` (`dv/tests/unit/resolver`) |
 | Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
-| Processor time of one top-level case, same load | (no target) | single-engine `copy_dag_latency`, 18,600 cycles: 10.7 s, of it 0.2 s in the kernel; four-rank `ring_allreduce_fp32`, 6,647 cycles: 219 s, of it 153 s in the kernel | `make test` (`test_top.py`, `test_quad.py`) |
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Cover points of the test plan (`doc/verification.rst`) and of the bound checkers, on 38 single-engine COE-A top-level cases and 31 runs of the register, matcher, reduce, resolver, hashed index and transport interface unit benches | every point hit | COE-A 145 of 151, COE-H 54 of 55 (see Known issues for the points not hit). The COE-H figure comes from the unit benches only. Measured before the two FP8 points of `top_cover.sv` were placed in a COE-A generate block, which left their conditions unchanged, and before the latest receive engine, dispatcher, mover and reduce changes; the cover modules were only linted against those | `make coverage`, after those benches ran with `MDO_COVERAGE_DIR` set as `make test` sets it |
@@ -385,10 +384,10 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | -481.8 ps from `op_we_q` to the write enables of the 68 operation-RAM macros; -291.3 ps from `p1_valid_q` through the pick to `in_flight_q`; in2reg -176.4 ps from `rsv_cpl_taken_sched` to the transfer count's `room_two_q`; reg2out +688.4 ps; 248,430 cells, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 26 minutes, 952 MB. Before the count moved to P1: -716.7 ps through the count (missed, see Known issues) | `make synth BLOCK=mdo_dispatch VARIANT=0` |
-| Whole-engine synthesis, COE-A | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
-| Whole-engine synthesis, COE-H | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
-| Worst setup slack of the whole engine before placement, slow corner, COE-A | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
-| Worst setup slack of the whole engine before placement, slow corner, COE-H | at least 0 | -6,251.8 ps on the same dispatcher path; 29,555 failing end points: `u_recv` 24,123 (worst -2,026.1 ps), `u_dispatch` 4,832, `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 78 (-343.0 ps); no failing end point in `u_reduce` (missed, see Known issues) | `make synth` |
+| Whole-engine synthesis, COE-A, on the tree before the pipelining of the receive engine, dispatcher, abort unit and resolver | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
+| Whole-engine synthesis, COE-H, on the same earlier tree | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
+| Worst setup slack of the whole engine before placement, slow corner, COE-A, same earlier tree, nets not buffered | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
+| Worst setup slack of the whole engine before placement, slow corner, COE-H, same earlier tree, nets not buffered | at least 0 | -6,251.8 ps on the same dispatcher path; 29,555 failing end points: `u_recv` 24,123 (worst -2,026.1 ps), `u_dispatch` 4,832, `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 78 (-343.0 ps); no failing end point in `u_reduce` (missed, see Known issues) | `make synth` |
 
 ## Known issues
 
@@ -398,9 +397,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Area | Issue | Reason |
 | --- | --- | --- |
 | Reduction | The operand gate decides `s_axis_rxd_tready` from `s_axis_rxd_tuser` in the same cycle, through a 256-entry and a 64-entry multiplexer. This input-to-output path of the transport interface is not timed yet, and a held timed-out tag at the gate is not tested with a reduce receive | `mdo_xport` is not synthesized as a block; the T-04 timeout case is left to the top-level error cases |
-| Reduction | A receive posted ahead of its send reaches 0.784 beats per cycle with a 1,000-cycle lead and 0.767 with none when the transport answers in 16 to 32 cycles (`test_top_rate.py`, `ahead_1000_short_a`, `_h` and `ahead_0_short_a`, `_h`, marked xfail). With the lead, the 8 prefetched pieces flow and `s_axis_rxd_tready` is then low for 516 cycles until the operand read issued at the match returns (review finding T-03) | The fix of T-03 is not built |
-| Receive data | A reduce response held for its operand is not discarded when its RDMA read times out. It waits for the operand read (6,000 cycles), so the response of another schedule queued behind it times out as well and that schedule aborts with WR_TIMEOUT (`test_top_gate.py`, `held_wr_timeout`, marked xfail, review finding T-04) | The fix of T-04 is not built |
-| Receive data | The held response of a schedule aborted by the host also waits for its operand read before its beats are discarded, so its last beat is taken 2,540 cycles after the ABORT in `held_host_abort`. The case checks the outcomes only | The specification gives no bound on how soon beats of an aborting schedule are discarded |
+| Receive data | `held_host_abort` checks the outcomes of a host ABORT of a schedule whose response is held at the gate, not how soon its beats are taken | The specification gives no bound on how soon beats of an aborting schedule are discarded |
 | Receive engine | `mdo_recv.v` is 1,316 lines, 433 of them outside declarations, port lists and port connections. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
 | Receive engine | The owe and issue queues read their RAM only in cycles without a push, so a push in every cycle keeps a queue's head empty until the pushes pause. The abort walk visits one slot every 4 cycles, and only a visit applies an abort to a posted receive or to one waiting for FIN_ACK | Found by reading. Pushes come from the slot pipeline, which also serves the head checks, so the pushes pause; the matcher takes one unpost every 4 cycles |
 | Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
@@ -410,9 +407,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | The whole engine misses 533 MHz before placement: -6,251.5 ps on COE-A and -6,251.8 ps on COE-H. Most of it is unbuffered high-fan-out nets at the RAM views' boundaries (the dispatcher's head RAM read data to 68 operation-RAM address pins, -6,251.5 ps, and the loader's edge FIFO count to 34 edge-RAM addresses in the resolver, -354.8 ps). Paths with real logic depth also fail: `u_recv` from `free_set_slot_s1` to the slot RAM read row, 86 cells, -2,050.7 ps, on the tree before the receive engine's bitmaps were replaced by a free slot stack and queues in RAM, which removed that path; `u_abort` from the resolver's `rsv_sched_v` to `abt_aborting`, 67 cells, -738.5 ps; `u_mover` from the write engine's free-tag search through `red_beat_ready` into the result FIFO, -318.2 ps | Second attempt at the whole-engine timing. No buffering is done before placement, and these paths are not pipelined yet |
+| Timing | The whole engine misses 533 MHz before placement in the last completed `make synth` (-6,251.5 ps on COE-A, -6,251.8 ps on COE-H, nets not buffered), which predates the pipelining of the receive engine, dispatcher, abort unit and resolver. Its failing paths were the dispatcher's head RAM read data to 68 operation-RAM address pins, the loader's edge FIFO count to 34 edge-RAM addresses, `u_recv` from `free_set_slot_s1` to the slot RAM read row (86 cells), `u_abort` from `rsv_sched_v` to `abt_aborting` (67 cells) and `u_mover` from the write engine's free-tag search into the result FIFO. All but the last are now pipelined and their blocks time alone as listed in Measured results, except `mdo_dispatch` (-481.8 ps). A `make synth` of the whole engine on the current tree has not completed: one COE-A run was ended by the operating system after 80 minutes when the machine ran out of memory beside other builds | Third attempt at the whole-engine timing. `make synth` now buffers high-fan-out nets with `repair_design` before timing, which no completed whole-engine run has used yet |
 | Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
-| Timing | `make synth` of the whole engine takes 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module. Both runs were made on the tree before the last host queue fixes (`mdo_hostq`, `mdo_hostq_cpl` and their wiring in `mdo_coe_top`), not on the final commit. `mdo_reduce` and `mdo_dispatch` are not synthesized as blocks of their own, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes |
+| Timing | `make synth` of the whole engine took 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module, on the tree before the last host queue fixes. `mdo_reduce`, `mdo_recv` and `mdo_mover` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The reorder buffer's banks take their read address and enable from the client arbitration in the same cycle, and their read data passes the 16-to-1 bank multiplexer before the clients register it, so the buffer does not yet follow the rule for arrays that span several macros | Registering both sides adds two cycles to every client's read, which the stream clients' three-beat FIFOs and the reduce feed do not absorb yet |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
