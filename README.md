@@ -65,7 +65,7 @@ mutants` runs the same targets one after another.
 | `make coverage` | Verilator line and branch coverage of the shipped RTL, per variant, from the data of the last `make test`, and the hits of the checkers' cover points; fails when a variant has no data or a report cannot be read (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
-| `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, and setup slack at the slow corner before placement (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block |
+| `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, then OpenROAD's `repair_design` with a fan-out limit of 16 (`MDO_MAX_FANOUT`) to buffer high-fan-out nets, and setup slack at the slow corner before placement, with a table of cells, flops, RAM macros and RAM bits per unit (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block, and `MDO_RETIME=1` times the last netlist again without synthesizing |
 | `make formal` | The SymbiYosys proofs of `dv/formal` at reduced sizes (see Formal proofs); fails on any proof that does not pass, is undecided, errors or runs past its time limit |
 | `make model` | The Murphi model of the rendezvous protocol under rumur, in three configurations (outside CI; needs the Debian package `rumur`) |
 | `make regs` | Regenerates the C register header |
