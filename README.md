@@ -357,13 +357,15 @@ A tag freed exactly once per allocation rests on the table's contract
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
 | Reduce-on-receive, the same four cases with the send posted 1,000 cycles after the receive | at least 0.9 beats per cycle | 1.000 with transport latency 16 to 32 (first beat accepted after 664 cycles) and 0.986 with 640 to 700 (after 29 cycles); write channel the same | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_early_*`) |
 | Allreduce step: two schedules of four 64 KiB reduce receives each, one per peer, run at once, 640-cycle memory latency, transport latency 16 to 32 cycles | (no target) | 0.979 beats per cycle on both variants (BF16, FP64), 89 cycles with `s_axis_rxd_tready` low in 4,185 | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_allreduce_step`) |
-| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.980 with the 1,000-cycle lead and 0.954 without, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
-| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 0.784 with the 1,000-cycle lead (write channel 0.784) and 0.767 without (write channel 0.977), on both variants (missed, see Known issues) | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
-| Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.737 beats per cycle on `s_axis_rxd`, write channel 0.795, on both variants | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
+| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.986 in both cases, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same; first beat waited 29 and 76 cycles | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
+| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 in both cases on both variants; write channel 1.000; first beat waited 664 and 711 cycles, once its operand was in | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
+| Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.889 beats per cycle on `s_axis_rxd` and on the write channel, on both variants; first beat waited 987 cycles | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
 | Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2 tags, 2-bit generations | no error, within five minutes | no error, 61,874 states, 1 s with 4 threads | `make model` |
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1 tag, 1-bit generations | no error, within five minutes | no error, 366,616 states, 7 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 1 tag, 1-bit generations | no error, within five minutes | no error, 3,561,665 states, 100 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 2 tags, 1-bit generations | no error, within five minutes | no error, 14,457,685 states, 426 s with 4 threads (past five minutes, so not in `make model`) | `dv/protocol/run.sh build/protocol three` |
+| `.ci/run` on 8 cores, empty HOME, fresh clone, no other load on the machine | under 30 minutes | 1,772 s (29.5 minutes): `make ci` 1,740 s, of it formal 106 s, lint 140 s and elab 169 s beside test 1,128 s (402 passed, 11 xpassed that are now unmarked), coverage 8 s, then mutants 603 s; 187 processor-minutes (178 user, 9 system) | `.ci/run` |
+| `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`) | under 100 minutes | not run; at 187 processor-minutes it needs at least 94 minutes with both cores busy throughout (see Known issues) | `.ci/run` |
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
 | Processor time of the cold build of the four-rank top, engine verilated once as a library, at a load average of 15 to 28 | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | COE-A: engine verilation 141.0 s, compile at `-O0` 167.2 s, four-rank top around it 0.6 s and 14.2 s, 323 s in all against 1,073 s when the four ranks were verilated as one design; COE-H: 120.5 s, 150.3 s, 0.6 s and 5.8 s, 277 s in all | `make test JOBS=3` (`build/times.txt`) |
@@ -378,8 +380,10 @@ A tag freed exactly once per allocation rests on the table's contract
 | Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
+| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (5,521 of 5,549) and 98.3% of branches (5,325 of 5,419); COE-H 99.0% (5,530 of 5,587) and 96.1% (6,142 of 6,394); no exclusion | `make coverage` after `make test`, in the `.ci/run` above |
+| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 154 of 160, COE-H 104 of 151 (the COE-H builds run fewer of the benches that carry cover modules); the points not hit are listed by `make coverage` and in Known issues | `make coverage`, in the `.ci/run` above |
 | Cover points of the test plan (`doc/verification.rst`) and of the bound checkers, on 38 single-engine COE-A top-level cases and 31 runs of the register, matcher, reduce, resolver, hashed index and transport interface unit benches | every point hit | COE-A 145 of 151, COE-H 54 of 55 (see Known issues for the points not hit). The COE-H figure comes from the unit benches only. Measured before the two FP8 points of `top_cover.sv` were placed in a COE-A generate block, which left their conditions unchanged, and before the latest receive engine, dispatcher, mover and reduce changes; the cover modules were only linted against those | `make coverage`, after those benches ran with `MDO_COVERAGE_DIR` set as `make test` sets it |
-| Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants` |
+| Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants`, in the `.ci/run` above |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
@@ -420,8 +424,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| CI | `.ci/run` has not been run since the 40-minute run on 8 cores, on 8 cores or on 2. `make test` alone took 60 minutes and 145 processor-minutes with `JOBS=3` (see Measured results). Adding the last measured lint (about 3 processor-minutes), elaboration (about 4), formal (about 5), coverage (under 1) and mutants (34 rows of about 28 s, about 16) gives an estimate of about 173 processor-minutes, under the 200 that two cores give in 100 minutes but above the aim of about 120. The single-engine tops are now the largest builds, 760 and 708 processor-seconds with coverage. Lint, elaboration, mutants and formal were not run with this change | The engine of the four-rank top is built once as a Verilator library (`--lib-create`). Verilator's `--hierarchical` mode was tried first with `mdo_coe_top` as its block: it verilated the engine in 103 processor-seconds, but its top-level pass read and elaborated the whole RTL again and was stopped after 282 processor-seconds at 2.7 GB. Every model keeps the DFG peephole pass: without it the single-engine top verilates in 96 s instead of 129 s, at most about 2 processor-minutes per run over the four large builds, and its effect on simulation speed is not measured |
-| Coverage | Over the whole of `make test` (`JOBS=3`), measured before the last changes to the mover, receive engine, reduce datapath and transport interface: COE-A 99.5% of lines and 98.2% of branches, COE-H 99.1% and 96.5%, and 13 of 13 cover points in each. A figure below 90% is printed and does not fail CI | Failing CI on a figure below the target is still to be decided |
+| CI | `.ci/run` restricted to two cores has not been run. The run on 8 cores used 187 processor-minutes, so two cores need at least 94 minutes with both busy throughout, against the 100-minute target and CI's 120-minute limit. The largest items are the single-engine top builds (about 760 and 710 processor-seconds with coverage) and the top-level and four-rank cases | The two-core run takes up to 100 minutes and did not fit beside the 8-core run. The single-engine top is built with coverage counters, which halve its simulation rate |
 | Coverage | `csr_cover.sv` `c_read_beside_write` and `c_read_response_held` are not hit. No case of the register bench offers a read in the cycle in which a write is taken, or holds `s_axil_rready` low under a read response | Not written yet |
 | Coverage | `top_cover.sv` `c_read_interleaved` is not hit. The host memory model of the top-level benches returns the beats of each read burst together, so read data of different IDs never interleaves on `m_axi` | The memory model does not interleave bursts yet |
 | Coverage | `top_cover.sv` `c_bulk_tags_all_out` and `c_in_rcv_cancel` are not hit by the top-level cases that were run. The transport interface bench holds all 192 bulk tags (`xport_cover.sv` `c_bulk_tags_all_out`). A RCV_CANCEL reaches an engine only from a peer whose ANY_SOURCE receive was started by another rank, which the four-rank wildcard benches do and the single-engine peers do not | The four-rank top was not run with the cover points |
