@@ -381,8 +381,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (5,521 of 5,549) and 98.3% of branches (5,325 of 5,419); COE-H 99.0% (5,530 of 5,587) and 96.1% (6,142 of 6,394); no exclusion | `make coverage` after `make test`, in the `.ci/run` above |
-| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 154 of 160, COE-H 104 of 151 (the COE-H builds run fewer of the benches that carry cover modules); the points not hit are listed by `make coverage` and in Known issues | `make coverage`, in the `.ci/run` above |
-| Cover points of the test plan (`doc/verification.rst`) and of the bound checkers, on 38 single-engine COE-A top-level cases and 31 runs of the register, matcher, reduce, resolver, hashed index and transport interface unit benches | every point hit | COE-A 145 of 151, COE-H 54 of 55 (see Known issues for the points not hit). The COE-H figure comes from the unit benches only. Measured before the two FP8 points of `top_cover.sv` were placed in a COE-A generate block, which left their conditions unchanged, and before the latest receive engine, dispatcher, mover and reduce changes; the cover modules were only linted against those | `make coverage`, after those benches ran with `MDO_COVERAGE_DIR` set as `make test` sets it |
+| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 154 of 160, COE-H 104 of 151 (42 of the 47 points not hit on COE-H are in `top_cover.sv`: the protocol, host queue and abort cases of the single-engine top run on COE-A only); the points not hit are listed by `make coverage` and in Known issues | `make coverage`, in the `.ci/run` above |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants`, in the `.ci/run` above |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
@@ -425,6 +424,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` restricted to two cores has not been run. The run on 8 cores used 187 processor-minutes, so two cores need at least 94 minutes with both busy throughout, against the 100-minute target and CI's 120-minute limit. The largest items are the single-engine top builds (about 760 and 710 processor-seconds with coverage) and the top-level and four-rank cases | The two-core run takes up to 100 minutes and did not fit beside the 8-core run. The single-engine top is built with coverage counters, which halve its simulation rate |
+| Coverage | On COE-H, 47 of 151 cover points are not hit, 42 of them in `top_cover.sv` (control messages of each type, slot reuse, the abort causes, the ring and interrupt cases, 4,096 successors) and 9 in `csr_cover.sv` | The single-engine top cases of those features run on COE-A only, and the COE-H register bench runs fewer cases; the points are hit on COE-A |
 | Coverage | `csr_cover.sv` `c_read_beside_write` and `c_read_response_held` are not hit. No case of the register bench offers a read in the cycle in which a write is taken, or holds `s_axil_rready` low under a read response | Not written yet |
 | Coverage | `top_cover.sv` `c_read_interleaved` is not hit. The host memory model of the top-level benches returns the beats of each read burst together, so read data of different IDs never interleaves on `m_axi` | The memory model does not interleave bursts yet |
 | Coverage | `top_cover.sv` `c_bulk_tags_all_out` and `c_in_rcv_cancel` are not hit by the top-level cases that were run. The transport interface bench holds all 192 bulk tags (`xport_cover.sv` `c_bulk_tags_all_out`). A RCV_CANCEL reaches an engine only from a peer whose ANY_SOURCE receive was started by another rank, which the four-rank wildcard benches do and the single-engine peers do not | The four-rank top was not run with the cover points |
