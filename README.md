@@ -424,7 +424,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` restricted to two cores has not been run. The run on 8 cores used 187 processor-minutes, so two cores need at least 94 minutes with both busy throughout, against the 100-minute target and CI's 120-minute limit. The largest items are the single-engine top builds (about 760 and 710 processor-seconds with coverage) and the top-level and four-rank cases | The two-core run takes up to 100 minutes and did not fit beside the 8-core run. The single-engine top is built with coverage counters, which halve its simulation rate |
-| Coverage | On COE-H, 47 of 151 cover points are not hit, 42 of them in `top_cover.sv` (control messages of each type, slot reuse, the abort causes, the ring and interrupt cases, 4,096 successors) and 9 in `csr_cover.sv` | The single-engine top cases of those features run on COE-A only, and the COE-H builds of the register bench do not reach the nine register points; every one of them is hit on COE-A except the two listed below |
+| Coverage | On COE-H, 47 of 151 cover points are not hit, 42 of them in `top_cover.sv` (control messages of each type, slot reuse, the abort causes, the ring and interrupt cases, 4,096 successors) and 9 in `csr_cover.sv` | The single-engine top cases of those features run on COE-A only, and the COE-H builds of the register bench do not reach the nine register points; on COE-A every point is hit except the six listed below |
 | Coverage | `csr_cover.sv` `c_read_beside_write` and `c_read_response_held` are not hit. No case of the register bench offers a read in the cycle in which a write is taken, or holds `s_axil_rready` low under a read response | Not written yet |
 | Coverage | `top_cover.sv` `c_read_interleaved` is not hit. The host memory model of the top-level benches returns the beats of each read burst together, so read data of different IDs never interleaves on `m_axi` | The memory model does not interleave bursts yet |
 | Coverage | `top_cover.sv` `c_bulk_tags_all_out` and `c_in_rcv_cancel` are not hit by the top-level cases that were run. The transport interface bench holds all 192 bulk tags (`xport_cover.sv` `c_bulk_tags_all_out`). A RCV_CANCEL reaches an engine only from a peer whose ANY_SOURCE receive was started by another rank, which the four-rank wildcard benches do and the single-engine peers do not | The four-rank top was not run with the cover points |
