@@ -363,9 +363,13 @@ class EngineTransport:
 
 
 class PeerEndpoint:
-    """An emulated peer rank on the fabric, driven by the clock."""
+    """An emulated peer rank on the fabric, driven by the clock.
 
-    def __init__(self, rank, fabric, seed=1, busy=0.3, read_latency=(16, 64)):
+    With `clocked` clear the endpoint starts no clock loop of its own, and
+    its owner calls step() once per cycle.
+    """
+
+    def __init__(self, rank, fabric, seed=1, busy=0.3, read_latency=(16, 64), clocked=True):
         self.rank = rank
         self.fabric = fabric
         self.memory = rank.memory
@@ -375,7 +379,8 @@ class PeerEndpoint:
         self.reads = []
         self.hold = False
         fabric.attach(rank.peer, self)
-        cocotb.start_soon(self._run())
+        if clocked:
+            cocotb.start_soon(self._run())
 
     def deliver(self, src, message):
         self.rank.deliver(src, message)
@@ -383,15 +388,18 @@ class PeerEndpoint:
     async def _run(self):
         while True:
             await RisingEdge(self.fabric.clock)
-            if not self.hold and self.rng.random() >= self.busy:
-                for dst, message in self.rank.outgoing(limit=1):
-                    self.fabric.send(self.rank.peer, dst, message)
-            for piece in self.rank.reads():
-                self.reads.append((self.fabric.cycle + self.rng.randint(*self.read_latency), piece))
-            for item in [item for item in self.reads if item[0] <= self.fabric.cycle]:
-                self.reads.remove(item)
-                slot, gen, remote_peer, remote, local, size = item[1]
-                self.rank.read_returned(slot, gen, local, self.fabric.memory(remote_peer).read(remote, size))
+            self.step()
+
+    def step(self):
+        if not self.hold and self.rng.random() >= self.busy:
+            for dst, message in self.rank.outgoing(limit=1):
+                self.fabric.send(self.rank.peer, dst, message)
+        for piece in self.rank.reads():
+            self.reads.append((self.fabric.cycle + self.rng.randint(*self.read_latency), piece))
+        for item in [item for item in self.reads if item[0] <= self.fabric.cycle]:
+            self.reads.remove(item)
+            slot, gen, remote_peer, remote, local, size = item[1]
+            self.rank.read_returned(slot, gen, local, self.fabric.memory(remote_peer).read(remote, size))
 
     def settled(self):
         return not self.rank.engine.owed and not self.reads and not self.rank.engine.transfers()
