@@ -1,6 +1,7 @@
 """Hashed index model: set numbers, placement, stash and the full condition."""
 
 import json
+import random
 from pathlib import Path
 
 from model.index import (
@@ -79,3 +80,28 @@ def test_removal_moves_the_lowest_stash_entry_in():
     assert index.stash[:2] == [None, keys[2 * WAYS + 1]]
     assert index.insert(keys[0])
     assert index.where[keys[0]] == ("stash", 0)
+
+
+def test_stored_peer_keys_overfill_three_sets():
+    stored = json.loads(INDEX_KEYS.read_text())["send_peer"]
+    keys = [peer_key(comm, peer) for comm, peer in stored["keys"]]
+    sets = {set_numbers(key, PEER_BITS) for key in keys}
+    assert {h0 for h0, _ in sets} == {stored["h0"]}
+    assert {h1 for _, h1 in sets} == set(stored["h1"])
+    assert len(keys) == 3 * WAYS + STASH + 1
+
+    # Some insert fails in every order, and any 16 keys fit
+    rand = random.Random("peer")
+    for _ in range(32):
+        rand.shuffle(keys)
+        index = HashIndex(PEER_BITS)
+        assert not all(index.insert(key) for key in keys)
+        index = HashIndex(PEER_BITS)
+        assert all(index.insert(key) for key in keys[: 2 * WAYS + STASH])
+
+
+def test_stored_matched_keys_collide():
+    stored = json.loads(INDEX_KEYS.read_text())["send_matched"]
+    keys = [matched_key(peer, slot) for peer, slot in stored["keys"]]
+    assert {set_numbers(key, MATCHED_BITS) for key in keys} == {(stored["h0"], stored["h1"])}
+    assert len({peer for peer, _ in stored["keys"]}) == len(keys)

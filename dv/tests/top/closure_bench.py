@@ -29,9 +29,37 @@ from model.index import (
     set_numbers,
     started_key,
 )
-from model.protocol import FIN, FIN_ACK, RCV_CANCEL, RCV_RDY, SND_RDY, UNMATCHED, FaultPlan, Message, SendOp, WorkRequest
+from mdo_transport import PeerEndpoint
+from model.memory import SparseBytes
+from model.protocol import (
+    ACK,
+    FIN,
+    FIN_ACK,
+    RCV_CANCEL,
+    RCV_RDY,
+    SND_RDY,
+    UNMATCHED,
+    Communicator,
+    FaultPlan,
+    Message,
+    PeerRank,
+    RecvOp,
+    SendOp,
+    WorkRequest,
+)
 from errors_bench import LateControlErrors, exchange, stray_completion
-from protocol_bench import AREA_BYTES, BACKGROUND, PEER_INCARNATION, PEER_RECV_BASE, PEER_SEND_BASE, RECV_BASE, SEND_BASE, ProtocolBench, pattern
+from protocol_bench import (
+    AREA_BYTES,
+    BACKGROUND,
+    ENGINE,
+    PEER_INCARNATION,
+    PEER_RECV_BASE,
+    PEER_SEND_BASE,
+    RECV_BASE,
+    SEND_BASE,
+    ProtocolBench,
+    pattern,
+)
 
 
 def _int(signal):
@@ -855,11 +883,15 @@ def predict(keys, width, held=()):
     return (D.ST_OK, 0) if all(fits) else (D.ST_ABORTED, D.ERR_INDEX_FULL)
 
 
-def colliding(env, keys, width, avoid=()):
-    """Check the hash against the reference values, and that `keys` share both sets and `avoid` touches neither; return the sets."""
+def check_references():
     for key, bits, h0, h1 in SET_REFERENCES:
         seen = set_numbers(key, bits)
         assert seen == (h0, h1), f"set numbers of reference key {key:#x} are {seen}, the specification gives {(h0, h1)}"
+
+
+def colliding(env, keys, width, avoid=()):
+    """Check the hash against the reference values, and that `keys` share both sets and `avoid` touches neither; return the sets."""
+    check_references()
     sets = {set_numbers(key, width) for key in keys}
     assert len(sets) == 1, f"the {len(keys)} keys of {INDEX_KEYS.name} fall into {len(sets)} set pairs"
     ((h0, h1),) = sets
@@ -870,8 +902,23 @@ def colliding(env, keys, width, avoid=()):
     return h0, h1
 
 
-def search_colliding(base, count, width, chunk=1 << 20):
-    """Keys base + i, i below `count`, that share the most common set pair, with numpy; INDEX_KEYS was written with 2^23 keys per index."""
+def filling(env, keys, width, avoid=()):
+    """Check that `keys` share one bank 0 set and take two bank 1 sets, which with the stash hold one key fewer, and that `avoid` touches none."""
+    check_references()
+    sets = {set_numbers(key, width) for key in keys}
+    first = {h0 for h0, _ in sets}
+    second = {h1 for _, h1 in sets}
+    assert len(first) == 1 and len(second) == 2, f"the {len(keys)} keys of {INDEX_KEYS.name} fall into bank 0 sets {first} and bank 1 sets {second}"
+    assert len(keys) == 3 * WAYS + STASH + 1, f"{len(keys)} keys for three sets and the stash"
+    for key in avoid:
+        other = set_numbers(key, width)
+        env.soft(other[0] not in first and other[1] not in second, f"key {key:#x} of the other schedule shares a set with the filling keys ({other})")
+    env.log.info("%d keys of %d bits lie in set %s of bank 0 and sets %s of bank 1", len(keys), width, first, sorted(second))
+    return first, second
+
+
+def set_pairs(keys, width):
+    """Set numbers of a numpy array of keys, as h0 x 1,024 + h1."""
     import numpy as np
 
     m = -(-width // 4) * 4
@@ -881,24 +928,65 @@ def search_colliding(base, count, width, chunk=1 << 20):
     def rotl(x, r, bits, bits_mask):
         return ((x << np.uint64(r)) | (x >> np.uint64(bits - r))) & bits_mask
 
+    pair = np.zeros_like(keys)
+    for a, c, s in SET_HASHES:
+        x = keys
+        for _ in range(2):
+            y = np.zeros_like(x)
+            for i in range(0, m, 4):
+                y |= sbox[(x >> np.uint64(i)) & np.uint64(0xF)] << np.uint64(i)
+            x = y ^ rotl(y, a % m, m, mask) ^ rotl(y, c % m, m, mask)
+        h = np.zeros_like(x)
+        for j, i in enumerate(range(0, m, 10)):
+            h ^= rotl((x >> np.uint64(i)) & np.uint64(0x3FF), (j * s) % 10, 10, np.uint64(0x3FF))
+        pair = pair * np.uint64(1024) + h
+    return pair.astype(np.int64)
+
+
+def search_colliding(base, count, width, chunk=1 << 20):
+    """Keys base + i, i below `count`, that share the most common set pair, with numpy.
+
+    INDEX_KEYS was written with 2^23 keys for the envelope and started
+    indexes, and with 2^23 matched keys from peer 16 upwards.
+    """
+    import numpy as np
+
     pairs = np.empty(count, dtype=np.int64)
     for start in range(0, count, chunk):
         keys = np.uint64(base) + np.arange(start, min(count, start + chunk), dtype=np.uint64)
-        pair = np.zeros_like(keys)
-        for a, c, s in SET_HASHES:
-            x = keys
-            for _ in range(2):
-                y = np.zeros_like(x)
-                for i in range(0, m, 4):
-                    y |= sbox[(x >> np.uint64(i)) & np.uint64(0xF)] << np.uint64(i)
-                x = y ^ rotl(y, a % m, m, mask) ^ rotl(y, c % m, m, mask)
-            h = np.zeros_like(x)
-            for j, i in enumerate(range(0, m, 10)):
-                h ^= rotl((x >> np.uint64(i)) & np.uint64(0x3FF), (j * s) % 10, 10, np.uint64(0x3FF))
-            pair = pair * np.uint64(1024) + h
-        pairs[start : start + len(keys)] = pair.astype(np.int64)
+        pairs[start : start + len(keys)] = set_pairs(keys, width)
     best = int(np.argmax(np.bincount(pairs, minlength=1 << 20)))
     return [base + int(index) for index in np.nonzero(pairs == best)[0]]
+
+
+def search_shared_set(count, low_comm=1, low_peer=16):
+    """Send peer keys from the fewest communicators that lie in two set pairs with one bank 0 set.
+
+    No 17 keys of the peer index share both sets, so the case fills three
+    sets instead. Every key lies in bank 0 set A and in bank 1 set B or C.
+    INDEX_KEYS holds the result for 21 keys.
+    """
+    from collections import Counter
+
+    import numpy as np
+
+    keys = np.arange(1 << PEER_BITS, dtype=np.uint64)
+    usable = np.nonzero((keys >> np.uint64(16) >= low_comm) & (keys & np.uint64(0xFFFF) >= low_peer))[0]
+    pairs = set_pairs(keys[usable], PEER_BITS)
+    counts = np.bincount(pairs, minlength=1 << 20).reshape(1024, 1024)
+    best = None
+    for first in range(1024):
+        others = [int(second) for second in np.argsort(counts[first], kind="stable")[::-1][:2]]
+        if counts[first, others].sum() < count:
+            continue
+        chosen = usable[np.isin(pairs, [first * 1024 + second for second in others])]
+        comms = Counter(int(key) >> 16 for key in chosen)
+        chosen = sorted((int(key) for key in chosen), key=lambda key: (-comms[key >> 16], key))[:count]
+        needed = len({key >> 16 for key in chosen})
+        if best is None or needed < best[0]:
+            best = (needed, first, others, chosen)
+    _, first, others, chosen = best
+    return first, others, [(key >> 16, key & 0xFFFF) for key in chosen]
 
 
 class FinAckReplies:
@@ -1046,6 +1134,249 @@ async def index_full_receive(dut):
         bench.expect_engine_recv(index * 0x800, length, data)
     bench.check_data()
     env.soft(replies.answered == len(sent), f"{replies.answered} FINs answered, expected {len(sent)}")
+    aborts = await bench.counter(D.CNT_ABORTS)
+    env.soft(aborts == 1, f"counter 3 is {aborts}, expected 1")
+    await bench.finish(stale=None)
+
+
+# DR-09: INDEX_FULL of the send peer and send matched indexes
+
+# Shuffled orders that the index model tries besides the stored one
+ORDERS = 64
+# First rank map entry of the communicators that the peer index case adds
+RANKMAP_BASE = 0x100
+PEER_TAG = 31
+MATCHED_TAG = 41
+
+
+def outcome_name(want):
+    return f"{status_name(want[0])} {error_name(want[1])}"
+
+
+def predict_any_order(env, keys, width, held, what):
+    """predict() for `keys` in their stored order and in shuffled ones, which must agree because the order is free."""
+    want = predict(keys, width, held)
+    rand = random.Random(what)
+    for _ in range(ORDERS):
+        order = list(keys)
+        rand.shuffle(order)
+        seen = predict(order, width, held)
+        if seen != want:
+            env.soft(False, f"{what}: the index model predicts {outcome_name(want)} in one order and {outcome_name(seen)} in another")
+            break
+    env.log.info("%s: the index model predicts %s in %d orders", what, outcome_name(want), ORDERS + 1)
+    return want
+
+
+def fits(env, keys, width, held, what):
+    """Check that keys of another index take no part in the case."""
+    env.soft(predict(keys, width, held) == (D.ST_OK, 0), f"{what}: the index model finds no room for them, so the case was not built")
+
+
+class PeerGroup:
+    """Emulated peers beyond the bench's own, on one clock loop.
+
+    A clock loop per peer would add a scheduler call per peer to every
+    simulated cycle.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.endpoints = []
+        cocotb.start_soon(self._run())
+
+    def add(self, peer, comms):
+        bench = self.bench
+        assert peer not in bench.endpoints, f"peer {peer} is on the fabric already"
+        rank = PeerRank(peer, comms, SparseBytes(), incarnation=PEER_INCARNATION)
+        endpoint = PeerEndpoint(rank, bench.fabric, seed=bench.rng.random(), busy=bench.peer_busy, clocked=False)
+        bench.ranks[peer] = rank
+        bench.endpoints[peer] = endpoint
+        self.endpoints.append(endpoint)
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.bench.clock)
+            for endpoint in self.endpoints:
+                endpoint.step()
+
+
+async def add_communicators(bench, pairs):
+    """A communicator for each COMM of `pairs` (comm, peer), with the engine at rank 0 and the peers after it; return their ranks."""
+    env = bench.env
+    group = PeerGroup(bench)
+    ranks = {}
+    base = RANKMAP_BASE
+    for comm in sorted({comm for comm, _ in pairs}):
+        members = [ENGINE] + [peer for other, peer in pairs if other == comm]
+        for rank, peer in enumerate(members):
+            await env.set_peer(base + rank, peer)
+        await env.set_comm(comm, len(members), 0, base)
+        base += len(members)
+        bench.engine_comms[comm] = Communicator(0, members)
+        for rank, peer in enumerate(members[1:], start=1):
+            ranks[(comm, peer)] = rank
+            group.add(peer, {comm: Communicator(rank, members)})
+    bench.log.info("%s: %d communicators with %d peers added", bench.name, len({comm for comm, _ in pairs}), len(pairs))
+    return ranks
+
+
+@top_test(cycles=200_000)
+async def index_full_send_peer(dut):
+    """21 unmatched sends whose peer keys fill one set of bank 0, two of bank 1 and the stash: INDEX_FULL, and 16 fit.
+
+    At most 16 keys of the whole peer index, and 4 of one communicator,
+    share both sets. Every key here lies in bank 0 set A and in bank 1 set B
+    or C, so the three sets and the stash hold 20 of them in any order of
+    posting, and any 16 fit.
+    """
+    bench = ProtocolBench(dut, "index_full_send_peer", peers=2, aborts=True)
+    await bench.start()
+    env = bench.env
+    pairs = [tuple(pair) for pair in json.loads(INDEX_KEYS.read_text())["send_peer"]["keys"]]
+    keys = [peer_key(comm, peer) for comm, peer in pairs]
+    other_keys = [peer_key(0, bench.members[2])]
+    filling(env, keys, PEER_BITS, avoid=other_keys)
+    ranks = await add_communicators(bench, pairs)
+    other = OtherSchedule(bench)
+    await other.load()
+    length = 256
+    data = pattern("index-peer", length)
+    env.write_host(SEND_BASE + 0x2_0000, data)
+
+    def sends(chosen):
+        vertices = [Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=0x2_0000, length=length, comm=comm, rank=ranks[(comm, peer)], tag=PEER_TAG) for comm, peer in chosen]
+        return vertices, [SendOp(comm, ranks[(comm, peer)], PEER_TAG, length, SEND_BASE + 0x2_0000) for comm, peer in chosen]
+
+    envelopes = [envelope_key(comm, ranks[(comm, peer)], PEER_TAG) for comm, peer in pairs]
+    fits(env, envelopes, ENVELOPE_BITS, [envelope_key(0, 2, 21)], "envelopes of the 21 sends")
+
+    # Post 21 sends, whose peers have no receive
+    vertices, ops = sends(pairs)
+    victim = await bench.load(vertices, ops)
+    other_cookie = await bench.start_run(other.handle)
+    victim_cookie = await bench.start_run(victim)
+    want = predict_any_order(env, keys, PEER_BITS, other_keys, "21 sends")
+    await victim_index_full(bench, victim_cookie, want, "21 sends to filling peers")
+    bench.board.expected_sends = [op for op in bench.board.expected_sends if op.comm == 0]
+    other.post_peer()
+    await bench.wait_runs({other_cookie: (D.ST_OK, 0)}, limit=60_000)
+    bench.check_data()
+
+    # Hold 16 of them unmatched at once, then let their peers receive
+    chosen = pairs[: 2 * WAYS + STASH]
+    vertices, ops = sends(chosen)
+    handle = await bench.load(vertices, ops)
+    announced = len(bench.outbound(SND_RDY))
+    cookie = await bench.start_run(handle)
+    await bench.wait_for(lambda: len(bench.outbound(SND_RDY)) >= announced + len(chosen), "SND_RDY of the 16 sends")
+    await ClockCycles(dut.clk, 100)
+    for index, (comm, peer) in enumerate(chosen):
+        offset = index * 0x400
+        bench.ranks[peer].memory.write(PEER_RECV_BASE + offset, bytes([BACKGROUND]) * (length + 256))
+        bench.post(RecvOp(comm, 0, PEER_TAG, length, PEER_RECV_BASE + offset, name=f"R{comm}.{peer}"), rank=peer)
+        bench.expect_peer_recv(offset, length, data, rank=peer)
+    want = predict_any_order(env, [peer_key(comm, peer) for comm, peer in chosen], PEER_BITS, other_keys, "16 sends")
+    await bench.wait_runs({cookie: want}, limit=60_000)
+    await bench.settle(limit=60_000)
+    aborts = await bench.counter(D.CNT_ABORTS)
+    env.soft(aborts == 1, f"counter 3 is {aborts}, expected 1")
+    await bench.finish(stale=None)
+
+
+def request(bench, rank, slot, gen):
+    """Inject a specific RCV_RDY of rank `rank` for the engine's send to it, naming a chosen receive slot."""
+    message = Message(RCV_RDY, comm=0, src_rank=0, dst_rank=rank, tag=MATCHED_TAG)
+    message.rcv_slot, message.rcv_gen = slot, gen
+    bench.inject(message, rank)
+
+
+def answer_acks(bench, acks, data):
+    """Read each acknowledged send as its receiver would, and inject the receiver's FIN."""
+    for ack in acks:
+        seen = bench.env.mem.read(ack.addr, ack.length)
+        bench.env.soft(seen == data, f"{ack} offers {ack.length} bytes at {ack.addr:#x} that are not the send's data")
+        fin = Message(FIN, comm=ack.comm, src_rank=ack.src_rank, dst_rank=ack.dst_rank, tag=ack.tag)
+        fin.snd_slot, fin.snd_gen = ack.snd_slot, ack.snd_gen
+        fin.rcv_slot, fin.rcv_gen = ack.rcv_slot, ack.rcv_gen
+        bench.inject(fin, ack.dst_rank)
+
+
+@top_test(cycles=200_000)
+async def index_full_send_matched(dut):
+    """17 sends matched at once to receive slots whose keys share both sets of the matched index: INDEX_FULL, and 16 fit.
+
+    No 17 receive slots of one peer share both sets, so each send goes to
+    its own rank, whose peer number and RCV_RDY slot make the key.
+    """
+    bench = ProtocolBench(dut, "index_full_send_matched", peers=2, aborts=True)
+    await bench.start()
+    env = bench.env
+    slots = [tuple(pair) for pair in json.loads(INDEX_KEYS.read_text())["send_matched"]["keys"][: 2 * WAYS + STASH + 1]]
+    keys = [matched_key(peer, slot) for peer, slot in slots]
+    # The other schedule's receiving peer posts into its lowest slots
+    colliding(env, keys, MATCHED_BITS, avoid=[matched_key(bench.members[2], slot) for slot in range(8)])
+
+    # Give each receiving peer a rank of communicator 0
+    group = PeerGroup(bench)
+    first_rank = len(bench.members)
+    for peer, _ in slots:
+        await env.set_peer(len(bench.members), peer)
+        bench.members.append(peer)
+    await env.set_comm(0, len(bench.members), 0, 0)
+    for rank in range(first_rank, len(bench.members)):
+        group.add(bench.members[rank], {0: Communicator(rank, bench.members)})
+    other = OtherSchedule(bench)
+    await other.load()
+    length = 512
+    data = pattern("index-matched", length)
+    env.write_host(SEND_BASE + 0x3_0000, data)
+
+    def sends(count):
+        chosen = range(first_rank, first_rank + count)
+        vertices = [Vertex(opcode=D.OPC_SEND, buf_a=0, off_a=0x3_0000, length=length, comm=0, rank=rank, tag=MATCHED_TAG) for rank in chosen]
+        return vertices, [SendOp(0, rank, MATCHED_TAG, length, SEND_BASE + 0x3_0000) for rank in chosen]
+
+    def announced():
+        return len([message for message in bench.outbound(SND_RDY) if message.tag == MATCHED_TAG])
+
+    peers = [peer_key(0, peer) for peer, _ in slots]
+    fits(env, peers, PEER_BITS, [peer_key(0, bench.members[2])], "peer keys of the 17 sends")
+    envelopes = [envelope_key(0, rank, MATCHED_TAG) for rank in range(first_rank, len(bench.members))]
+    fits(env, envelopes, ENVELOPE_BITS, [envelope_key(0, 2, 21)], "envelopes of the 17 sends")
+
+    # Match 17 unmatched sends by RCV_RDY, with no FIN
+    vertices, ops = sends(len(slots))
+    victim = await bench.load(vertices, ops)
+    other_cookie = await bench.start_run(other.handle)
+    victim_cookie = await bench.start_run(victim)
+    await bench.wait_for(lambda: announced() >= len(slots), "SND_RDY of the 17 sends")
+    for index, (_, slot) in enumerate(slots):
+        request(bench, first_rank + index, slot, PEER_INCARNATION << 8)
+    want = predict_any_order(env, keys, MATCHED_BITS, (), "17 requests")
+    await victim_index_full(bench, victim_cookie, want, "17 requests to colliding slots")
+    bench.board.expected_sends = [op for op in bench.board.expected_sends if op.tag != MATCHED_TAG]
+    other.post_peer()
+    await bench.wait_runs({other_cookie: (D.ST_OK, 0)}, limit=60_000)
+    bench.check_data()
+
+    # Hold 16 matched at once, then finish them
+    vertices, ops = sends(len(slots) - 1)
+    handle = await bench.load(vertices, ops)
+    before = announced()
+    cookie = await bench.start_run(handle)
+    await bench.wait_for(lambda: announced() >= before + len(ops), "SND_RDY of the 16 sends")
+    acked = len(bench.outbound(ACK))
+    for index, (_, slot) in enumerate(slots[:-1]):
+        request(bench, first_rank + index, slot, PEER_INCARNATION << 8 | 1)
+    await bench.wait_for(lambda: len(bench.outbound(ACK)) >= acked + len(ops), "ACK of the 16 requests")
+    acks = bench.outbound(ACK)[acked:]
+    env.soft(len({(ack.dst_rank, ack.rcv_slot) for ack in acks}) == len(ops), f"ACKs {[str(ack) for ack in acks]} do not answer the 16 requests once each")
+    dut._log.info("16 sends matched at once, answering their ACKs with FIN")
+    answer_acks(bench, acks, data)
+    want = predict_any_order(env, keys[:-1], MATCHED_BITS, (), "16 requests")
+    await bench.wait_runs({cookie: want}, limit=60_000)
+    await bench.settle(limit=60_000)
     aborts = await bench.counter(D.CNT_ABORTS)
     env.soft(aborts == 1, f"counter 3 is {aborts}, expected 1")
     await bench.finish(stale=None)

@@ -24,6 +24,8 @@ CASES = [
     "earlier_run_errors_dropped",
     "index_full_send",
     "index_full_receive",
+    "index_full_send_peer",
+    "index_full_send_matched",
 ]
 
 # Cases that fail on the design, each with its reason
