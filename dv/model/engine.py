@@ -390,6 +390,15 @@ class CoeModel:
         handle.run_expect.error = code
         return True
 
+    def work_request_timed_out(self, index, run=None):
+        """A work request of run `run` of handle `index` timed out; return whether the run aborts.
+
+        Counter 6 counts every timeout, also one whose error is dropped
+        because its run has ended.
+        """
+        self.counters[D.CNT_WR_TIMEOUTS] += 1
+        return self.charge_error(index, D.ERR_WR_TIMEOUT, run)
+
     def abort_race(self, command):
         """ABORT that meets the end of its run: the ABORT is OK, and the RUN is OK or ABORTED with HOST_ABORT."""
         handle = self._handle(command)
