@@ -372,6 +372,12 @@ Errors and abort
    * - An abort that completes while another schedule runs on
      - ``top/test_top_errors.py`` ``reduce_read_errors``
      - ``top_cover.sv`` ``c_abort_beside_running``
+   * - An error of a run that has ended, dropped while the next run of the
+       handle runs, including one of a FIN_ACK or RCV_CANCEL that left after
+       the next run was taken
+     - ``top/test_top_closure.py`` ``earlier_run_errors_dropped``;
+       ``top/test_top_boundary.py`` (all cases)
+     - None yet
 
 Hashed indexes
 --------------
@@ -394,7 +400,9 @@ Hashed indexes
        ``c_hit_in_stash``, ``c_miss``
    * - An insert that finds no room (INDEX_FULL)
      - ``unit/hash_index/hash_index_tb.py`` ``adversarial_full``;
-       ``top/test_top_closure.py`` ``index_full_send``
+       ``top/test_top_closure.py`` ``index_full_send``,
+       ``index_full_receive``, ``index_full_send_peer``,
+       ``index_full_send_matched``
      - ``hash_index_cover.sv`` ``c_insert_full``; ``top_cover.sv``
        ``c_abort_index_full``
 
