@@ -125,7 +125,8 @@ async def report_error(bench, gate, name, error, handle, run, taken):
         gate.release(name, TRANSPORT_STATUS)
         aborts = env.model.charge_error(handle, error, run=run)
     await bench.wait_for(lambda: gate.returned(name), f"completion of the {message}")
-    bench.log.info("%s: %s of the %s returned, the model %s run %d", bench.name, error_name(error), message, "aborts" if aborts else "drops it and runs on", env.model.run_number(handle))
+    verdict = "aborts run" if aborts else "drops it, and runs on with run"
+    bench.log.info("%s: %s of the %s returned, the model %s %d", bench.name, error_name(error), message, verdict, env.model.run_number(handle))
 
     # Stop here if the next run completed, because its peer is not posted yet
     await ClockCycles(bench.clock, 200)
