@@ -357,11 +357,13 @@ module mdo_coe_top #(
   wire [MDO_PEER_W-1:0] snd_ctl_peer;
   wire [MDO_SCHED_W-1:0] snd_ctl_sched;
   wire [MDO_CTL_DATA_W-1:0] snd_ctl_data;
+  wire [MDO_RUN_W-1:0] snd_ctl_run;
   wire rcv_ctl_valid;
   wire xp_rcv_ctl_ready;
   wire [MDO_PEER_W-1:0] rcv_ctl_peer;
   wire [MDO_SCHED_W-1:0] rcv_ctl_sched;
   wire [MDO_CTL_DATA_W-1:0] rcv_ctl_data;
+  wire [MDO_RUN_W-1:0] rcv_ctl_run;
 
   // receive RDMA reads
   wire rcv_rd_valid;
@@ -377,6 +379,7 @@ module mdo_coe_top #(
   wire [MDO_FMT_W-1:0] rcv_rd_format;
   wire [MDO_ROP_W-1:0] rcv_rd_operator;
   wire rcv_rd_saturate;
+  wire [MDO_RUN_W-1:0] rcv_rd_run;
   wire xp_rcv_rd_done_valid;
   wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   wire xp_rcv_rd_done_error;
@@ -845,11 +848,13 @@ module mdo_coe_top #(
       .snd_ctl_peer(snd_ctl_peer),
       .snd_ctl_sched(snd_ctl_sched),
       .snd_ctl_data(snd_ctl_data),
+      .snd_ctl_run(snd_ctl_run),
       .snd_cpl_valid(snd_cpl_valid),
       .rsv_snd_cpl_ready(rsv_snd_cpl_ready),
       .snd_cpl_sched(snd_cpl_sched),
       .snd_cpl_vertex(snd_cpl_vertex),
       .abt_aborting(abt_aborting),
+      .hq_run_number(hq_run_number),
       .snd_busy(snd_busy),
       .snd_abort_valid(snd_abort_valid),
       .snd_abort_sched(snd_abort_sched),
@@ -904,6 +909,7 @@ module mdo_coe_top #(
       .rcv_ctl_peer(rcv_ctl_peer),
       .rcv_ctl_sched(rcv_ctl_sched),
       .rcv_ctl_data(rcv_ctl_data),
+      .rcv_ctl_run(rcv_ctl_run),
       .rcv_comm_rd_valid(rcv_comm_rd_valid),
       .rcv_comm_rd_id(rcv_comm_rd_id),
       .ldr_comm_rd_valid(ldr_comm_rd_valid),
@@ -926,6 +932,7 @@ module mdo_coe_top #(
       .rcv_rd_format(rcv_rd_format),
       .rcv_rd_operator(rcv_rd_operator),
       .rcv_rd_saturate(rcv_rd_saturate),
+      .rcv_rd_run(rcv_rd_run),
       .xp_rcv_rd_done_valid(xp_rcv_rd_done_valid),
       .xp_rcv_rd_done_slot(xp_rcv_rd_done_slot),
       .xp_rcv_rd_done_error(xp_rcv_rd_done_error),
@@ -950,6 +957,7 @@ module mdo_coe_top #(
       .rcv_cpl_sched(rcv_cpl_sched),
       .rcv_cpl_vertex(rcv_cpl_vertex),
       .abt_aborting(abt_aborting),
+      .hq_run_number(hq_run_number),
       .rcv_busy(rcv_busy),
       .rcv_abort_valid(rcv_abort_valid),
       .rcv_abort_sched(rcv_abort_sched),
@@ -1001,11 +1009,13 @@ module mdo_coe_top #(
       .snd_ctl_peer(snd_ctl_peer),
       .snd_ctl_sched(snd_ctl_sched),
       .snd_ctl_data(snd_ctl_data),
+      .snd_ctl_run(snd_ctl_run),
       .rcv_ctl_valid(rcv_ctl_valid),
       .xp_rcv_ctl_ready(xp_rcv_ctl_ready),
       .rcv_ctl_peer(rcv_ctl_peer),
       .rcv_ctl_sched(rcv_ctl_sched),
       .rcv_ctl_data(rcv_ctl_data),
+      .rcv_ctl_run(rcv_ctl_run),
       .rcv_rd_valid(rcv_rd_valid),
       .xp_rcv_rd_ready(xp_rcv_rd_ready),
       .rcv_rd_peer(rcv_rd_peer),
@@ -1019,6 +1029,7 @@ module mdo_coe_top #(
       .rcv_rd_format(rcv_rd_format),
       .rcv_rd_operator(rcv_rd_operator),
       .rcv_rd_saturate(rcv_rd_saturate),
+      .rcv_rd_run(rcv_rd_run),
       .xp_rcv_rd_done_valid(xp_rcv_rd_done_valid),
       .xp_rcv_rd_done_slot(xp_rcv_rd_done_slot),
       .xp_rcv_rd_done_error(xp_rcv_rd_done_error),

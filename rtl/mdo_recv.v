@@ -45,6 +45,7 @@ module mdo_recv (
     rcv_ctl_peer,
     rcv_ctl_sched,
     rcv_ctl_data,
+    rcv_ctl_run,
     rcv_comm_rd_valid,
     rcv_comm_rd_id,
     ldr_comm_rd_valid,
@@ -67,6 +68,7 @@ module mdo_recv (
     rcv_rd_format,
     rcv_rd_operator,
     rcv_rd_saturate,
+    rcv_rd_run,
     xp_rcv_rd_done_valid,
     xp_rcv_rd_done_slot,
     xp_rcv_rd_done_error,
@@ -91,6 +93,7 @@ module mdo_recv (
     rcv_cpl_sched,
     rcv_cpl_vertex,
     abt_aborting,
+    hq_run_number,
     rcv_busy,
     rcv_abort_valid,
     rcv_abort_sched,
@@ -147,6 +150,7 @@ module mdo_recv (
   output wire [MDO_PEER_W-1:0] rcv_ctl_peer;
   output wire [MDO_SCHED_W-1:0] rcv_ctl_sched;
   output wire [MDO_CTL_DATA_W-1:0] rcv_ctl_data;
+  output wire [MDO_RUN_W-1:0] rcv_ctl_run;
   output wire rcv_comm_rd_valid;
   output wire [MDO_COMM_W-1:0] rcv_comm_rd_id;
   input wire ldr_comm_rd_valid;
@@ -169,6 +173,7 @@ module mdo_recv (
   output wire [MDO_FMT_W-1:0] rcv_rd_format;
   output wire [MDO_ROP_W-1:0] rcv_rd_operator;
   output wire rcv_rd_saturate;
+  output wire [MDO_RUN_W-1:0] rcv_rd_run;
   input wire xp_rcv_rd_done_valid;
   input wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   input wire xp_rcv_rd_done_error;
@@ -193,6 +198,7 @@ module mdo_recv (
   output wire [MDO_SCHED_W-1:0] rcv_cpl_sched;
   output wire [MDO_VERTEX_W-1:0] rcv_cpl_vertex;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   output wire [MDO_SCHED_COUNT-1:0] rcv_busy;
   output wire rcv_abort_valid;
   output wire [MDO_SCHED_W-1:0] rcv_abort_sched;
@@ -227,7 +233,8 @@ module mdo_recv (
   localparam SW_SPEER = 54;
   localparam SW_SSLOT = 176;
   localparam SW_SGEN = 188;
-  localparam SLOT_WORD_W = 331;
+  localparam SW_RUN = 331;
+  localparam SLOT_WORD_W = 339;
 
   localparam KEY_W = MDO_PEER_W + MDO_SLOT_W + MDO_GEN_W;
   localparam INDEX_W = 2 + KEY_W + MDO_SLOT_W + MDO_GEN_W + 3;
@@ -275,6 +282,9 @@ module mdo_recv (
   wire [MDO_TAG_W-1:0] dsc_tag = dsp_rcv_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W];
   wire [MDO_LEN_W-1:0] dsc_length = dsp_rcv_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W];
   wire dsc_reduce = (dsc_opcode == MDO_OPC_RECV_REDUCE);
+
+  // A receive keeps the run of its schedule at intake for its messages and reads.
+  wire [MDO_RUN_W-1:0] dsc_run = hq_run_number[dsc_sched*MDO_RUN_W+:MDO_RUN_W];
 
   // Queues into the slot pipeline
 
@@ -702,6 +712,7 @@ module mdo_recv (
 
   // operation payloads, taken at the grant
   reg [MDO_SCHED_W-1:0] pay_sched_s1;
+  reg [MDO_RUN_W-1:0] pay_run_s1;
   reg [MDO_VERTEX_W-1:0] pay_vertex_s1;
   reg [MDO_PEER_W-1:0] pay_peer_s1;
   reg [MDO_COMM_W-1:0] pay_comm_s1;
@@ -758,6 +769,7 @@ module mdo_recv (
     slot_s4 <= slot_s3;
     slot_s5 <= slot_s4;
     pay_sched_s1 <= dsc_sched;
+    pay_run_s1 <= dsc_run;
     pay_vertex_s1 <= dsc_vertex;
     pay_comm_s1 <= dsc_comm;
     pay_rank_s1 <= dsc_rank;
@@ -786,12 +798,13 @@ module mdo_recv (
 
   // Carry the payload to stage 4. The communicator read of a post returns
   // in stage 1 and joins it there.
-  localparam PAY_W = MDO_SCHED_W + MDO_VERTEX_W + MDO_PEER_W + MDO_COMM_W + 3 * MDO_RANK_W
+  localparam PAY_W = MDO_SCHED_W + MDO_RUN_W + MDO_VERTEX_W + MDO_PEER_W + MDO_COMM_W + 3 * MDO_RANK_W
       + 2 * MDO_TAG_W + MDO_LEN_W + 1 + MDO_FMT_W + 2 + MDO_CHUNK_W + 3 + 2 * MDO_SLOT_W
       + 2 * MDO_GEN_W + MDO_ADDR_W + 2 + MDO_RANK_W + MDO_RANKMAP_W;
 
   wire [PAY_W-1:0] pay_s1 = {
     pay_sched_s1,
+    pay_run_s1,
     pay_vertex_s1,
     pay_peer_s1,
     pay_comm_s1,
@@ -828,6 +841,7 @@ module mdo_recv (
   end
 
   wire [MDO_SCHED_W-1:0] pay_sched_s4;
+  wire [MDO_RUN_W-1:0] pay_run_s4;
   wire [MDO_VERTEX_W-1:0] pay_vertex_s4;
   wire [MDO_PEER_W-1:0] pay_peer_s4;
   wire [MDO_COMM_W-1:0] pay_comm_s4;
@@ -855,6 +869,7 @@ module mdo_recv (
 
   assign {
     pay_sched_s4,
+    pay_run_s4,
     pay_vertex_s4,
     pay_peer_s4,
     pay_comm_s4,
@@ -919,6 +934,7 @@ module mdo_recv (
       .abt_aborting(abt_aborting),
       .csr_incarnation(csr_incarnation),
       .pay_sched_s4(pay_sched_s4),
+      .pay_run_s4(pay_run_s4),
       .pay_vertex_s4(pay_vertex_s4),
       .pay_peer_s4(pay_peer_s4),
       .pay_comm_s4(pay_comm_s4),
@@ -990,7 +1006,7 @@ module mdo_recv (
 
   // Stage 5: register the results of stage 4
 
-  localparam CTL_W = 1 + MDO_RANKMAP_W + MDO_PEER_W + MDO_SCHED_W + 256;
+  localparam CTL_W = 1 + MDO_RANKMAP_W + MDO_RUN_W + MDO_PEER_W + MDO_SCHED_W + 256;
   localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
   localparam UNPOST_W = MDO_SLOT_W + MDO_GEN_W;
 
@@ -1039,7 +1055,9 @@ module mdo_recv (
   end
 
   always @(posedge clk) begin
-    ctl_word_s5 <= {ctl_lookup_s4, ctl_index_s4, ctl_peer_s4, old_sched, ctl_data_s4};
+    ctl_word_s5 <= {
+      ctl_lookup_s4, ctl_index_s4, word_s4[SW_RUN+:MDO_RUN_W], ctl_peer_s4, old_sched, ctl_data_s4
+    };
     cpl_word_s5 <= {old_sched, word_s4[SW_VERTEX+:MDO_VERTEX_W]};
     index_word_s5 <= {index_kind, index_key_s4, slot_s4, old_gen, pay_entry_s4};
     unpost_word_s5 <= {slot_s4, old_gen};
@@ -1071,6 +1089,7 @@ module mdo_recv (
       .rcv_ctl_peer(rcv_ctl_peer),
       .rcv_ctl_sched(rcv_ctl_sched),
       .rcv_ctl_data(rcv_ctl_data),
+      .rcv_ctl_run(rcv_ctl_run),
       .ctl_done(ctl_done),
       .withdraw_count(withdraw_count),
       .withdraw_valid(s4_live & do_withdraw),
@@ -1219,6 +1238,7 @@ module mdo_recv (
       .abt_aborting(abt_aborting),
       .xfer_post_valid(grant_post),
       .xfer_post_slot(free_top_slot),
+      .xfer_post_run(dsc_run),
       .dsp_rcv_desc(dsp_rcv_desc),
       .xfer_write(xfer_write_s5),
       .xfer_slot(slot_s5),
@@ -1256,6 +1276,7 @@ module mdo_recv (
       .rcv_rd_format(rcv_rd_format),
       .rcv_rd_operator(rcv_rd_operator),
       .rcv_rd_saturate(rcv_rd_saturate),
+      .rcv_rd_run(rcv_rd_run),
       .rcv_chunk_valid(rcv_chunk_valid),
       .mov_chunk_ready(mov_chunk_ready),
       .mov_chunk_id(mov_chunk_id),

@@ -10,6 +10,7 @@ module mdo_recv_issue (
     sw_read,
     sw_read_slot,
     sw_grant,
+    sw_run,
     sw_sched,
     sw_peer,
     sw_reduce,
@@ -33,6 +34,7 @@ module mdo_recv_issue (
     rcv_rd_format,
     rcv_rd_operator,
     rcv_rd_saturate,
+    rcv_rd_run,
     rcv_chunk_valid,
     mov_chunk_ready,
     mov_chunk_id,
@@ -78,6 +80,7 @@ module mdo_recv_issue (
   output wire sw_read;
   output wire [MDO_SLOT_W-1:0] sw_read_slot;
   input wire sw_grant;
+  input wire [MDO_RUN_W-1:0] sw_run;
   input wire [MDO_SCHED_W-1:0] sw_sched;
   input wire [MDO_PEER_W-1:0] sw_peer;
   input wire sw_reduce;
@@ -101,6 +104,7 @@ module mdo_recv_issue (
   output wire [MDO_FMT_W-1:0] rcv_rd_format;
   output wire [MDO_ROP_W-1:0] rcv_rd_operator;
   output wire rcv_rd_saturate;
+  output wire [MDO_RUN_W-1:0] rcv_rd_run;
   output wire rcv_chunk_valid;
   input wire mov_chunk_ready;
   input wire [MDO_CHUNK_W-1:0] mov_chunk_id;
@@ -130,6 +134,7 @@ module mdo_recv_issue (
   wire stranded_free;
   wire [MDO_CHUNK_W-1:0] stranded_pick;
   reg [MDO_SLOT_W-1:0] slot_q;
+  reg [MDO_RUN_W-1:0] run_q;
   reg [MDO_SCHED_W-1:0] sched_q;
   reg [MDO_PEER_W-1:0] peer_q;
   reg reduce_q;
@@ -240,6 +245,7 @@ module mdo_recv_issue (
       slot_q <= pick_slot;
     end
     if (state_q == ST_LOAD) begin
+      run_q <= sw_run;
       sched_q <= sw_sched;
       peer_q <= sw_peer;
       reduce_q <= sw_reduce;
@@ -288,6 +294,7 @@ module mdo_recv_issue (
   assign rcv_rd_format = format_q;
   assign rcv_rd_operator = operator_q;
   assign rcv_rd_saturate = saturate_q;
+  assign rcv_rd_run = run_q;
 
   // Take the prefetched chunk of this piece, or wait while the prefetch of
   // this receive is still queued or running.

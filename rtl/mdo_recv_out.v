@@ -12,6 +12,7 @@ module mdo_recv_out (
     rcv_ctl_peer,
     rcv_ctl_sched,
     rcv_ctl_data,
+    rcv_ctl_run,
     ctl_done,
     withdraw_count,
     withdraw_valid,
@@ -63,7 +64,7 @@ module mdo_recv_out (
 
   localparam KEY_W = MDO_PEER_W + MDO_SLOT_W + MDO_GEN_W;
   localparam INDEX_W = 2 + KEY_W + MDO_SLOT_W + MDO_GEN_W + 3;
-  localparam CTL_W = 1 + MDO_RANKMAP_W + MDO_PEER_W + MDO_SCHED_W + 256;
+  localparam CTL_W = 1 + MDO_RANKMAP_W + MDO_RUN_W + MDO_PEER_W + MDO_SCHED_W + 256;
   localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
   localparam UNPOST_W = MDO_SLOT_W + MDO_GEN_W;
   localparam FENCE_W = MDO_SLOT_W + MDO_GEN_W + 8;
@@ -79,6 +80,7 @@ module mdo_recv_out (
   output wire [MDO_PEER_W-1:0] rcv_ctl_peer;
   output wire [MDO_SCHED_W-1:0] rcv_ctl_sched;
   output wire [MDO_CTL_DATA_W-1:0] rcv_ctl_data;
+  output wire [MDO_RUN_W-1:0] rcv_ctl_run;
   output wire ctl_done;
   output wire [3:0] withdraw_count;
   input wire withdraw_valid;
@@ -226,6 +228,7 @@ module mdo_recv_out (
   reg [MDO_GEN_W-1:0] out_gen_q;
   reg [MDO_PEER_W-1:0] out_peer_q;
   reg [MDO_SCHED_W-1:0] out_sched_q;
+  reg [MDO_RUN_W-1:0] out_run_q;
   reg [255:0] out_data_q;
   // an entry withdrawn before this cycle needs no peer
   wire head_lookup = ctl_out[CTL_W-1] & key_live_q[key_read_q];
@@ -280,6 +283,7 @@ module mdo_recv_out (
     if (ctl_take) begin
       out_peer_q  <= ctl_out[256+MDO_SCHED_W+:MDO_PEER_W];
       out_sched_q <= ctl_out[256+:MDO_SCHED_W];
+      out_run_q   <= ctl_out[256+MDO_SCHED_W+MDO_PEER_W+:MDO_RUN_W];
       out_data_q  <= ctl_out[255:0];
       out_slot_q  <= key_slot_q[key_read_q];
       out_gen_q   <= key_gen_q[key_read_q];
@@ -317,6 +321,7 @@ module mdo_recv_out (
   assign rcv_ctl_valid = out_valid_q & ~out_wait_q & out_live_q & ~out_hold;
   assign rcv_ctl_peer = out_peer_q;
   assign rcv_ctl_sched = out_sched_q;
+  assign rcv_ctl_run = out_run_q;
   assign rcv_ctl_data = {{(MDO_CTL_DATA_W - 256) {1'b0}}, out_data_q};
 
   // Completions to the resolver

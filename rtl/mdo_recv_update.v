@@ -7,6 +7,7 @@ module mdo_recv_update (
     abt_aborting,
     csr_incarnation,
     pay_sched_s4,
+    pay_run_s4,
     pay_vertex_s4,
     pay_peer_s4,
     pay_comm_s4,
@@ -118,7 +119,8 @@ module mdo_recv_update (
   localparam SW_CANCEL = 298;
   localparam SW_LOCAL = 314;
   localparam SW_QUEUED = 330;
-  localparam SLOT_WORD_W = 331;
+  localparam SW_RUN = 331;
+  localparam SLOT_WORD_W = 339;
 
   input wire [3:0] op_s4;
   input wire [MDO_SLOT_W-1:0] slot_s4;
@@ -126,6 +128,7 @@ module mdo_recv_update (
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   input wire [MDO_INCARNATION_W-1:0] csr_incarnation;
   input wire [MDO_SCHED_W-1:0] pay_sched_s4;
+  input wire [MDO_RUN_W-1:0] pay_run_s4;
   input wire [MDO_VERTEX_W-1:0] pay_vertex_s4;
   input wire [MDO_PEER_W-1:0] pay_peer_s4;
   input wire [MDO_COMM_W-1:0] pay_comm_s4;
@@ -314,6 +317,7 @@ module mdo_recv_update (
         new_owe = OWE_NONE;
         new_gen = {csr_incarnation, old_gen[MDO_GEN_COUNT_W-1:0]};
         word_new_s4[SW_SCHED+:MDO_SCHED_W] = pay_sched_s4;
+        word_new_s4[SW_RUN+:MDO_RUN_W] = pay_run_s4;
         word_new_s4[SW_VERTEX+:MDO_VERTEX_W] = pay_vertex_s4;
         word_new_s4[SW_PEER+:MDO_PEER_W] = pay_peer_s4;
         word_new_s4[SW_COMM+:MDO_COMM_W] = pay_comm_s4;

@@ -6,6 +6,7 @@ module mdo_recv_xfer (
     abt_aborting,
     xfer_post_valid,
     xfer_post_slot,
+    xfer_post_run,
     dsp_rcv_desc,
     xfer_write,
     xfer_slot,
@@ -43,6 +44,7 @@ module mdo_recv_xfer (
     rcv_rd_format,
     rcv_rd_operator,
     rcv_rd_saturate,
+    rcv_rd_run,
     rcv_chunk_valid,
     mov_chunk_ready,
     mov_chunk_id,
@@ -59,7 +61,8 @@ module mdo_recv_xfer (
   `include "mdo_formats.vh"
   `include "mdo_msg.vh"
 
-  localparam DESC_WORD_W = MDO_SCHED_W + 1 + MDO_FMT_W + MDO_ROP_W + 1 + 2 * MDO_ADDR_W;
+  localparam DESC_BODY_W = MDO_SCHED_W + 1 + MDO_FMT_W + MDO_ROP_W + 1 + 2 * MDO_ADDR_W;
+  localparam DESC_WORD_W = MDO_RUN_W + DESC_BODY_W;
   localparam XFER_WORD_W = MDO_ADDR_W + MDO_LEN_W + MDO_PEER_W;
   localparam GROUP_COUNT = 4;
   localparam GROUP_W = 2;
@@ -71,6 +74,7 @@ module mdo_recv_xfer (
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   input wire xfer_post_valid;
   input wire [MDO_SLOT_W-1:0] xfer_post_slot;
+  input wire [MDO_RUN_W-1:0] xfer_post_run;
   input wire [MDO_DSC_W-1:0] dsp_rcv_desc;
   input wire xfer_write;
   input wire [MDO_SLOT_W-1:0] xfer_slot;
@@ -108,6 +112,7 @@ module mdo_recv_xfer (
   output wire [MDO_FMT_W-1:0] rcv_rd_format;
   output wire [MDO_ROP_W-1:0] rcv_rd_operator;
   output wire rcv_rd_saturate;
+  output wire [MDO_RUN_W-1:0] rcv_rd_run;
   output wire rcv_chunk_valid;
   input wire mov_chunk_ready;
   input wire [MDO_CHUNK_W-1:0] mov_chunk_id;
@@ -132,10 +137,38 @@ module mdo_recv_xfer (
 
   // Transfer words
 
+  // Write the descriptor word in the cycle after the post, from flops.
+  reg desc_write_q;
+  reg [MDO_SLOT_W-1:0] desc_slot_q;
+  reg [DESC_WORD_W-1:0] desc_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_write_q <= 1'b0;
+    end else begin
+      desc_write_q <= xfer_post_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (xfer_post_valid) begin
+      desc_slot_q <= xfer_post_slot;
+      desc_word_q <= {
+        xfer_post_run,
+        dsc_sched,
+        dsc_reduce,
+        dsc_format,
+        dsc_operator,
+        dsc_saturate,
+        dsc_addr_a,
+        dsc_addr_b
+      };
+    end
+  end
+
   wire issue_read;
   wire [MDO_SLOT_W-1:0] issue_read_slot;
-  wire desc_write = xfer_post_valid;
-  wire issue_grant = issue_read & ~desc_write & ~xfer_write;
+  wire issue_grant = issue_read & ~desc_write_q & ~xfer_write;
   wire [DESC_WORD_W-1:0] desc_rdata;
   wire [XFER_WORD_W-1:0] xfer_rdata;
 
@@ -145,12 +178,10 @@ module mdo_recv_xfer (
       .ADDR_W(MDO_SLOT_W)
   ) u_desc (
       .clk(clk),
-      .ram_en(desc_write | issue_grant),
-      .ram_we(desc_write),
-      .ram_addr(desc_write ? xfer_post_slot : issue_read_slot),
-      .ram_wdata({
-        dsc_sched, dsc_reduce, dsc_format, dsc_operator, dsc_saturate, dsc_addr_a, dsc_addr_b
-      }),
+      .ram_en(desc_write_q | issue_grant),
+      .ram_we(desc_write_q),
+      .ram_addr(desc_write_q ? desc_slot_q : issue_read_slot),
+      .ram_wdata(desc_word_q),
       .ram_rdata(desc_rdata)
   );
 
@@ -195,10 +226,11 @@ module mdo_recv_xfer (
       .sw_read(issue_read),
       .sw_read_slot(issue_read_slot),
       .sw_grant(issue_grant),
-      .sw_sched(desc_rdata[DESC_WORD_W-1-:MDO_SCHED_W]),
+      .sw_run(desc_rdata[DESC_BODY_W+:MDO_RUN_W]),
+      .sw_sched(desc_rdata[DESC_BODY_W-1-:MDO_SCHED_W]),
       .sw_peer(xfer_rdata[MDO_PEER_W-1:0]),
-      .sw_reduce(desc_rdata[DESC_WORD_W-MDO_SCHED_W-1]),
-      .sw_format(desc_rdata[DESC_WORD_W-MDO_SCHED_W-2-:MDO_FMT_W]),
+      .sw_reduce(desc_rdata[DESC_BODY_W-MDO_SCHED_W-1]),
+      .sw_format(desc_rdata[DESC_BODY_W-MDO_SCHED_W-2-:MDO_FMT_W]),
       .sw_operator(desc_rdata[2*MDO_ADDR_W+1+:MDO_ROP_W]),
       .sw_saturate(desc_rdata[2*MDO_ADDR_W]),
       .sw_operand_addr(desc_rdata[MDO_ADDR_W+:MDO_ADDR_W]),
@@ -218,6 +250,7 @@ module mdo_recv_xfer (
       .rcv_rd_format(rcv_rd_format),
       .rcv_rd_operator(rcv_rd_operator),
       .rcv_rd_saturate(rcv_rd_saturate),
+      .rcv_rd_run(rcv_rd_run),
       .rcv_chunk_valid(issue_chunk_req),
       .mov_chunk_ready(issue_chunk_grant),
       .mov_chunk_id(mov_chunk_id),

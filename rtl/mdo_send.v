@@ -17,11 +17,13 @@ module mdo_send (
     snd_ctl_peer,
     snd_ctl_sched,
     snd_ctl_data,
+    snd_ctl_run,
     snd_cpl_valid,
     rsv_snd_cpl_ready,
     snd_cpl_sched,
     snd_cpl_vertex,
     abt_aborting,
+    hq_run_number,
     snd_busy,
     snd_abort_valid,
     snd_abort_sched,
@@ -50,11 +52,13 @@ module mdo_send (
   output wire [MDO_PEER_W-1:0] snd_ctl_peer;
   output wire [MDO_SCHED_W-1:0] snd_ctl_sched;
   output wire [MDO_CTL_DATA_W-1:0] snd_ctl_data;
+  output wire [MDO_RUN_W-1:0] snd_ctl_run;
   output wire snd_cpl_valid;
   input wire rsv_snd_cpl_ready;
   output wire [MDO_SCHED_W-1:0] snd_cpl_sched;
   output wire [MDO_VERTEX_W-1:0] snd_cpl_vertex;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   output wire [MDO_SCHED_COUNT-1:0] snd_busy;
   output wire snd_abort_valid;
   output wire [MDO_SCHED_W-1:0] snd_abort_sched;
@@ -174,6 +178,7 @@ module mdo_send (
       .snd_dsp_ready(snd_dsp_ready),
       .dsp_snd_desc(dsp_snd_desc),
       .abt_aborting(abt_aborting),
+      .hq_run_number(hq_run_number),
       .iss_sched_occupied(sched_occupied),
       .iss_free_count(stack_count_q),
       .iss_cpl_count(cpl_count),
@@ -692,6 +697,7 @@ module mdo_send (
       .snd_ctl_peer(snd_ctl_peer),
       .snd_ctl_sched(snd_ctl_sched),
       .snd_ctl_data(snd_ctl_data),
+      .snd_ctl_run(snd_ctl_run),
       .dr_queue_count(dr_queue_count)
   );
 

@@ -28,6 +28,7 @@ module mdo_send_drain (
     snd_ctl_peer,
     snd_ctl_sched,
     snd_ctl_data,
+    snd_ctl_run,
     dr_queue_count
 );
 
@@ -68,6 +69,7 @@ module mdo_send_drain (
   output wire [MDO_PEER_W-1:0] snd_ctl_peer;
   output wire [MDO_SCHED_W-1:0] snd_ctl_sched;
   output wire [MDO_CTL_DATA_W-1:0] snd_ctl_data;
+  output wire [MDO_RUN_W-1:0] snd_ctl_run;
   output wire [MDO_SLOT_W:0] dr_queue_count;
 
   wire phase_issue = (dr_phase == 2'd0);
@@ -263,6 +265,7 @@ module mdo_send_drain (
 
   reg [MDO_PEER_W-1:0] ctl_peer_q;
   reg [MDO_SCHED_W-1:0] ctl_sched_q;
+  reg [MDO_RUN_W-1:0] ctl_run_q;
   reg [MDO_CTL_DATA_W-1:0] ctl_data_q;
 
   // A SND_RDY or ACK in the register is still owed until the transport
@@ -291,6 +294,7 @@ module mdo_send_drain (
       ctl_data_q  <= message;
       ctl_peer_q  <= dr_desc_rdata[MDO_SDW_PEER_LSB+:MDO_PEER_W];
       ctl_sched_q <= dr_desc_rdata[MDO_SDW_SCHED_LSB+:MDO_SCHED_W];
+      ctl_run_q   <= dr_desc_rdata[MDO_SDW_RUN_LSB+:MDO_RUN_W];
       ctl_slot_q  <= slot_q;
     end
   end
@@ -300,5 +304,6 @@ module mdo_send_drain (
   assign snd_ctl_peer  = ctl_peer_q;
   assign snd_ctl_sched = ctl_sched_q;
   assign snd_ctl_data  = ctl_data_q;
+  assign snd_ctl_run   = ctl_run_q;
 
 endmodule

@@ -13,6 +13,7 @@ module mdo_send_issue (
     snd_dsp_ready,
     dsp_snd_desc,
     abt_aborting,
+    hq_run_number,
     iss_sched_occupied,
     iss_free_count,
     iss_cpl_count,
@@ -86,6 +87,7 @@ module mdo_send_issue (
   output wire snd_dsp_ready;
   input wire [MDO_DSC_W-1:0] dsp_snd_desc;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   input wire [MDO_SCHED_COUNT-1:0] iss_sched_occupied;
   input wire [MDO_SLOT_W:0] iss_free_count;
   input wire [3:0] iss_cpl_count;
@@ -220,7 +222,12 @@ module mdo_send_issue (
     post_rec[MDO_SREC_SCHED_LSB+:MDO_SCHED_W] = post_sched;
   end
 
+  // A post keeps the run of its schedule at intake, and every message of
+  // its slot is charged to that run, however long it waits for credit.
+  wire [MDO_RUN_W-1:0] post_run = hq_run_number[post_sched*MDO_RUN_W+:MDO_RUN_W];
+
   wire [DW_W-1:0] post_desc = {
+    post_run,
     dsp_snd_desc[MDO_DSC_ADDR_A_LSB+:MDO_ADDR_W],
     dsp_snd_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W],
     dsp_snd_desc[MDO_DSC_TAG_LSB+:MDO_TAG_W],

@@ -41,11 +41,13 @@ module mdo_xport (
     snd_ctl_peer,
     snd_ctl_sched,
     snd_ctl_data,
+    snd_ctl_run,
     rcv_ctl_valid,
     xp_rcv_ctl_ready,
     rcv_ctl_peer,
     rcv_ctl_sched,
     rcv_ctl_data,
+    rcv_ctl_run,
     rcv_rd_valid,
     xp_rcv_rd_ready,
     rcv_rd_peer,
@@ -59,6 +61,7 @@ module mdo_xport (
     rcv_rd_format,
     rcv_rd_operator,
     rcv_rd_saturate,
+    rcv_rd_run,
     xp_rcv_rd_done_valid,
     xp_rcv_rd_done_slot,
     xp_rcv_rd_done_error,
@@ -144,11 +147,13 @@ module mdo_xport (
   input wire [MDO_PEER_W-1:0] snd_ctl_peer;
   input wire [MDO_SCHED_W-1:0] snd_ctl_sched;
   input wire [MDO_CTL_DATA_W-1:0] snd_ctl_data;
+  input wire [MDO_RUN_W-1:0] snd_ctl_run;
   input wire rcv_ctl_valid;
   output wire xp_rcv_ctl_ready;
   input wire [MDO_PEER_W-1:0] rcv_ctl_peer;
   input wire [MDO_SCHED_W-1:0] rcv_ctl_sched;
   input wire [MDO_CTL_DATA_W-1:0] rcv_ctl_data;
+  input wire [MDO_RUN_W-1:0] rcv_ctl_run;
   input wire rcv_rd_valid;
   output wire xp_rcv_rd_ready;
   input wire [MDO_PEER_W-1:0] rcv_rd_peer;
@@ -162,6 +167,7 @@ module mdo_xport (
   input wire [MDO_FMT_W-1:0] rcv_rd_format;
   input wire [MDO_ROP_W-1:0] rcv_rd_operator;
   input wire rcv_rd_saturate;
+  input wire [MDO_RUN_W-1:0] rcv_rd_run;
   output wire xp_rcv_rd_done_valid;
   output wire [MDO_SLOT_W-1:0] xp_rcv_rd_done_slot;
   output wire xp_rcv_rd_done_error;
@@ -213,6 +219,7 @@ module mdo_xport (
   wire [MDO_WR_TAG_W-1:0] alloc_tag;
   wire [1:0] alloc_owner;
   wire [MDO_SCHED_W-1:0] alloc_sched;
+  wire [MDO_RUN_W-1:0] alloc_run;
   wire [MDO_SLOT_W-1:0] alloc_id;
   wire [CONTEXT_W-1:0] alloc_context;
   wire [MDO_CHUNK_W-1:0] alloc_chunk = alloc_context[MDO_FMT_W+MDO_ROP_W+1+:MDO_CHUNK_W];
@@ -240,6 +247,7 @@ module mdo_xport (
   wire piece_write;
   wire [MDO_PEER_W-1:0] piece_peer;
   wire [MDO_SCHED_W-1:0] piece_sched;
+  wire [MDO_RUN_W-1:0] piece_run;
   wire [RDMA_CONTEXT_W-1:0] piece_context;
   wire [MDO_LEN_W-1:0] piece_length;
   wire [63:0] piece_local_addr;
@@ -273,11 +281,13 @@ module mdo_xport (
       .snd_ctl_peer(snd_ctl_peer),
       .snd_ctl_sched(snd_ctl_sched),
       .snd_ctl_data(snd_ctl_data),
+      .snd_ctl_run(snd_ctl_run),
       .rcv_ctl_valid(rcv_ctl_valid),
       .xp_rcv_ctl_ready(xp_rcv_ctl_ready),
       .rcv_ctl_peer(rcv_ctl_peer),
       .rcv_ctl_sched(rcv_ctl_sched),
       .rcv_ctl_data(rcv_ctl_data),
+      .rcv_ctl_run(rcv_ctl_run),
       .rcv_rd_valid(rcv_rd_valid),
       .xp_rcv_rd_ready(xp_rcv_rd_ready),
       .rcv_rd_peer(rcv_rd_peer),
@@ -291,11 +301,13 @@ module mdo_xport (
       .rcv_rd_format(rcv_rd_format),
       .rcv_rd_operator(rcv_rd_operator),
       .rcv_rd_saturate(rcv_rd_saturate),
+      .rcv_rd_run(rcv_rd_run),
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece_write(piece_write),
       .piece_peer(piece_peer),
       .piece_sched(piece_sched),
+      .piece_run(piece_run),
       .piece_context(piece_context),
       .piece_length(piece_length),
       .piece_local_addr(piece_local_addr),
@@ -306,6 +318,7 @@ module mdo_xport (
       .alloc_tag(alloc_tag),
       .alloc_owner(alloc_owner),
       .alloc_sched(alloc_sched),
+      .alloc_run(alloc_run),
       .alloc_id(alloc_id),
       .alloc_context(alloc_context),
       .accept_valid(accept_valid),
@@ -327,7 +340,6 @@ module mdo_xport (
       .rst_n(rst_n),
       .table_enable(ready_q),
       .csr_wr_timeout(csr_wr_timeout),
-      .hq_run_number(hq_run_number),
       .s_axis_cpl_tvalid(s_axis_cpl_tvalid),
       .s_axis_cpl_tready(s_axis_cpl_tready),
       .s_axis_cpl_tdata(s_axis_cpl_tdata),
@@ -335,6 +347,7 @@ module mdo_xport (
       .alloc_tag(alloc_tag),
       .alloc_owner(alloc_owner),
       .alloc_sched(alloc_sched),
+      .alloc_run(alloc_run),
       .alloc_id(alloc_id),
       .alloc_chunk(alloc_chunk),
       .accept_valid(accept_valid),
@@ -429,11 +442,13 @@ module mdo_xport (
       .xp_dsp_ready(xp_dsp_ready),
       .dsp_rdma_desc(dsp_rdma_desc),
       .abt_aborting(abt_aborting),
+      .hq_run_number(hq_run_number),
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece_write(piece_write),
       .piece_peer(piece_peer),
       .piece_sched(piece_sched),
+      .piece_run(piece_run),
       .piece_context(piece_context),
       .piece_length(piece_length),
       .piece_local_addr(piece_local_addr),

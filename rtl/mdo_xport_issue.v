@@ -12,11 +12,13 @@ module mdo_xport_issue (
     snd_ctl_peer,
     snd_ctl_sched,
     snd_ctl_data,
+    snd_ctl_run,
     rcv_ctl_valid,
     xp_rcv_ctl_ready,
     rcv_ctl_peer,
     rcv_ctl_sched,
     rcv_ctl_data,
+    rcv_ctl_run,
     rcv_rd_valid,
     xp_rcv_rd_ready,
     rcv_rd_peer,
@@ -30,11 +32,13 @@ module mdo_xport_issue (
     rcv_rd_format,
     rcv_rd_operator,
     rcv_rd_saturate,
+    rcv_rd_run,
     piece_valid,
     piece_ready,
     piece_write,
     piece_peer,
     piece_sched,
+    piece_run,
     piece_context,
     piece_length,
     piece_local_addr,
@@ -45,6 +49,7 @@ module mdo_xport_issue (
     alloc_tag,
     alloc_owner,
     alloc_sched,
+    alloc_run,
     alloc_id,
     alloc_context,
     accept_valid,
@@ -89,11 +94,13 @@ module mdo_xport_issue (
   input wire [MDO_PEER_W-1:0] snd_ctl_peer;
   input wire [MDO_SCHED_W-1:0] snd_ctl_sched;
   input wire [MDO_CTL_DATA_W-1:0] snd_ctl_data;
+  input wire [MDO_RUN_W-1:0] snd_ctl_run;
   input wire rcv_ctl_valid;
   output wire xp_rcv_ctl_ready;
   input wire [MDO_PEER_W-1:0] rcv_ctl_peer;
   input wire [MDO_SCHED_W-1:0] rcv_ctl_sched;
   input wire [MDO_CTL_DATA_W-1:0] rcv_ctl_data;
+  input wire [MDO_RUN_W-1:0] rcv_ctl_run;
   input wire rcv_rd_valid;
   output wire xp_rcv_rd_ready;
   input wire [MDO_PEER_W-1:0] rcv_rd_peer;
@@ -107,11 +114,13 @@ module mdo_xport_issue (
   input wire [MDO_FMT_W-1:0] rcv_rd_format;
   input wire [MDO_ROP_W-1:0] rcv_rd_operator;
   input wire rcv_rd_saturate;
+  input wire [MDO_RUN_W-1:0] rcv_rd_run;
   input wire piece_valid;
   output wire piece_ready;
   input wire piece_write;
   input wire [MDO_PEER_W-1:0] piece_peer;
   input wire [MDO_SCHED_W-1:0] piece_sched;
+  input wire [MDO_RUN_W-1:0] piece_run;
   input wire [RDMA_CONTEXT_W-1:0] piece_context;
   input wire [MDO_LEN_W-1:0] piece_length;
   input wire [63:0] piece_local_addr;
@@ -122,6 +131,7 @@ module mdo_xport_issue (
   output wire [MDO_WR_TAG_W-1:0] alloc_tag;
   output wire [1:0] alloc_owner;
   output wire [MDO_SCHED_W-1:0] alloc_sched;
+  output wire [MDO_RUN_W-1:0] alloc_run;
   output wire [MDO_SLOT_W-1:0] alloc_id;
   output wire [CONTEXT_W-1:0] alloc_context;
   output wire accept_valid;
@@ -277,6 +287,7 @@ module mdo_xport_issue (
 
   reg [1:0] owner;
   reg [MDO_SCHED_W-1:0] sched;
+  reg [MDO_RUN_W-1:0] run;
   reg [MDO_SLOT_W-1:0] id;
   reg [MDO_WR_TAG_W-1:0] tag;
   reg [7:0] opcode;
@@ -289,6 +300,7 @@ module mdo_xport_issue (
   always @(*) begin
     owner = OWNER_CTL;
     sched = snd_ctl_sched;
+    run = snd_ctl_run;
     id = {MDO_SLOT_W{1'b0}};
     tag = ctl_tag;
     opcode = MDO_WR_SEND_INLINE;
@@ -299,10 +311,12 @@ module mdo_xport_issue (
     read_context = {CONTEXT_W{1'b0}};
     if (pick_rcv) begin
       sched = rcv_ctl_sched;
+      run   = rcv_ctl_run;
       peer  = rcv_ctl_peer;
     end else if (pick_rd) begin
       owner = OWNER_RECV;
       sched = rcv_rd_sched;
+      run = rcv_rd_run;
       id = rcv_rd_slot;
       tag = bulk_tag;
       opcode = MDO_WR_RDMA_READ;
@@ -322,6 +336,7 @@ module mdo_xport_issue (
     end else if (pick_piece) begin
       owner = piece_write ? OWNER_PUT : OWNER_GET;
       sched = piece_sched;
+      run = piece_run;
       id = {{(MDO_SLOT_W - RDMA_CONTEXT_W) {1'b0}}, piece_context};
       tag = bulk_tag;
       opcode = piece_write ? MDO_WR_RDMA_WRITE : MDO_WR_RDMA_READ;
@@ -345,6 +360,7 @@ module mdo_xport_issue (
   assign alloc_tag = tag;
   assign alloc_owner = owner;
   assign alloc_sched = sched;
+  assign alloc_run = run;
   assign alloc_id = id;
   assign alloc_context = read_context;
 

@@ -8,11 +8,13 @@ module mdo_xport_rdma (
     xp_dsp_ready,
     dsp_rdma_desc,
     abt_aborting,
+    hq_run_number,
     piece_valid,
     piece_ready,
     piece_write,
     piece_peer,
     piece_sched,
+    piece_run,
     piece_context,
     piece_length,
     piece_local_addr,
@@ -49,11 +51,13 @@ module mdo_xport_rdma (
   output wire xp_dsp_ready;
   input wire [MDO_DSC_W-1:0] dsp_rdma_desc;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
+  input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   output reg piece_valid;
   input wire piece_ready;
   output reg piece_write;
   output reg [MDO_PEER_W-1:0] piece_peer;
   output reg [MDO_SCHED_W-1:0] piece_sched;
+  output reg [MDO_RUN_W-1:0] piece_run;
   output reg [CONTEXT_W-1:0] piece_context;
   output reg [MDO_LEN_W-1:0] piece_length;
   output reg [63:0] piece_local_addr;
@@ -89,6 +93,7 @@ module mdo_xport_rdma (
   reg split_write_q;
   reg [CONTEXT_W-1:0] split_context_q;
   reg [MDO_SCHED_W-1:0] split_sched_q;
+  reg [MDO_RUN_W-1:0] split_run_q;
   reg [MDO_PEER_W-1:0] split_peer_q;
   reg [MDO_LEN_W-1:0] split_remaining_q;
   reg [63:0] split_local_q;
@@ -116,6 +121,7 @@ module mdo_xport_rdma (
   wire [MDO_OPC_W-1:0] desc_opcode = dsp_rdma_desc[MDO_DSC_OPCODE_LSB+:MDO_OPC_W];
   wire [MDO_SCHED_W-1:0] desc_sched = dsp_rdma_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W];
   wire [MDO_VERTEX_W-1:0] desc_vertex = dsp_rdma_desc[MDO_DSC_VERTEX_LSB+:MDO_VERTEX_W];
+  wire [MDO_RUN_W-1:0] desc_run = hq_run_number[desc_sched*MDO_RUN_W+:MDO_RUN_W];
 
   // Piece split
 
@@ -136,6 +142,7 @@ module mdo_xport_rdma (
       split_write_q <= 1'b0;
       split_context_q <= {CONTEXT_W{1'b0}};
       split_sched_q <= {MDO_SCHED_W{1'b0}};
+      split_run_q <= {MDO_RUN_W{1'b0}};
       split_peer_q <= {MDO_PEER_W{1'b0}};
       split_remaining_q <= {MDO_LEN_W{1'b0}};
       split_local_q <= 64'd0;
@@ -144,6 +151,7 @@ module mdo_xport_rdma (
       piece_write <= 1'b0;
       piece_peer <= {MDO_PEER_W{1'b0}};
       piece_sched <= {MDO_SCHED_W{1'b0}};
+      piece_run <= {MDO_RUN_W{1'b0}};
       piece_context <= {CONTEXT_W{1'b0}};
       piece_length <= {MDO_LEN_W{1'b0}};
       piece_local_addr <= 64'd0;
@@ -154,6 +162,7 @@ module mdo_xport_rdma (
         split_write_q <= (desc_opcode == MDO_OPC_PUT);
         split_context_q <= free_context;
         split_sched_q <= desc_sched;
+        split_run_q <= desc_run;
         split_peer_q <= dsp_rdma_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W];
         split_remaining_q <= dsp_rdma_desc[MDO_DSC_LENGTH_LSB+:MDO_LEN_W];
         split_local_q <= dsp_rdma_desc[MDO_DSC_ADDR_A_LSB+:64];
@@ -171,6 +180,7 @@ module mdo_xport_rdma (
         piece_write <= split_write_q;
         piece_peer <= split_peer_q;
         piece_sched <= split_sched_q;
+        piece_run <= split_run_q;
         piece_context <= split_context_q;
         piece_length <= split_bytes;
         piece_local_addr <= split_local_q;

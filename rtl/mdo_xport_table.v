@@ -5,7 +5,6 @@ module mdo_xport_table (
     rst_n,
     table_enable,
     csr_wr_timeout,
-    hq_run_number,
     s_axis_cpl_tvalid,
     s_axis_cpl_tready,
     s_axis_cpl_tdata,
@@ -13,6 +12,7 @@ module mdo_xport_table (
     alloc_tag,
     alloc_owner,
     alloc_sched,
+    alloc_run,
     alloc_id,
     alloc_chunk,
     accept_valid,
@@ -58,7 +58,6 @@ module mdo_xport_table (
   input wire rst_n;
   input wire table_enable;
   input wire [31:0] csr_wr_timeout;
-  input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
   input wire s_axis_cpl_tvalid;
   output wire s_axis_cpl_tready;
   input wire [MDO_CPL_DATA_W-1:0] s_axis_cpl_tdata;
@@ -66,6 +65,7 @@ module mdo_xport_table (
   input wire [MDO_WR_TAG_W-1:0] alloc_tag;
   input wire [1:0] alloc_owner;
   input wire [MDO_SCHED_W-1:0] alloc_sched;
+  input wire [MDO_RUN_W-1:0] alloc_run;
   input wire [MDO_SLOT_W-1:0] alloc_id;
   input wire [MDO_CHUNK_W-1:0] alloc_chunk;
   input wire accept_valid;
@@ -113,7 +113,7 @@ module mdo_xport_table (
     end
   end
 
-  // Take the run of the schedule at allocation and store it a cycle later,
+  // Store the run that came with the request a cycle after the allocation,
   // off the allocation path. Nothing reads a tag's run until its completion
   // or its timeout, at least two cycles after the allocation.
   reg run_write_q;
@@ -131,7 +131,7 @@ module mdo_xport_table (
 
   always @(posedge clk) begin
     run_tag_q  <= alloc_tag;
-    run_pick_q <= hq_run_number[alloc_sched*MDO_RUN_W+:MDO_RUN_W];
+    run_pick_q <= alloc_run;
     if (run_write_q) begin
       run_q[run_tag_q] <= run_pick_q;
     end

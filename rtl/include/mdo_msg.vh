@@ -112,7 +112,8 @@ localparam MDO_SDW_PEER_LSB = 59;
 localparam MDO_SDW_TAG_LSB = 75;
 localparam MDO_SDW_LENGTH_LSB = 107;
 localparam MDO_SDW_ADDR_LSB = 139;
-localparam MDO_SDW_W = 203;
+localparam MDO_SDW_RUN_LSB = 203;
+localparam MDO_SDW_W = 211;
 
 // send engine operation record
 localparam MDO_SOP_W = 4;
