@@ -29,6 +29,7 @@ module recv_checker (
     input logic [15:0] rcv_ctl_peer,
     input logic [5:0] rcv_ctl_sched,
     input logic [511:0] rcv_ctl_data,
+    input logic [7:0] rcv_ctl_run,
     input logic rcv_comm_rd_valid,
     input logic ldr_comm_rd_valid,
     input logic rcv_rankmap_rd_valid,
@@ -43,6 +44,7 @@ module recv_checker (
     input logic [12:0] rcv_rd_bytes,
     input logic rcv_rd_reduce,
     input logic [5:0] rcv_rd_chunk,
+    input logic [7:0] rcv_rd_run,
     input logic rcv_chunk_valid,
     input logic mov_chunk_ready,
     input logic [5:0] rcv_chunk_sched,
@@ -72,7 +74,7 @@ module recv_checker (
     input logic op_valid_s4,
     input logic [3:0] op_s4,
     input logic [11:0] slot_s4,
-    input logic [330:0] word_new_s4,
+    input logic [338:0] word_new_s4,
     input logic do_withdraw,
     input logic grant_post,
     input logic grant_drain,
@@ -94,7 +96,10 @@ module recv_checker (
     input logic pf_free_valid,
     input logic issue_chunk_req,
     input logic [7:0] match_count,
-    input logic [7:0] decision_count
+    input logic [7:0] decision_count,
+    input logic [279:0] dsp_rcv_desc,
+    input logic [511:0] hq_run_number,
+    input logic [300:0] ctl_word_s5
 );
 
   localparam int INIT_BOUND = 4096;
@@ -105,6 +110,7 @@ module recv_checker (
   localparam int SW_WALK = 251;
   localparam int SW_QUEUED = 330;
   localparam int SLOT_COUNT = 4096;
+  localparam int CTL_RUN = 278;
 
   logic [31:0] init_cycles_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,11 +146,29 @@ module recv_checker (
   a_ctl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_ctl_valid && !xp_rcv_ctl_ready && !ctl_specific_ready |=> rcv_ctl_valid && $stable(rcv_ctl_peer)
-      && $stable(rcv_ctl_sched) && $stable(rcv_ctl_data));
+      && $stable(rcv_ctl_sched) && $stable(rcv_ctl_data) && $stable(rcv_ctl_run));
   a_ctl_ready_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_ctl_valid && !xp_rcv_ctl_ready && ctl_specific_ready |=> !rcv_ctl_valid || ($stable(rcv_ctl_peer)
-      && $stable(rcv_ctl_sched) && $stable(rcv_ctl_data)));
+      && $stable(rcv_ctl_sched) && $stable(rcv_ctl_data) && $stable(rcv_ctl_run)));
+
+  // Every message and read of a slot carries the run in which its receive
+  // was taken from the dispatcher. A queued message keeps it after the slot
+  // is freed.
+  logic [7:0] run_of_slot_q[SLOT_COUNT];
+  always_ff @(posedge clk) begin
+    if (grant_post) run_of_slot_q[free_top_slot] <= hq_run_number[dsp_rcv_desc[5:0]*8+:8];
+  end
+
+  a_ctl_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_push |-> ctl_word_s5[CTL_RUN+:8] == run_of_slot_q[slot_s5]);
+  a_rd_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_rd_valid |-> rcv_rd_run == run_of_slot_q[rcv_rd_slot]);
+  c_ctl_earlier_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rcv_ctl_valid && xp_rcv_ctl_ready && rcv_ctl_run != hq_run_number[rcv_ctl_sched*8+:8]);
 
   // no RCV_RDY is offered once its receive has started or left the matcher
   logic [4095:0] started_q;
@@ -161,7 +185,7 @@ module recv_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_rd_valid && !xp_rcv_rd_ready |=> rcv_rd_valid && $stable(rcv_rd_peer) && $stable(rcv_rd_sched)
       && $stable(rcv_rd_slot) && $stable(rcv_rd_remote_addr) && $stable(rcv_rd_local_addr)
-      && $stable(rcv_rd_bytes) && $stable(rcv_rd_reduce) && $stable(rcv_rd_chunk));
+      && $stable(rcv_rd_bytes) && $stable(rcv_rd_reduce) && $stable(rcv_rd_chunk) && $stable(rcv_rd_run));
   a_chunk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_chunk_valid && !mov_chunk_ready |=> rcv_chunk_valid && $stable(rcv_chunk_sched)

@@ -14,6 +14,8 @@ module send_checker (
     input logic [15:0] snd_ctl_peer,
     input logic [5:0] snd_ctl_sched,
     input logic [511:0] snd_ctl_data,
+    input logic [7:0] snd_ctl_run,
+    input logic [511:0] hq_run_number,
     input logic snd_cpl_valid,
     input logic rsv_snd_cpl_ready,
     input logic [5:0] snd_cpl_sched,
@@ -30,10 +32,16 @@ module send_checker (
     input logic dr_st_read_valid,
     input logic dr_st_write_valid,
     input logic st_read_valid,
-    input logic init_active_q
+    input logic init_active_q,
+    input logic dw_write,
+    input logic [11:0] dw_addr,
+    input logic [210:0] op_a_desc,
+    input logic drain_load,
+    input logic [11:0] drain_slot
 );
 
   localparam int SLOTS = 4096;
+  localparam int SDW_RUN = 203;
 
   // FIN_ACK held until taken
   a_ctl_hold :
@@ -44,7 +52,24 @@ module send_checker (
       snd_ctl_peer
   ) && $stable(
       snd_ctl_sched
+  ) && $stable(
+      snd_ctl_run
   ));
+
+  // Every message of a slot is loaded with the run its send was posted in,
+  // and the register keeps it until the message leaves.
+  logic [7:0] run_of_slot_q[SLOTS];
+  logic [7:0] load_run_q;
+  always_ff @(posedge clk) begin
+    if (dw_write) run_of_slot_q[dw_addr] <= op_a_desc[SDW_RUN+:8];
+    if (drain_load) load_run_q <= run_of_slot_q[drain_slot];
+  end
+
+  a_ctl_run :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_load |=> snd_ctl_run == load_run_q);
+  c_ctl_earlier_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      snd_ctl_valid && xp_snd_ctl_ready && snd_ctl_run != hq_run_number[snd_ctl_sched*8+:8]);
 
   // completion held until taken
   a_cpl_hold :
@@ -207,6 +232,8 @@ bind mdo_send send_checker u_send_checker (
     .snd_ctl_peer(snd_ctl_peer),
     .snd_ctl_sched(snd_ctl_sched),
     .snd_ctl_data(snd_ctl_data),
+    .snd_ctl_run(snd_ctl_run),
+    .hq_run_number(hq_run_number),
     .snd_cpl_valid(snd_cpl_valid),
     .rsv_snd_cpl_ready(rsv_snd_cpl_ready),
     .snd_cpl_sched(snd_cpl_sched),
@@ -223,7 +250,12 @@ bind mdo_send send_checker u_send_checker (
     .dr_st_read_valid(dr_st_read_valid),
     .dr_st_write_valid(dr_st_write_valid),
     .st_read_valid(st_read_valid),
-    .init_active_q(init_active_q)
+    .init_active_q(init_active_q),
+    .dw_write(dw_write),
+    .dw_addr(dw_addr),
+    .op_a_desc(op_a_desc),
+    .drain_load(u_drain.phase_send && u_drain.send_q),
+    .drain_slot(u_drain.slot_q)
 );
 
 // Send engine control message register
@@ -238,7 +270,8 @@ module send_drain_checker (
     input logic snd_ctl_valid,
     input logic [511:0] snd_ctl_data,
     input logic [15:0] snd_ctl_peer,
-    input logic [5:0] snd_ctl_sched
+    input logic [5:0] snd_ctl_sched,
+    input logic [7:0] snd_ctl_run
 );
 
   // loaded message kept until taken or withdrawn
@@ -250,6 +283,8 @@ module send_drain_checker (
       snd_ctl_peer
   ) && $stable(
       snd_ctl_sched
+  ) && $stable(
+      snd_ctl_run
   ));
 
   // only SND_RDY and ACK are held or withdrawn
@@ -281,7 +316,8 @@ bind mdo_send_drain send_drain_checker u_send_drain_checker (
     .snd_ctl_valid(snd_ctl_valid),
     .snd_ctl_data(snd_ctl_data),
     .snd_ctl_peer(snd_ctl_peer),
-    .snd_ctl_sched(snd_ctl_sched)
+    .snd_ctl_sched(snd_ctl_sched),
+    .snd_ctl_run(snd_ctl_run)
 );
 
 bind mdo_send_commit send_commit_checker u_send_commit_checker (

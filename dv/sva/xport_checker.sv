@@ -47,7 +47,25 @@ module xport_checker (
     free_pending,
     beat_count,
     beat_push,
-    beat_pop
+    beat_pop,
+    snd_ctl_valid,
+    xp_snd_ctl_ready,
+    snd_ctl_run,
+    rcv_ctl_valid,
+    xp_rcv_ctl_ready,
+    rcv_ctl_run,
+    rcv_rd_valid,
+    xp_rcv_rd_ready,
+    rcv_rd_run,
+    piece_take,
+    piece_run,
+    alloc_valid,
+    alloc_tag,
+    report_timeout,
+    timeout_tag,
+    completion_tag,
+    xp_abort_valid,
+    xp_abort_run
 );
 
   `include "mdo_limits.vh"
@@ -101,6 +119,24 @@ module xport_checker (
   input logic [2:0] beat_count;
   input logic beat_push;
   input logic beat_pop;
+  input logic snd_ctl_valid;
+  input logic xp_snd_ctl_ready;
+  input logic [MDO_RUN_W-1:0] snd_ctl_run;
+  input logic rcv_ctl_valid;
+  input logic xp_rcv_ctl_ready;
+  input logic [MDO_RUN_W-1:0] rcv_ctl_run;
+  input logic rcv_rd_valid;
+  input logic xp_rcv_rd_ready;
+  input logic [MDO_RUN_W-1:0] rcv_rd_run;
+  input logic piece_take;
+  input logic [MDO_RUN_W-1:0] piece_run;
+  input logic alloc_valid;
+  input logic [MDO_WR_TAG_W-1:0] alloc_tag;
+  input logic report_timeout;
+  input logic [MDO_WR_TAG_W-1:0] timeout_tag;
+  input logic [MDO_WR_TAG_W-1:0] completion_tag;
+  input logic xp_abort_valid;
+  input logic [MDO_RUN_W-1:0] xp_abort_run;
 
   // stream stability, outputs of the unit
   a_wr_hold :
@@ -173,6 +209,31 @@ module xport_checker (
   a_beat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) beat_count <= 3'd3);
 
+  // An error report names the run that came with the request of its tag.
+  logic [MDO_RUN_W-1:0] request_run;
+  logic [MDO_RUN_W-1:0] tag_run_q[MDO_WR_COUNT];
+  logic [MDO_WR_TAG_W-1:0] report_tag_q;
+
+  always_comb begin
+    if (snd_ctl_valid && xp_snd_ctl_ready) request_run = snd_ctl_run;
+    else if (rcv_ctl_valid && xp_rcv_ctl_ready) request_run = rcv_ctl_run;
+    else if (rcv_rd_valid && xp_rcv_rd_ready) request_run = rcv_rd_run;
+    else request_run = piece_run;
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) tag_run_q[alloc_tag] <= request_run;
+    report_tag_q <= report_timeout ? timeout_tag : completion_tag;
+  end
+
+  a_alloc_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> $onehot({snd_ctl_valid && xp_snd_ctl_ready, rcv_ctl_valid && xp_rcv_ctl_ready,
+                               rcv_rd_valid && xp_rcv_rd_ready, piece_take}));
+  a_report_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xp_abort_valid |-> xp_abort_run == tag_run_q[report_tag_q]);
+
   c_all_bulk :
   cover property (@(posedge clk) disable iff (!rst_n) bulk_load == 8'd192 && bulk_credit == 8'd0);
   c_orphan :
@@ -227,7 +288,25 @@ bind mdo_xport xport_checker u_xport_checker (
     .free_pending(free_valid),
     .beat_count(u_rxd.beat_count),
     .beat_push(u_rxd.entry_push),
-    .beat_pop(u_rxd.beat_pop)
+    .beat_pop(u_rxd.beat_pop),
+    .snd_ctl_valid(snd_ctl_valid),
+    .xp_snd_ctl_ready(xp_snd_ctl_ready),
+    .snd_ctl_run(snd_ctl_run),
+    .rcv_ctl_valid(rcv_ctl_valid),
+    .xp_rcv_ctl_ready(xp_rcv_ctl_ready),
+    .rcv_ctl_run(rcv_ctl_run),
+    .rcv_rd_valid(rcv_rd_valid),
+    .xp_rcv_rd_ready(xp_rcv_rd_ready),
+    .rcv_rd_run(rcv_rd_run),
+    .piece_take(piece_valid && piece_ready),
+    .piece_run(piece_run),
+    .alloc_valid(alloc_valid),
+    .alloc_tag(alloc_tag),
+    .report_timeout(u_table.sweep_fire),
+    .timeout_tag(u_table.s3_tag_q),
+    .completion_tag(u_table.cpl_tag_q),
+    .xp_abort_valid(xp_abort_valid),
+    .xp_abort_run(xp_abort_run)
 );
 
 // Work request tag ownership

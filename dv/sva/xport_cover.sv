@@ -18,8 +18,11 @@ module xport_cover (
     csr_credit_load,
     xp_idle,
     xp_abort_valid,
+    xp_abort_sched,
+    xp_abort_run,
     xp_abort_error,
-    xp_cnt_timeout
+    xp_cnt_timeout,
+    hq_run_number
 );
 
   `include "mdo_limits.vh"
@@ -43,8 +46,11 @@ module xport_cover (
   input logic csr_credit_load;
   input logic xp_idle;
   input logic xp_abort_valid;
+  input logic [MDO_SCHED_W-1:0] xp_abort_sched;
+  input logic [MDO_RUN_W-1:0] xp_abort_run;
   input logic [MDO_ERR_W-1:0] xp_abort_error;
   input logic xp_cnt_timeout;
+  input logic [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
 
   localparam int CONTROL_TAGS = 64;
   localparam int BULK_TAGS = 192;
@@ -101,6 +107,11 @@ module xport_cover (
   cover property (@(posedge clk) disable iff (!rst_n) xp_cnt_timeout);
   c_abort_transport :
   cover property (@(posedge clk) disable iff (!rst_n) xp_abort_valid && xp_abort_error == MDO_ERR_TRANSPORT);
+
+  // error reported for an earlier run of its schedule
+  c_report_earlier_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      xp_abort_valid && xp_abort_run != hq_run_number[xp_abort_sched*MDO_RUN_W+:MDO_RUN_W]);
 
 endmodule
 
