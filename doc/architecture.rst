@@ -464,6 +464,11 @@ returns three cycles after that. The three writes asked for in between are
 forwarded into stage 4, so an operation always sees every earlier operation
 on its slot, however close behind it follows.
 
+The slot word holds the run in which the receive was taken from the
+dispatcher, and so does the transfer's descriptor word (``u_xfer.u_desc``),
+which the piece sequencer reads when the transfer starts. That word is
+written from flops in the cycle after the post.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -1077,7 +1082,7 @@ instance of the engine, 121 in all, which map to 669 macros.
      - 2 ``fakeram7_2048x39``
    * - ``u_send.u_descriptor``
      - 1
-     - 4,096 x 203
+     - 4,096 x 211
      - 1RW
      - 12 ``fakeram7_2048x39``
    * - ``u_send.u_drain.u_queue``
@@ -1167,7 +1172,7 @@ instance of the engine, 121 in all, which map to 669 macros.
      - 2 ``fakeram7_2048x39``
    * - ``u_recv.u_slots.u_copy*``
      - 2
-     - 4,096 x 331
+     - 4,096 x 339
      - 1RW
      - 18 ``fakeram7_2048x39``
    * - ``u_recv.u_free.u_ram``
@@ -1187,7 +1192,7 @@ instance of the engine, 121 in all, which map to 669 macros.
      - 2 ``fakeram7_2048x39``
    * - ``u_recv.u_xfer.u_desc``
      - 1
-     - 4,096 x 142
+     - 4,096 x 150
      - 1RW
      - 8 ``fakeram7_2048x39``
    * - ``u_recv.u_xfer.u_xfer``
@@ -1258,14 +1263,21 @@ time given in the timing section. The abort unit then reports the error, and
 the schedule's outstanding-transfer count is cleared. The handle stays loaded
 and can be rerun. An UNLOAD waits for the same condition.
 
-The host queue interface numbers the runs of each handle modulo 256 and
-drives the numbers on ``hq_run_number``. The transport interface stores the
-number of the request's schedule next to each work request tag when it
-allocates the tag, and reports it with every TRANSPORT and WR_TIMEOUT error
-(``xp_abort_run``). The abort unit drops a transport error whose number is not
-the current one of its schedule, so a late completion of run k, for example
-of a FIN_ACK, cannot abort run k + 1. The other error sources need no number.
-A protocol slot raises INDEX_FULL or TRUNCATED only while its operation is
+The host queue interface numbers the runs of each handle modulo 256 and drives
+the numbers on ``hq_run_number``. A unit takes the number of an operation's
+schedule when it takes the operation from the dispatcher. The send engine
+keeps it in the slot's descriptor word, the receive engine in the slot word
+and in the transfer's descriptor word, and the one-sided path of the transport
+interface with the PUT or GET. Every control message and RDMA read carries it
+to the transport interface (``snd_ctl_run``, ``rcv_ctl_run``, ``rcv_rd_run``),
+which stores it next to the work request tag when it allocates the tag and
+reports it with every TRANSPORT and WR_TIMEOUT error (``xp_abort_run``). A
+FIN_ACK, or a RCV_CANCEL of a completed ANY_SOURCE receive, that waits for
+control credit until the next run has started therefore keeps the run of its
+operation. The abort unit drops a transport error whose number is not the
+current one of its schedule, so a late completion of run k, for example of a
+FIN_ACK, cannot abort run k + 1. The other error sources need no number. A
+protocol slot raises INDEX_FULL or TRUNCATED only while its operation is
 unfinished, and an AXI transaction of the mover always belongs to an
 unfinished operation or to an abort, which drains it before the next run can
 start.
@@ -1421,13 +1433,15 @@ schedule s until its abort completes, and falls in the cycle of
        without a transfer. The receive engine withdraws a queued RCV_RDY
        when its receive starts. An ANY_SOURCE copy counts as sent once it
        is queued, so its rank gets a RCV_CANCEL instead.
-     - Outgoing control messages with peer and schedule. The transport
+     - Outgoing control messages with peer, schedule and the run of their
+       operation. The transport
        interface takes one only with control credit and keeps no state
        from an offer that it did not take.
    * - ``rcv_rd``, ``xp_rcv_rd_done``
      - receive engine, transport interface
      - valid, ready. Done is valid-only.
-     - One RDMA read piece with its reduce context, and its completion.
+     - One RDMA read piece with its reduce context and run, and its
+       completion.
        The completion carries a forwarded flag, which is 1 when the
        response's beats went to the mover and 0 when they were dropped or
        never came. It also names the chunk of a reduce piece, which the

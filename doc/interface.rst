@@ -1844,6 +1844,31 @@ work request times out, while run k + 1 of the same handle is running, run
 k + 1 is not aborted. Counter 6 still counts such a timeout, and the tag
 stays outstanding until its completion arrives (see Timeouts).
 
+A work request takes its run from the operation that owes it, as the next
+table shows. A SEND, RECV or RECV_REDUCE takes the current run of its schedule
+when the engine takes it from the dispatcher, and every message and read of
+its slot carries that run, however long it waits for control credit. A reply
+to a peer (ACK or FIN_ACK) has no run of its own and is numbered with the run
+of the send slot that sends it. The engine sends no control message that no
+slot owes. A FIN_ACK, or a RCV_CANCEL of an ANY_SOURCE receive that completed
+before its cancels left, can therefore leave while run k + 1 is running and
+still belong to run k.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Work request
+     - Run
+   * - SND_RDY, ACK and FIN_ACK of a send slot
+     - The run of its SEND
+   * - RCV_RDY and its ANY_SOURCE copies, FIN and RCV_CANCEL of a receive
+       slot, and the RDMA reads of its transfer
+     - The run of its RECV or RECV_REDUCE
+   * - RDMA reads and writes of a PUT or GET
+     - The run current when the engine takes the operation from the
+       dispatcher
+
 The engine tells runs apart by a run number kept per handle modulo 256. An
 error of a request issued 256 runs (or a multiple of 256 runs) before the
 current run of its handle is therefore charged to the current run.

@@ -372,6 +372,14 @@ Errors and abort
    * - An abort that completes while another schedule runs on
      - ``top/test_top_errors.py`` ``reduce_read_errors``
      - ``top_cover.sv`` ``c_abort_beside_running``
+   * - A control message or RDMA read numbered with the run of its
+       operation, also when it leaves after the next run of its schedule
+       has started
+     - ``unit/send/test_send.py`` ``fin_ack_keeps_its_run``;
+       ``unit/recv/test_recv.py`` ``test_cancel_keeps_its_run``;
+       ``unit/xport/test_xport.py`` ``test_run_tags``
+     - ``send_checker.sv`` and ``recv_checker.sv`` ``c_ctl_earlier_run``;
+       ``xport_cover.sv`` ``c_report_earlier_run``
 
 Hashed indexes
 --------------
