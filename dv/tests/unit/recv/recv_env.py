@@ -13,6 +13,8 @@ PIECE = 2048
 SLOTS = 4096
 INIT_LIMIT = 4096
 INIT_BOUND = 4096 + 64
+SCHEDS = 64
+RUN_BITS = 8
 ABORT_BOUND = 2 * 4096 + 512
 ELEMENT_BYTES = {D.FMT_FP32: 4, D.FMT_BF16: 2, D.FMT_FP16: 2, D.FMT_E4M3: 1, D.FMT_E5M2: 1,
                  D.FMT_INT32: 4, D.FMT_FP64: 8, D.FMT_INT64: 8}
@@ -83,6 +85,7 @@ class Recv:
         self.slot = None
         self.post_cycle = 0
         self.send = None
+        self.run = None
 
     def accepts(self, comm, src, tag):
         return comm == self.comm and (self.any_source or src == self.rank) and (self.any_tag or tag == self.tag)
@@ -174,6 +177,8 @@ class Env:
         self.ctl_credit = None
         self.ctl_credit_delay = None
         self.ctl_credit_due = []
+        # with a credit count, the credit runs out once a message of this type is taken
+        self.ctl_stop_type = None
         self.ctl = []
         self.rd_ready_p = 0.8
         self.credits = 24
@@ -216,6 +221,16 @@ class Env:
         self.busy = 0
         self.init_cycle = None
         self.reset_cycle = None
+        # every schedule starts at a run of its own, so a message that takes another's shows
+        self.has_run = hasattr(dut, "hq_run_number")
+        runs = random.Random(seed + 1000)
+        self.runs = [runs.randrange(1 << RUN_BITS) for _ in range(SCHEDS)]
+
+    def packed_runs(self):
+        return sum(run << (RUN_BITS * sched) for sched, run in enumerate(self.runs))
+
+    def next_run(self, sched):
+        self.runs[sched] = (self.runs[sched] + 1) % (1 << RUN_BITS)
 
     # ---------------------------------------------------------------- running
     async def start(self):
@@ -233,6 +248,8 @@ class Env:
                      "csr_rankmap_rd_peer"):
             getattr(dut, name).value = 0
         dut.csr_incarnation.value = self.incarnation
+        if self.has_run:
+            dut.hq_run_number.value = self.packed_runs()
         dut.rst_n.value = 0
         Clock(dut.clk, 10, unit="ns").start()
         cocotb.start_soon(self._run())
@@ -273,6 +290,8 @@ class Env:
         dut = self.dut
         rng = self.rng
         dut.abt_aborting.value = self.aborting
+        if self.has_run:
+            dut.hq_run_number.value = self.packed_runs()
         # dispatcher
         if self.dsp_current is None and self.dsp_queue:
             self.dsp_current = self.dsp_queue.popleft()
@@ -417,6 +436,7 @@ class Env:
             self.rankmap_due = int(dut.rcv_rankmap_rd_index.value)
             self.rankmap_reads.append((cyc, self.rankmap_due))
         if self.dsp_current is not None and int(dut.rcv_dsp_ready.value):
+            self.dsp_current.run = self.runs[self.dsp_current.sched] if self.has_run else None
             self.dsp_taken.append((cyc, self.dsp_current))
             self.dsp_current = None
         if int(dut.rcv_back_valid.value):
@@ -459,17 +479,21 @@ class Env:
         if int(dut.rcv_ctl_valid.value) and int(dut.xp_rcv_ctl_ready.value):
             m = decode(int(dut.rcv_ctl_data.value))
             m.update(cycle=cyc, peer=int(dut.rcv_ctl_peer.value), sched=int(dut.rcv_ctl_sched.value),
-                     upper=int(dut.rcv_ctl_data.value) >> 256)
+                     upper=int(dut.rcv_ctl_data.value) >> 256,
+                     run=int(dut.rcv_ctl_run.value) if self.has_run else None)
             self.ctl.append(m)
             if self.ctl_credit is not None:
                 self.ctl_credit -= 1
+                if m["type"] == self.ctl_stop_type:
+                    self.ctl_credit = 0
                 if self.ctl_credit_delay is not None:
                     self.ctl_credit_due.append(cyc + self.ctl_credit_delay)
         if int(dut.rcv_rd_valid.value) and int(dut.xp_rcv_rd_ready.value):
             piece = {k: int(getattr(dut, f"rcv_rd_{k}").value)
                      for k in ("peer", "sched", "slot", "remote_addr", "local_addr", "bytes", "reduce",
                                "chunk", "format", "operator", "saturate")}
-            piece.update(cycle=cyc, error=piece["slot"] in self.error_slots, chunk_owner=None)
+            piece.update(cycle=cyc, error=piece["slot"] in self.error_slots, chunk_owner=None,
+                         run=int(dut.rcv_rd_run.value) if self.has_run else None)
             if piece["reduce"]:
                 piece["chunk"] = piece["chunk"]
             else:
@@ -565,6 +589,7 @@ class Env:
             f"slot {recv.slot}: pieces {[(hex(p['local_addr']), p['bytes']) for p in got]} expected {expected}"
         for p in got:
             assert p["peer"] == send["peer"] and p["sched"] == recv.sched
+            assert p["run"] == recv.run, f"slot {recv.slot}: read of run {p['run']}, receive taken in run {recv.run}"
             assert p["bytes"] <= PIECE and p["local_addr"] // PIECE == (p["local_addr"] + p["bytes"] - 1) // PIECE
             assert p["reduce"] == int(recv.reduce)
             if recv.reduce:
@@ -578,6 +603,7 @@ class Env:
                     f"operand read at 0x{chunk['addr']:x} of {chunk['bytes']} bytes crosses a 2 KB boundary"
                 assert chunk["sched"] == recv.sched
         assert fin["peer"] == send["peer"] and fin["sched"] == recv.sched
+        assert fin["run"] == recv.run, f"slot {recv.slot}: FIN of run {fin['run']}, receive taken in run {recv.run}"
         assert (fin["sslot"], fin["sgen"], fin["comm"], fin["tag"]) == (send["sslot"], send["sgen"], recv.comm,
                                                                         send["tag"])
         assert fin["src"] == send["src"] and fin["dst"] == send["dst"]
@@ -592,7 +618,7 @@ class Env:
         fins = [m for m in self.ctl_of(D.MSG_FIN, recv.slot) if m["rgen"] == gen]
         flags = (1 if recv.any_tag else 0) | (4 if recv.any_tag else 0)
         for rdy in rdys:
-            assert rdy["peer"] == recv.peer and rdy["sched"] == recv.sched
+            assert rdy["peer"] == recv.peer and rdy["sched"] == recv.sched and rdy["run"] == recv.run
             assert (rdy["comm"], rdy["src"], rdy["tag"], rdy["flags"]) == \
                 (recv.comm, recv.rank, 0 if recv.any_tag else recv.tag, flags)
             assert rdy["upper"] == 0

@@ -954,6 +954,67 @@ async def test_any_source_one_credit(dut):
     no_aborts(env)
 
 
+
+@cocotb.test()
+async def test_cancel_keeps_its_run(dut):
+    """RCV_CANCELs of an ANY_SOURCE receive that completed while they waited for control credit leave with
+    the run the receive was posted in, after the next two runs of its schedule have started."""
+    env = await bench(dut, 34)
+    assert env.has_run, "the receive engine takes no run number and gives none with its messages and reads"
+    size, local, start_rank, sched = 24, 1, 2, 6
+    base = 3000
+    env.comm_table[COMM] = (size, base)
+    env.rankmap = {base + rank: 0x500 + rank for rank in range(size)}
+    env.runs[sched] = 254
+    env.ctl_ready_p = 1.0
+    w = recv(900, 0x61, 4096, 0x5000_0000, sched=sched, any_source=1, local_rank=local)
+    await env.post(w)
+    await env.wait_for(lambda: len(copies_of(env, w)) == size - 1, what="every copy")
+
+    dut._log.info("no control credit: the start queues cancels and the FIN waits behind them")
+    env.set_ctl_credit(0)
+    outcome = await env.announce(env.rankmap[base + start_rank],
+                                 **snd(310, 0x410, 0x61, 4096, 0x70000, rank=start_rank, dst=local))
+    assert outcome is w
+    await env.wait_for(lambda: len(env.reads_of(w.slot)) == 2 and not env.rd_done_due and not env.wdone_due,
+                       what="reads and writes of the transfer")
+    await env.cycles(100)
+    assert not cancels_of(env, w) and not env.ctl_of(D.MSG_FIN, w.slot, w.post_cycle)
+
+    dut._log.info("credit returns until the FIN has left, then the receive completes")
+    env.ctl_stop_type = D.MSG_FIN
+    env.set_ctl_credit(1000)
+    fin = await env.wait_fin(w)
+    env.check_transfer(w, fin, since=w.post_cycle)
+    await env.fin_ack(w, fin)
+    await env.wait_for(lambda: (sched, w.vertex) in [c[1:] for c in env.cpls], what="completion")
+    env.rules.finish(w)
+    early = len(cancels_of(env, w))
+    assert early < size - 2, "every cancel left before the FIN, so the case tested nothing"
+
+    dut._log.info("runs 255 and 0 start, and run 255 posts a receive, while %d cancels still wait",
+                  size - 2 - early)
+    env.next_run(sched)
+    r = recv(901, 0x62, 256, 0x5100_0000, sched=sched, rank=5)
+    await env.post(r)
+    env.next_run(sched)
+    await env.cycles(200)
+    env.ctl_stop_type = None
+    env.set_ctl_credit(None)
+    await env.wait_for(lambda: len(cancels_of(env, w)) == size - 2 and env.ctl_of(D.MSG_RCV_RDY, r.slot, r.post_cycle),
+                       what="the cancels and the new RCV_RDY")
+    cancels = cancels_of(env, w)
+    assert sorted(m["peer"] for m in cancels) == sorted(env.rankmap[base + k] for k in range(size)
+                                                        if k not in (local, start_rank))
+    runs = sorted({m["run"] for m in cancels})
+    assert runs == [254], f"cancels of a receive of run 254 left with runs {runs}"
+    assert r.run == 255
+    env.check_rcv_rdy(r, env.ctl_of(D.MSG_RCV_RDY, r.slot, r.post_cycle)[0]["rgen"])
+    dut._log.info("%d cancels before the FIN and %d after the run changes, all of run 254", early,
+                  size - 2 - early)
+    no_aborts(env)
+
+
 # Intake rate
 
 

@@ -92,6 +92,7 @@ class Send:
         self.any_tag = False
         self.wild = False
         self.owe = {SND_RDY}
+        self.run = None
 
     def __repr__(self):
         return f"Send(addr={self.addr:#x} slot={self.slot} gen={self.gen} {self.state} owe={sorted(self.owe)})"
@@ -130,8 +131,8 @@ class SenderModel:
         self.env[(s.comm, s.rank, s.tag)].remove(s)
         self.peers[(s.comm, s.peer)].remove(s)
 
-    # rule 1
-    def post(self, desc):
+    # rule 1, with the run of the schedule when the engine took the descriptor
+    def post(self, desc, run=None):
         s = Send(
             self.order,
             field(desc, D.DSC_SCHED_LSB, 6),
@@ -144,6 +145,7 @@ class SenderModel:
             field(desc, D.DSC_ADDR_A_LSB, 64),
             field(desc, LOCAL_RANK_LSB, 16),
         )
+        s.run = run
         self.order += 1
         assert s.addr not in self.by_addr, "test addresses must be unique"
         self.sends.append(s)
@@ -244,7 +246,7 @@ class SenderModel:
                 self.bind(s, m["sslot"], m["sgen"])
 
     # a control message taken by the transport
-    def outbound(self, data, peer, sched):
+    def outbound(self, data, peer, sched, run=None):
         m = decode_msg(data)
         kind = m["type"]
         name = NAMES.get(kind, str(kind))
@@ -271,6 +273,8 @@ class SenderModel:
             return
         s.owe.discard(kind)
         self.check_fields(s, m, kind, peer, sched)
+        if run is not None and run != s.run:
+            self.error(f"{name} of a send posted in run {s.run} left with run {run}")
         if kind == FIN_ACK and s.state == DONE:
             self.free(s)
 

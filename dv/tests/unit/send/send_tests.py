@@ -14,6 +14,8 @@ from send_model import (ACK, FIN, FIN_ACK, NAMES, RCV_CANCEL, RCV_RDY, SND_RDY, 
 
 INCARNATION = 5
 SLOTS = 4096
+SCHEDS = 64
+RUN_BITS = 8
 
 
 class SendEnv:
@@ -40,6 +42,17 @@ class SendEnv:
         self.msg_wait_max = 0
         self.done_posts = 0
         self.intakes = []
+        # every schedule starts at a run of its own, so a message that takes another's shows
+        self.has_run = hasattr(dut, "hq_run_number")
+        runs = random.Random(seed + 1000)
+        self.runs = [runs.randrange(1 << RUN_BITS) for _ in range(SCHEDS)]
+        self.taken = []
+
+    def packed_runs(self):
+        return sum(run << (RUN_BITS * sched) for sched, run in enumerate(self.runs))
+
+    def next_run(self, sched):
+        self.runs[sched] = (self.runs[sched] + 1) % (1 << RUN_BITS)
 
     async def start(self):
         dut = self.dut
@@ -54,6 +67,8 @@ class SendEnv:
         dut.xp_snd_ctl_ready.value = 0
         dut.rsv_snd_cpl_ready.value = 0
         dut.abt_aborting.value = 0
+        if self.has_run:
+            dut.hq_run_number.value = self.packed_runs()
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
         for _ in range(SLOTS + 200):
@@ -81,6 +96,8 @@ class SendEnv:
                 dut.xp_snd_msg_valid.value = 0
             dut.xp_snd_ctl_ready.value = int(self.rng.random() < self.ready_chance)
             dut.rsv_snd_cpl_ready.value = int(self.rng.random() < 0.7)
+            if self.has_run:
+                dut.hq_run_number.value = self.packed_runs()
             await ReadOnly()
             self.cycle += 1
             # A FIN_ACK is committed once offered, because its slot is freed then.
@@ -94,11 +111,14 @@ class SendEnv:
                 self.shown.append((self.cycle, decode_msg(data)))
                 self.model.observe(data)
                 leaves = fin_ack
+            if taken:
+                self.taken.append(dict(decode_msg(data), run=int(dut.snd_ctl_run.value) if self.has_run else None))
             if taken and not fin_ack:
                 leaves = True
             if leaves:
-                self.out.append(decode_msg(data))
-                self.model.outbound(data, int(dut.snd_ctl_peer.value), int(dut.snd_ctl_sched.value))
+                run = int(dut.snd_ctl_run.value) if self.has_run else None
+                self.out.append(dict(decode_msg(data), run=run))
+                self.model.outbound(data, int(dut.snd_ctl_peer.value), int(dut.snd_ctl_sched.value), run)
             self.ctl_prev_valid, self.ctl_prev_taken = valid, taken
             # completions
             if int(dut.snd_cpl_valid.value) and int(dut.rsv_snd_cpl_ready.value):
@@ -108,7 +128,7 @@ class SendEnv:
                 desc = self.descs.popleft()
                 sched = (desc >> D.DSC_SCHED_LSB) & 63
                 if not (int(dut.abt_aborting.value) >> sched) & 1:
-                    self.model.post(desc)
+                    self.model.post(desc, self.runs[sched] if self.has_run else None)
                 self.done_posts += 1
                 self.intakes.append((self.cycle, "post"))
             # inbox message taken at the next edge
@@ -728,3 +748,51 @@ async def wildcard_answer_meets_pending_snd_rdy(dut):
         assert (s.state, s.rslot, s.wild) == ("matched", 60 + delay, True)
         env.ready_chance = 0.0
     env.log.info("one SND_RDY for each of 8 requests met by a waiting SND_RDY")
+
+
+@cocotb.test()
+async def fin_ack_keeps_its_run(dut):
+    """FIN_ACKs held for control credit until the next runs of their schedule have started leave with the
+    run their sends were posted in, from the output register and from the pending queue alike."""
+    env = await make_env(dut, ready_chance=1.0, seed=30)
+    assert env.has_run, "the send engine takes no run number and gives none with its control messages"
+    sched, other = 11, 12
+    env.runs[sched] = 254
+    for i in range(6):
+        env.post(sched=sched, vertex=i, comm=10, rank=2, peer=90, tag=i, addr=0x1000 * (i + 1))
+    env.post(sched=other, vertex=0, comm=10, rank=2, peer=90, tag=9, addr=0x9000)
+    await env.settle()
+    for i in range(6):
+        env.rcv_rdy(peer=90, comm=10, dst_rank=2, tag=i, rslot=20 + i, rgen=0x570)
+    env.rcv_rdy(peer=90, comm=10, dst_rank=2, tag=9, rslot=30, rgen=0x570)
+    await env.settle()
+    sends = [env.send_of(0x1000 * (i + 1)) for i in range(6)] + [env.send_of(0x9000)]
+    assert all(s.state == "matched" for s in sends)
+
+    env.log.info("no control credit: every send finishes and its FIN_ACK waits in the engine")
+    env.ready_chance = 0.0
+    for s in sends:
+        env.fin(peer=90, sslot=s.slot, sgen=s.gen, rslot=s.rslot, rgen=s.rgen)
+    await ClockCycles(dut.clk, 300)
+    assert not env.msgs and sum(env.completions.values()) == 7, "the sends did not complete on their FINs"
+    # the model counts a FIN_ACK as sent once it is offered, because its slot is freed then
+    waiting = [x for x in env.model.sends if FIN_ACK in x.owe]
+    assert len(waiting) == 6 and env.shown[-1][1]["type"] == FIN_ACK and int(dut.snd_ctl_valid.value), \
+        "FIN_ACKs not held for credit"
+    assert not [m for m in env.taken if m["type"] == FIN_ACK], "a FIN_ACK left without credit"
+
+    env.log.info("runs 255 and 0 of schedule %d start and post a send each before credit returns", sched)
+    for vertex, addr in ((10, 0x20000), (11, 0x30000)):
+        env.next_run(sched)
+        env.post(sched=sched, vertex=vertex, comm=10, rank=2, peer=90, tag=40 + vertex, addr=addr)
+        await ClockCycles(dut.clk, 200)
+    assert env.runs[sched] == 0
+    env.ready_chance = 1.0
+    await env.settle()
+    env.check()
+    fin_acks = [(m["sslot"], m["run"]) for m in env.taken if m["type"] == FIN_ACK]
+    want = [(s.slot, 254 if s.sched == sched else env.runs[other]) for s in sends]
+    assert sorted(fin_acks) == sorted(want), f"FIN_ACKs left as (slot, run) {fin_acks}, expected {want}"
+    new = [(m["addr"], m["run"]) for m in env.taken if m["type"] == SND_RDY and m["addr"] in (0x20000, 0x30000)]
+    assert new == [(0x20000, 255), (0x30000, 0)], f"SND_RDYs of the new runs left as {new}"
+    env.log.info("7 FIN_ACKs kept their runs across two run changes; the new sends took runs 255 and 0")

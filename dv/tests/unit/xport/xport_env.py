@@ -68,7 +68,7 @@ class Port:
         self.dut = dut
         self.valid = getattr(dut, valid)
         self.ready = getattr(dut, ready)
-        self.fields = {name: getattr(dut, sig) for name, sig in fields.items()}
+        self.fields = {name: getattr(dut, sig) for name, sig in fields.items() if hasattr(dut, sig)}
         self.queue = deque()
         self.current = None
         self.taken = []
@@ -83,7 +83,7 @@ class Port:
         if self.current is None and self.queue:
             self.current = self.queue.popleft()
             for name, handle in self.fields.items():
-                handle.value = self.current[name]
+                handle.value = self.current.get(name, 0)
         self.valid.value = int(self.current is not None)
 
 
@@ -133,14 +133,16 @@ class Env:
         for stream in (self.wr_sink, self.ctl_sink, self.cpl_src, self.ctl_src, self.rxd_src):
             stream.log.setLevel(logging.WARNING)
         self.snd_ctl = Port(d, "snd_ctl_valid", "xp_snd_ctl_ready",
-                            {"peer": "snd_ctl_peer", "sched": "snd_ctl_sched", "data": "snd_ctl_data"})
+                            {"peer": "snd_ctl_peer", "sched": "snd_ctl_sched", "data": "snd_ctl_data",
+                             "run": "snd_ctl_run"})
         self.rcv_ctl = Port(d, "rcv_ctl_valid", "xp_rcv_ctl_ready",
-                            {"peer": "rcv_ctl_peer", "sched": "rcv_ctl_sched", "data": "rcv_ctl_data"})
+                            {"peer": "rcv_ctl_peer", "sched": "rcv_ctl_sched", "data": "rcv_ctl_data",
+                             "run": "rcv_ctl_run"})
         self.rcv_rd = Port(d, "rcv_rd_valid", "xp_rcv_rd_ready", {
             "peer": "rcv_rd_peer", "sched": "rcv_rd_sched", "slot": "rcv_rd_slot",
             "remote": "rcv_rd_remote_addr", "local": "rcv_rd_local_addr", "bytes": "rcv_rd_bytes",
             "reduce": "rcv_rd_reduce", "chunk": "rcv_rd_chunk", "format": "rcv_rd_format",
-            "operator": "rcv_rd_operator", "saturate": "rcv_rd_saturate"})
+            "operator": "rcv_rd_operator", "saturate": "rcv_rd_saturate", "run": "rcv_rd_run"})
         self.rdma = Port(d, "dsp_rdma_valid", "xp_dsp_ready", {"desc": "dsp_rdma_desc"})
         self.ports = (self.snd_ctl, self.rcv_ctl, self.rcv_rd, self.rdma)
         self.snd_msg = Sink(d, "xp_snd_msg_valid", "snd_msg_ready",
@@ -259,8 +261,10 @@ class Env:
                     # record the run current at the handshake, then start the
                     # next run from the following cycle if the test asks for it
                     sched = item.get("sched")
+                    if sched is None and "desc" in item:
+                        sched = (item["desc"] >> D.DSC_SCHED_LSB) & (SCHED_COUNT - 1)
                     if sched is not None:
-                        item["run"] = self.runs[sched]
+                        item["current_run"] = self.runs[sched]
                         if sched in self.bump_on_take:
                             self.next_run(sched)
             for sink in self.sinks:

@@ -13,14 +13,14 @@ ERR_TRANSPORT = D.ERR_TRANSPORT
 ERR_WR_TIMEOUT = D.ERR_WR_TIMEOUT
 
 
-def ctl_msg(peer, sched, ident):
-    return {"peer": peer, "sched": sched, "data": (ident << 256) | (peer << 32) | 0x1}
+def ctl_msg(peer, sched, ident, run=0):
+    return {"peer": peer, "sched": sched, "data": (ident << 256) | (peer << 32) | 0x1, "run": run}
 
 
-def read_req(slot, sched, local, length, remote=0x7000_0000, peer=3, reduce=0, chunk=0):
+def read_req(slot, sched, local, length, remote=0x7000_0000, peer=3, reduce=0, chunk=0, run=0):
     return {"peer": peer, "sched": sched, "slot": slot, "remote": remote + local, "local": local,
             "bytes": length, "reduce": reduce, "chunk": chunk, "format": 2, "operator": 3,
-            "saturate": 1}
+            "saturate": 1, "run": run}
 
 
 def message(kind, ident):
@@ -454,24 +454,22 @@ async def test_done_chunk(dut):
 
 @cocotb.test()
 async def test_run_tags(dut):
-    """Every error report names the run that was current when its request was taken, not the
-    run current at the error, for transport errors and timeouts and across the number's wrap."""
+    """Every error report names the run given with its request, not the run current when the request
+    is taken or when the error arrives, for transport errors and timeouts and across the number's
+    wrap. A PUT or GET is numbered with the run current when its descriptor is taken."""
     timeout = 300
     env = Env(dut, seed=23)
-    env.runs[4] = 5
-    env.runs[9] = 255
+    env.runs[4] = 6
+    env.runs[5] = 7
+    env.runs[9] = 0
     await env.start(wr_timeout=timeout)
     await env.load_credits(8, 8)
 
-    dut._log.info("the next run starts in the cycle after a control request is taken")
-    env.bump_on_take = {4}
-    env.snd_ctl.queue.append(ctl_msg(10, 4, 1))
-    await env.wait_for(lambda: len(env.wrs) == 1, what="first control request")
-    env.bump_on_take = set()
-    assert env.runs[4] == 6
-    env.snd_ctl.queue.append(ctl_msg(11, 4, 2))
-    env.rcv_rd.queue.append(read_req(20, 4, 0x6_0000, 256))
-    await env.wait_for(lambda: len(env.wrs) == 3, what="second control request and read")
+    dut._log.info("a message of run 5 waited until run 6 started, and one of run 6 follows it")
+    env.snd_ctl.queue.append(ctl_msg(10, 4, 1, run=5))
+    env.snd_ctl.queue.append(ctl_msg(11, 4, 2, run=6))
+    env.rcv_rd.queue.append(read_req(20, 4, 0x6_0000, 256, run=6))
+    await env.wait_for(lambda: len(env.wrs) == 3, what="two control requests and a read")
     first, second = env.wrs_of(WR_SEND_INLINE)
     read = env.wrs_of(WR_READ)[0]
 
@@ -481,7 +479,7 @@ async def test_run_tags(dut):
     await env.complete(second["tag"], status=2)
     await env.wait_for(lambda: len(env.aborts) == 2, what="second report")
     assert [(s, e) for _, s, e in env.aborts] == [(4, ERR_TRANSPORT)] * 2
-    assert env.abort_runs == [5, 6], f"runs reported {env.abort_runs}"
+    assert env.abort_runs == [5, 6], f"runs reported {env.abort_runs}, expected the runs given, [5, 6]"
 
     dut._log.info("a read of run 6 times out during run 7")
     env.next_run(4)
@@ -489,23 +487,35 @@ async def test_run_tags(dut):
     assert env.aborts[2][1:] == (4, ERR_WR_TIMEOUT) and env.abort_runs[2] == 6
     await env.complete(read["tag"], status=0)
 
-    dut._log.info("the run number wraps from 255 to 0")
-    env.bump_on_take = {9}
-    env.rcv_ctl.queue.append(ctl_msg(12, 9, 3))
+    dut._log.info("a cancel of run 255 is taken after the number wrapped to 0")
+    env.rcv_ctl.queue.append(ctl_msg(12, 9, 3, run=255))
     await env.wait_for(lambda: len(env.wrs) == 4, what="control request of schedule 9")
-    env.bump_on_take = set()
-    assert env.runs[9] == 0
     await env.complete(env.wrs[3]["tag"], status=1)
     await env.wait_for(lambda: len(env.aborts) == 4, what="wrap report")
     assert env.aborts[3][1:] == (9, ERR_TRANSPORT) and env.abort_runs[3] == 255
 
-    dut._log.info("random run changes against 300 control requests on four schedules")
+    dut._log.info("a GET taken in run 7 fails after run 8 has started")
+    env.bump_on_take = {5}
+    env.rdma.queue.append({"desc": rdma_desc(5, 61, D.OPC_GET, 9, 512, 0x8_0000, 0x90_0000)})
+    await env.wait_for(lambda: len(env.wrs) == 5, what="read of the GET")
+    env.bump_on_take = set()
+    assert env.runs[5] == 8 and env.rdma.taken[-1][1]["current_run"] == 7
+    await env.complete(env.wrs[4]["tag"], status=3)
+    await env.wait_for(lambda: len(env.aborts) == 5, what="GET report")
+    assert env.aborts[4][1:] == (5, ERR_TRANSPORT) and env.abort_runs[4] == 7, \
+        f"GET read reported run {env.abort_runs[4]}, expected 7"
+
+    dut._log.info("300 control requests and reads with runs of their own while the current runs change")
     rng = env.rng
     sent = {}
     for ident in range(100, 400):
-        msg = ctl_msg(ident % 7, rng.randrange(4), ident)
-        sent[ident] = msg
-        (env.snd_ctl if rng.random() < 0.5 else env.rcv_ctl).queue.append(msg)
+        sched = rng.randrange(4)
+        if rng.random() < 0.25:
+            sent[ident] = read_req(ident, sched, 0x10_0000 + 0x100 * ident, 128, run=rng.randrange(256))
+            env.rcv_rd.queue.append(sent[ident])
+        else:
+            sent[ident] = ctl_msg(ident % 7, sched, ident, run=rng.randrange(256))
+            (env.snd_ctl if rng.random() < 0.5 else env.rcv_ctl).queue.append(sent[ident])
 
     async def change_runs():
         while True:
@@ -518,13 +528,16 @@ async def test_run_tags(dut):
     expected = []
     reports = len(env.aborts)
     for count in range(300):
-        await env.wait_for(lambda: len(env.wrs) > 4 + count and len(env.beats) > env.wrs[4 + count]["index"],
-                           what=f"request {count}")
-        wr = env.wrs[4 + count]
-        msg = sent[env.beats[wr["index"]] >> 256]
+        await env.wait_for(lambda: len(env.wrs) > 5 + count, what=f"request {count}")
+        wr = env.wrs[5 + count]
+        if wr["opcode"] == WR_SEND_INLINE:
+            await env.wait_for(lambda: len(env.beats) > wr["index"], what=f"payload of request {count}")
+            req = sent[env.beats[wr["index"]] >> 256]
+        else:
+            req = sent[[item for _, item in env.rcv_rd.taken if item["local"] == wr["local"]][0]["slot"]]
         await env.cycles(rng.randrange(4))
         if rng.random() < 0.3:
-            expected.append((msg["sched"], msg["run"]))
+            expected.append((req["sched"], req["run"]))
             await env.complete(wr["tag"], status=rng.randrange(1, 256))
         else:
             await env.complete(wr["tag"])
@@ -534,8 +547,9 @@ async def test_run_tags(dut):
     got = [(s, r) for (_, s, _), r in zip(env.aborts[reports:], env.abort_runs[reports:])]
     for n, (report, want) in enumerate(zip(got, expected)):
         assert report == want, f"report {n}: schedule and run {report}, expected {want}"
-    runs = len(set(expected))
-    dut._log.info("%d error reports over %d runs named the run of their request", len(expected), runs)
-    assert runs > 8, "too few run changes to exercise the tags"
+    apart = sum(1 for item in sent.values() if item["run"] != item["current_run"])
+    dut._log.info("%d error reports named the run given with their request; %d of 300 requests were given "
+                  "a run other than the current one", len(expected), apart)
+    assert len(expected) > 50 and apart > 250
     assert int(dut.xp_idle.value) == 1
     env.check_clean()
