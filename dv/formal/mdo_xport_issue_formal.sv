@@ -18,10 +18,12 @@ module mdo_xport_issue_formal #(
     input logic [MDO_PEER_W-1:0] snd_ctl_peer,
     input logic [MDO_SCHED_W-1:0] snd_ctl_sched,
     input logic [MDO_CTL_DATA_W-1:0] snd_ctl_data,
+    input logic [MDO_RUN_W-1:0] snd_ctl_run,
     input logic rcv_ctl_valid,
     input logic [MDO_PEER_W-1:0] rcv_ctl_peer,
     input logic [MDO_SCHED_W-1:0] rcv_ctl_sched,
     input logic [MDO_CTL_DATA_W-1:0] rcv_ctl_data,
+    input logic [MDO_RUN_W-1:0] rcv_ctl_run,
     input logic rcv_rd_valid,
     input logic [MDO_PEER_W-1:0] rcv_rd_peer,
     input logic [MDO_SCHED_W-1:0] rcv_rd_sched,
@@ -34,10 +36,12 @@ module mdo_xport_issue_formal #(
     input logic [MDO_FMT_W-1:0] rcv_rd_format,
     input logic [MDO_ROP_W-1:0] rcv_rd_operator,
     input logic rcv_rd_saturate,
+    input logic [MDO_RUN_W-1:0] rcv_rd_run,
     input logic piece_valid,
     input logic piece_write,
     input logic [MDO_PEER_W-1:0] piece_peer,
     input logic [MDO_SCHED_W-1:0] piece_sched,
+    input logic [MDO_RUN_W-1:0] piece_run,
     input logic [RDMA_CONTEXT_W-1:0] piece_context,
     input logic [MDO_LEN_W-1:0] piece_length,
     input logic [63:0] piece_local_addr,
@@ -60,6 +64,7 @@ module mdo_xport_issue_formal #(
   logic [MDO_WR_TAG_W-1:0] alloc_tag;
   logic [1:0] alloc_owner;
   logic [MDO_SCHED_W-1:0] alloc_sched;
+  logic [MDO_RUN_W-1:0] alloc_run;
   logic [MDO_SLOT_W-1:0] alloc_id;
   logic [CONTEXT_W-1:0] alloc_context;
   logic accept_valid;
