@@ -599,7 +599,7 @@ request every 2 cycles, so that the matcher does not set the rate.
      - Measured
      - Test
    * - Posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each
-     - 0.500, 0.383 and 0.346 per cycle
+     - 0.500, 0.394 and 0.346 per cycle
      - ``test_sustained_intake``
 
 Matching
