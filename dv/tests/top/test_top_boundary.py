@@ -20,10 +20,6 @@ CASES = [
     "rcv_cancel_next_run_timeout",
 ]
 
-FIN_ACK_NUMBERED = (
-    "A FIN_ACK that waits in the send engine for control credit until the next run of its schedule has started "
-    "is numbered with the new run, so its {} aborts that run"
-)
 CANCEL_FIRST = (
     "Not built on this design: the receive engine sends every owed RCV_CANCEL of a started ANY_SOURCE receive "
     "ahead of its FIN, which the specification allows, so no RCV_CANCEL of a completed receive waits into the next run"
@@ -31,8 +27,6 @@ CANCEL_FIRST = (
 
 # Cases that fail on the design, each with its reason
 KNOWN = {
-    "fin_ack_next_run_transport": FIN_ACK_NUMBERED.format("TRANSPORT error"),
-    "fin_ack_next_run_timeout": FIN_ACK_NUMBERED.format("timeout"),
     "rcv_cancel_next_run_transport": CANCEL_FIRST,
     "rcv_cancel_next_run_timeout": CANCEL_FIRST,
 }
