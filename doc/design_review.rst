@@ -138,14 +138,19 @@ with ``make model``.
        schedule. Never wait, never skip.
      - ``dv/tests/unit/hash_index``: 4,096 live keys under churn and
        adversarial colliding keys. ``dv/tests/top/test_top_closure.py``
-       (``index_full_send``, ``index_full_receive``): 17 unmatched sends,
-       and 17 receives started by injected SND_RDYs, whose keys share
-       both set numbers of the specified hashes, abort their own schedule
-       with INDEX_FULL while another schedule runs to completion. 16 such
-       keys fit and their schedule completes. The outcomes are predicted by
-       the index model, which ``dv/tests/model/test_index_model.py`` checks
-       against the specification's reference values. The send peer and send
-       matched indexes are not driven full at the top level.
+       (``index_full_send``, ``index_full_receive``,
+       ``index_full_send_matched``, ``index_full_send_peer``): the send
+       envelope, receive started and send matched indexes each get 17
+       operations whose keys share both set numbers of the specified
+       hashes (unmatched sends, receives started by injected SND_RDYs, and
+       sends matched by injected RCV_RDYs from 17 ranks). No 17 keys of the
+       send peer index share both sets, so it gets 21 unmatched sends whose
+       keys fill one set of bank 0, two sets of bank 1 and the stash. Each
+       aborts its own schedule with INDEX_FULL while another schedule runs
+       to completion, and 16 such keys fit. The index model predicts every
+       outcome in the stored order and in 64 shuffled ones, and
+       ``dv/tests/model/test_index_model.py`` checks the model against the
+       specification's reference values.
    * - DR-10
      - A post waiting for a sequence quarter or a store entry blocked the
        single post path for every schedule, and could deadlock schedules

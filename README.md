@@ -263,10 +263,19 @@ Through the top level (`dv/tests/top`, against the reference model in
   store of 512 ANY_TAG receives while another schedule runs to completion
   (DR-10); TRANSPORT errors on the SEND_INLINE of a SND_RDY and of a RCV_RDY
   and on a PUT, each aborting only its own schedule; errors of run k arriving
-  during run k + 1, before and after WR_TIMEOUT; and INDEX_FULL of the send
-  and receive engines from 17 keys that share both set numbers of the
-  specified hashes (`dv/tests/cases/index_keys.json`), with 16 such keys
-  fitting, as the index model (`dv/model/index.py`) predicts (DR-09).
+  during run k + 1, before and after WR_TIMEOUT; and INDEX_FULL of each of
+  the four hashed indexes, as the index model (`dv/model/index.py`) predicts
+  in any posting or arrival order (DR-09). The send envelope, send matched
+  and receive started indexes each get 17 keys that share both set numbers
+  of the specified hashes. No 17 keys of the send peer index share both
+  sets, so it gets 21 keys that overfill one bank 0 set, two bank 1 sets and
+  the stash. The keys are in `dv/tests/cases/index_keys.json`, written by
+  the key search functions of `dv/tests/top/closure_bench.py`, and 16 of
+  them fit.
+- Run boundaries (`test_top_boundary.py`): a FIN_ACK, and the RCV_CANCEL of
+  a completed ANY_SOURCE receive, held back by one control credit until the
+  next RUN of the handle is taken, then failed with TRANSPORT or left to
+  time out. The next run must complete OK.
 - Resets (`test_top_reset.py`): stale control messages and a stale RDMA read
   response arriving after a reset, with and without new traffic on the same
   slots (R2-05), reset in the middle of a reduction on both variants, reset
@@ -350,7 +359,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Dispatcher picks over 32 queues (8 schedules, 4 kinds), engines always ready | one per cycle | 0.999 per cycle | `make test`, `dv/tests/unit/dispatch` (`pops_across_queues_every_cycle`) |
 | Dispatcher pops from one queue alone, SEND, RECV and NOP | at least one per 4 cycles | 0.250 per cycle in each | `make test`, `dv/tests/unit/dispatch` (`single_queue_pop_rate`) |
 | Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
-| Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.383 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
+| Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.394 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
@@ -365,7 +374,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 1 tag, 1-bit generations | no error, within five minutes | no error, 3,561,665 states, 100 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 2 tags, 1-bit generations | no error, within five minutes | no error, 14,457,685 states, 426 s with 4 threads (past five minutes, so not in `make model`) | `dv/protocol/run.sh build/protocol three` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, no other load on the machine | under 30 minutes | 1,772 s (29.5 minutes): `make ci` 1,740 s, of it formal 106 s, lint 140 s and elab 169 s beside test 1,128 s (402 passed, 11 xpassed that are now unmarked), coverage 8 s, then mutants 603 s; 187 processor-minutes (178 user, 9 system) | `.ci/run` |
-| `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`) | under 100 minutes | not run; at 187 processor-minutes it needs at least 94 minutes with both cores busy throughout (see Known issues) | `.ci/run` |
+| `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit 0d33835, with a whole-engine synthesis and unit builds running on the other six cores | under 100 minutes | 6,211 s (103.5 minutes, missed): `make ci` 6,190 s, of it test 4,836 s (413 passed) with lint 149 s, elab 175 s and formal 92 s beside it, coverage 10 s, then mutants 1,344 s; 167 processor-minutes (159 user, 8 system). The largest items were the four-rank cases, with the cold build of each variant's engine library inside the first case, and the single-engine top builds (388 and 362 processor-seconds of compile) | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
 | Processor time of the cold build of the four-rank top, engine verilated once as a library, at a load average of 15 to 28 | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | COE-A: engine verilation 141.0 s, compile at `-O0` 167.2 s, four-rank top around it 0.6 s and 14.2 s, 323 s in all against 1,073 s when the four ranks were verilated as one design; COE-H: 120.5 s, 150.3 s, 0.6 s and 5.8 s, 277 s in all | `make test JOBS=3` (`build/times.txt`) |
@@ -423,7 +432,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| CI | `.ci/run` restricted to two cores has not been run. The run on 8 cores used 187 processor-minutes, so two cores need at least 94 minutes with both busy throughout, against the 100-minute target and CI's 120-minute limit. The largest items are the single-engine top builds (about 760 and 710 processor-seconds with coverage) and the top-level and four-rank cases | The two-core run takes up to 100 minutes and did not fit beside the 8-core run. The single-engine top is built with coverage counters, which halve its simulation rate |
+| CI | `.ci/run` restricted to two cores took 103.5 minutes against the 100-minute target (first attempt, on commit 0d33835, see Measured results), which is inside CI's 120-minute limit with 16.5 minutes to spare. make test took 80.6 minutes of it and the mutants 22.4 minutes | The run shared the machine's memory and caches with a whole-engine synthesis on the other six cores, so a quiet two-core machine may be faster, which was not measured. The four-rank cases and the builds dominate |
 | Coverage | On COE-H, 47 of 151 cover points are not hit, 42 of them in `top_cover.sv` (control messages of each type, slot reuse, the abort causes, the ring and interrupt cases, 4,096 successors) and 9 in `csr_cover.sv` | The single-engine top cases of those features run on COE-A only, and the COE-H builds of the register bench do not reach the nine register points; on COE-A every point is hit except the six listed below |
 | Coverage | `csr_cover.sv` `c_read_beside_write` and `c_read_response_held` are not hit. No case of the register bench offers a read in the cycle in which a write is taken, or holds `s_axil_rready` low under a read response | Not written yet |
 | Coverage | `top_cover.sv` `c_read_interleaved` is not hit. The host memory model of the top-level benches returns the beats of each read burst together, so read data of different IDs never interleaves on `m_axi` | The memory model does not interleave bursts yet |
@@ -433,8 +442,6 @@ found by a test, a probe or by reading. None of them fails CI.
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
-| Verification | INDEX_FULL is tested at the top level for the send envelope index and the receive started index only, not for the send peer and send matched indexes | Not written yet. The send peer index needs 17 peers whose numbers collide in one communicator, and the send matched index 17 sends matched at once to receive slots of one peer |
-| Errors | A FIN_ACK, or the RCV_CANCEL of a receive that has already completed, that waits inside its protocol engine for a control credit until the next run of its schedule has started is numbered with the new run, so a TRANSPORT error or timeout of it would abort that run. The specification charges it to the run of its operation | The transport interface numbers a work request when it takes it from the engine; the send and receive engines do not yet carry the run number with their queued messages. Not tested at the top level |
 | Verification | Not yet built: place and route (`make pnr`) | Later work |
 | Formal | No proof covers a protocol slot. The send engine's free slot stack is part of `mdo_send` (in `mdo_send.v`, not `mdo_send_list.v`) and the receive engine's of `mdo_recv`, so a proof needs a whole engine | Not written yet. A harness of `mdo_send` at reduced sizes is the next step |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 5-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
