@@ -14,6 +14,11 @@ from protocol_bench import BACKGROUND, RECV_BASE, ProtocolBench
 TIMEOUT = 6000
 TRANSPORT_STATUS = 1
 
+# Ranks beside the engine in the RCV_CANCEL cases. The control queue and
+# output register of the receive engine hold 9 messages, and a start that owes
+# 14 RCV_CANCELs leaves some of them to drain after the FIN.
+CANCEL_PEERS = 15
+
 
 class CompletionGate:
     """Holds the completions of chosen SEND_INLINE work requests until they are released.
@@ -28,9 +33,19 @@ class CompletionGate:
         self.rules = {}
         self.held = {}
         self.released = {}
+        self.taken = {}
         self.message = None
         transport.watch(self)
         transport.faults = self
+
+        # Note the cycle at which each work request is taken
+        issue = transport.ledger.issue
+
+        def taken(wr):
+            self.taken[wr.tag] = transport.cycle
+            issue(wr)
+
+        transport.ledger.issue = taken
 
     def inbound(self, src, message):
         pass
@@ -54,7 +69,7 @@ class CompletionGate:
             for name, match in list(self.rules.items()):
                 if match(message):
                     del self.rules[name]
-                    self.held[name] = (wr.tag, self.transport.cycle, message)
+                    self.held[name] = (wr.tag, self.taken[wr.tag], message)
                     return HELD, D.CPL_STATUS_OK, True
         return self.plan.completion(wr)
 
@@ -112,8 +127,10 @@ async def report_error(bench, gate, name, error, handle, run, taken):
     """Fail the held work request of run `run` with `error` while the next run waits for its peer; the model decides the outcome."""
     env = bench.env
     _, issued, message = gate.held[name]
-    env.soft(issued > taken, f"{message} left at cycle {issued}, before the next RUN was taken at cycle {taken}")
-    bench.log.info("%s: %s of run %d left at cycle %d, after the next RUN was taken at cycle %d", bench.name, message, run, issued, taken)
+
+    # Fail here if the work request was taken before the RUN, because the case is then not built
+    assert issued > taken, f"{bench.name}: work request of the {message} taken at cycle {issued}, before the next RUN was taken at cycle {taken}"
+    bench.log.info("%s: work request of the %s of run %d taken at cycle %d, after the next RUN was taken at cycle %d", bench.name, message, run, issued, taken)
     if error == D.ERR_WR_TIMEOUT:
         await ClockCycles(bench.clock, max(1, issued + TIMEOUT + 512 + 100 - bench.transport.cycle))
         aborts = env.model.work_request_timed_out(handle, run=run)
@@ -138,10 +155,13 @@ async def report_error(bench, gate, name, error, handle, run, taken):
 
 async def check_counters(bench):
     env = bench.env
+    seen_all = {}
     for index in (D.CNT_COMMANDS, D.CNT_COMPLETIONS, D.CNT_RUNS_FINISHED, D.CNT_ABORTS, D.CNT_WR_TIMEOUTS):
         seen = await bench.counter(index)
         want = env.model.counter(index)
         env.soft(seen == want, f"counter {index} is {seen}, the model gives {want}")
+        seen_all[index] = seen
+    bench.log.info("%s: counters %s", bench.name, ", ".join(f"{index}: {value}" for index, value in seen_all.items()))
 
 
 async def fin_ack_next_run(dut, name, error):
@@ -191,15 +211,16 @@ async def fin_ack_next_run(dut, name, error):
 
 
 async def rcv_cancel_next_run(dut, name, error):
-    """The engine's ANY_SOURCE receive of run k completes while a RCV_CANCEL is owed, which leaves during run k + 1.
+    """The engine's ANY_SOURCE receive of run k completes while RCV_CANCELs are owed, and one of them leaves during run k + 1.
 
     With one control credit, the completion of the last RCV_RDY copy holds
     it until the data has been written, and the completion of the FIN holds
-    it until run k + 1 has been taken. The FIN and the RCV_CANCELs may leave
-    in any order, so the case needs the FIN to leave while one of the
-    RCV_CANCELs to ranks 2 and 3 is still owed.
+    it until run k + 1 has been taken. Rank 1 starts the receive, so a
+    RCV_CANCEL is owed to each of the other ranks. The FIN and the
+    RCV_CANCELs may leave in any order, and the case needs the FIN to leave
+    while one of them is still owed.
     """
-    bench = ProtocolBench(dut, name, ctl_credits=1, peers=3)
+    bench = ProtocolBench(dut, name, ctl_credits=1, peers=CANCEL_PEERS)
     await bench.start()
     env = bench.env
     await set_timeout(bench, error)
@@ -231,10 +252,11 @@ async def rcv_cancel_next_run(dut, name, error):
     order = [str(entry[2]) for entry in bench.board.log if entry[0] == "out" and entry[2].kind in (FIN, RCV_CANCEL)]
     owed = ranks - 1 - len(bench.outbound(RCV_CANCEL))
     assert owed > 0, f"{name}: the engine sent {order}, every RCV_CANCEL of run k ahead of its FIN, so none can leave in run k + 1 and the case is not built"
+    bench.log.info("%s: FIN of run k left after %d of %d RCV_CANCELs", name, ranks - 1 - owed, ranks - 1)
     await finish_run(bench, cookie, expect)
     bench.check_data()
     env.write_host(RECV_BASE, bytes([BACKGROUND]) * (4096 + 256))
-    bench.log.info("%s: run k completed with %d RCV_CANCEL owed", name, owed)
+    bench.log.info("%s: run k completed with %d RCV_CANCELs owed", name, owed)
 
     # Run k + 1 starts, and only then does the credit come back
     gate.hold("RCV_CANCEL", lambda message: message.kind == RCV_CANCEL and message.recv_key == key)
@@ -253,6 +275,10 @@ async def rcv_cancel_next_run(dut, name, error):
     await finish_run(bench, cookie, expect)
     await bench.settle()
     bench.check_data()
+
+    # Check that run k cancelled its receive at every rank but the one that started it
+    cancels = sorted(entry[1] for entry in bench.board.log if entry[0] == "out" and entry[2].kind == RCV_CANCEL and entry[2].recv_key == key)
+    env.soft(cancels == bench.members[2:], f"RCV_CANCELs of run k sent to peers {cancels}, expected one to each of {bench.members[2:]}")
     await check_counters(bench)
     await bench.finish()
 

@@ -20,16 +20,8 @@ CASES = [
     "rcv_cancel_next_run_timeout",
 ]
 
-CANCEL_FIRST = (
-    "Not built on this design: the receive engine sends every owed RCV_CANCEL of a started ANY_SOURCE receive "
-    "ahead of its FIN, which the specification allows, so no RCV_CANCEL of a completed receive waits into the next run"
-)
-
 # Cases that fail on the design, each with its reason
-KNOWN = {
-    "rcv_cancel_next_run_transport": CANCEL_FIRST,
-    "rcv_cancel_next_run_timeout": CANCEL_FIRST,
-}
+KNOWN = {}
 
 
 def _params():
