@@ -628,3 +628,113 @@ async def write_held_across_reset(dut):
     await ReadOnly()
     assert int(dut.s_axil_bvalid.value) == 0, "a second write response"
     assert int(dut.csr_wr_timeout.value) == 0x5EED_0001
+
+
+def idle_raw_channels(dut):
+    for name in ("awvalid", "wvalid", "bready", "arvalid", "rready", "awaddr", "wdata", "wstrb", "araddr"):
+        getattr(dut, f"s_axil_{name}").value = 0
+
+
+async def raw_read(dut, addr, hold=0):
+    """Drive AR by hand, keep RREADY low for `hold` cycles of RVALID, and return RDATA."""
+    dut.s_axil_araddr.value = addr
+    await handshake(dut, dut.s_axil_arvalid, dut.s_axil_arready)
+    held = 0
+    data = None
+    while True:
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value):
+            seen = int(dut.s_axil_rdata.value)
+            assert data is None or seen == data, f"RDATA changed from {data:#x} to {seen:#x} while RREADY was low"
+            data = seen
+            if held == hold:
+                break
+            held += 1
+        await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.s_axil_rready.value = 1
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.s_axil_rready.value = 0
+    return data
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def read_beside_write(dut):
+    """A read offered around a write of the same register returns the value before the write when taken with it."""
+    idle_raw_channels(dut)
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    bench.use_master = False
+    await bench.start()
+    rng = random.Random(41)
+    addr = D.REG_RUN_TIMEOUT
+    old = 0
+    together = 0
+    for offset in (-2, -1, 0, 0, 1, 2, 0):
+        new = rng.getrandbits(32)
+        dut._log.info(f"write {new:#x} with a read offered {offset} cycles after it")
+        await FallingEdge(dut.clk)
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_wdata.value = new
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_araddr.value = addr
+        dut.s_axil_bready.value = 1
+        dut.s_axil_rready.value = 1
+        aw_cycle = w_cycle = write_cycle = read_cycle = None
+        data = None
+        cycle = 0
+        for cycle in range(40):
+            if cycle == max(0, -offset) and aw_cycle is None:
+                dut.s_axil_awvalid.value = 1
+                dut.s_axil_wvalid.value = 1
+            if cycle == max(0, offset) and read_cycle is None:
+                dut.s_axil_arvalid.value = 1
+            await ReadOnly()
+            aw = int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value)
+            w = int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value)
+            ar = int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value)
+            if int(dut.s_axil_rvalid.value):
+                data = int(dut.s_axil_rdata.value)
+            await FallingEdge(dut.clk)
+            if aw:
+                aw_cycle = cycle
+                dut.s_axil_awvalid.value = 0
+            if w:
+                w_cycle = cycle
+                dut.s_axil_wvalid.value = 0
+            if write_cycle is None and aw_cycle is not None and w_cycle is not None:
+                write_cycle = max(aw_cycle, w_cycle)
+            if ar:
+                read_cycle = cycle
+                dut.s_axil_arvalid.value = 0
+            if write_cycle is not None and read_cycle is not None and data is not None and cycle > write_cycle + 2:
+                break
+        assert write_cycle is not None and read_cycle is not None, "write or read never taken"
+        assert data is not None, "no read response"
+        want = new if read_cycle > write_cycle else old
+        if read_cycle == write_cycle:
+            together += 1
+        dut._log.info(f"write taken in cycle {write_cycle}, read in cycle {read_cycle}, read {data:#x}")
+        assert data == want, f"read taken in cycle {read_cycle} beside a write taken in cycle {write_cycle} returned {data:#x}, expected {want:#x}"
+        assert int(dut.csr_run_timeout.value) == new
+        old = new
+    dut._log.info(f"{together} reads taken in the cycle of their write")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def read_response_held(dut):
+    """RVALID and RDATA hold while RREADY is low, and the next read sees the next value."""
+    idle_raw_channels(dut)
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    bench.use_master = False
+    await bench.start()
+    rng = random.Random(43)
+    for hold in (1, 3, 8):
+        value = rng.getrandbits(32)
+        await drive_raw_write(dut, D.REG_WR_TIMEOUT, value, False, 0)
+        dut._log.info(f"read of {value:#x} with RREADY low for {hold} cycles")
+        seen = await raw_read(dut, D.REG_WR_TIMEOUT, hold)
+        assert seen == value, f"read {seen:#x} after holding the response {hold} cycles, expected {value:#x}"
+    assert await raw_read(dut, D.REG_ID) == D.ID_VALUE

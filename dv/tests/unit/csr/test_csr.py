@@ -13,4 +13,4 @@ def test_csr():
 
 
 def test_csr_variant_h():
-    run("hostq/csr_h", "mdo_csr", SOURCES, "csr_tests", HERE, parameters={"VARIANT": 1}, testcase="reset_values_and_access")
+    run("hostq/csr_h", "mdo_csr", SOURCES, "csr_tests", HERE, parameters={"VARIANT": 1})
