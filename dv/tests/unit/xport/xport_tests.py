@@ -539,3 +539,42 @@ async def test_run_tags(dut):
     assert runs > 8, "too few run changes to exercise the tags"
     assert int(dut.xp_idle.value) == 1
     env.check_clean()
+
+
+@cocotb.test()
+async def test_data_not_outstanding(dut):
+    """Beats on a tag that is not outstanding are taken and discarded, before, beside and after a real response."""
+    env = Env(dut, seed=23)
+    await env.start()
+    await env.load_credits(4, 4)
+
+    dut._log.info("stray beats with nothing outstanding")
+    await env.respond(70, 256)
+    await env.respond(5, 128)
+    await env.cycles(20)
+    assert not env.rxd.items and not env.dones, "beats of a tag that was never issued reached the engine"
+
+    dut._log.info("stray beats on another bulk tag while a read is outstanding")
+    env.rcv_rd.queue.append(read_req(9, 4, 0x4000, 384))
+    await env.wait_for(lambda: len(env.wrs) == 1, what="read")
+    read = env.wrs[0]
+    stray = 64 if read["tag"] != 64 else 65
+    await env.respond(stray, 512)
+    await env.cycles(10)
+    assert not env.rxd.items, "beats of a tag that is not outstanding reached the engine"
+    await env.respond(read["tag"], 384)
+    await env.complete(read["tag"])
+    await env.wait_for(lambda: env.dones, what="piece done")
+    beats = env.rxd.items
+    assert [b["last"] for b in beats] == [0, 0, 1], beats
+    assert [b["data"] & 0xFFFF for b in beats] == [0, 1, 2]
+    assert all((b["id"], b["sched"], b["addr"]) == (9, 4, 0x4000) for b in beats)
+    assert [(s, e) for _, s, e in env.dones] == [(9, 0)]
+
+    dut._log.info("a late beat on the tag after its completion")
+    await env.respond(read["tag"], 128)
+    await env.cycles(20)
+    assert len(env.rxd.items) == 3, "a beat after the completion of its tag reached the engine"
+    assert len(env.dones) == 1 and not env.aborts
+    assert int(dut.xp_idle.value) == 1
+    env.check_clean()
