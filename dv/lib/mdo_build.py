@@ -314,7 +314,7 @@ def top_build(variant):
     return build(
         name=f"top/{letter}",
         toplevel="mdo_coe_top",
-        sources=file_list(letter) + [ROOT / "dv" / "sva" / "top_checker.sv", ROOT / "dv" / "sva" / "top_cover.sv"],
+        sources=file_list(letter) + [ROOT / "dv" / "sva" / name for name in ("top_checker.sv", "top_cover.sv", "engine_cover.sv")],
         parameters={"VARIANT": variant},
     )
 

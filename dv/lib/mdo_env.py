@@ -61,7 +61,8 @@ class _LatencyRead(AxiSlaveRead, Memory):
 
     A burst is returned whole once its latency has passed. Bursts of
     different IDs that are due together may be returned in any order when
-    `reorder` is set.
+    `reorder` is set. With `interleave` set, the beats of every burst that
+    is due go out in turn, one beat of each ID at a time.
     """
 
     def __init__(self, bus, clock, reset, mem, owner):
@@ -70,6 +71,7 @@ class _LatencyRead(AxiSlaveRead, Memory):
         self._due_event = Event()
         self._sequence = 0
         self._return_cr = None
+        self._open = None
         super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
 
     def _handle_reset(self, state):
@@ -79,6 +81,7 @@ class _LatencyRead(AxiSlaveRead, Memory):
                 self._return_cr.cancel()
                 self._return_cr = None
             self._due.clear()
+            self._open = None
         elif self._return_cr is None:
             self._return_cr = cocotb.start_soon(self._return())
 
@@ -117,16 +120,43 @@ class _LatencyRead(AxiSlaveRead, Memory):
             self._due.remove(item)
             heapq.heapify(self._due)
             _, _, _, arid, addr, beats = item
+            if self.owner.interleave:
+                await self._interleave([[arid, addr, beats, 0]])
+                continue
             for beat in range(beats):
-                beat_addr = addr + beat * 128
-                r = self.r_channel._transaction_obj()
-                r.rid = arid
-                r.rlast = int(beat == beats - 1)
-                resp = self.owner.read_response(beat_addr)
-                r.rresp = resp
-                data = bytes(128) if resp != AxiResp.OKAY else self.mem[beat_addr : beat_addr + 128]
-                r.rdata = int.from_bytes(data, "little")
-                await self.r_channel.send(r)
+                await self._send_beat(arid, addr, beat, beats)
+
+    async def _send_beat(self, arid, addr, beat, beats):
+        beat_addr = addr + beat * 128
+        r = self.r_channel._transaction_obj()
+        r.rid = arid
+        r.rlast = int(beat == beats - 1)
+        resp = self.owner.read_response(beat_addr)
+        r.rresp = resp
+        data = bytes(128) if resp != AxiResp.OKAY else self.mem[beat_addr : beat_addr + 128]
+        r.rdata = int.from_bytes(data, "little")
+        if self._open is not None and self._open != arid:
+            self.owner.interleaved_beats += 1
+        self._open = None if beat == beats - 1 else arid
+        await self.r_channel.send(r)
+
+    async def _interleave(self, active):
+        """Send one beat of each open burst in turn, opening bursts as they fall due."""
+        while active:
+            # Keep at most two beats queued, so that bursts due a cycle later still interleave
+            while self.r_channel.count() >= 2:
+                await RisingEdge(self.clock)
+            now = int(get_sim_time("ps"))
+            for item in [item for item in self._due if item[0] <= now]:
+                self._due.remove(item)
+                active.append([item[3], item[4], item[5], 0])
+            heapq.heapify(self._due)
+            burst = active.pop(0)
+            arid, addr, beats, beat = burst
+            await self._send_beat(arid, addr, beat, beats)
+            burst[3] += 1
+            if burst[3] < beats:
+                active.append(burst)
 
 
 class _LatencyWrite(AxiSlaveWrite, Memory):
@@ -205,6 +235,8 @@ class HostMemory(Memory):
         self.read_latency = read_latency
         self.write_latency = write_latency
         self.reorder = False
+        self.interleave = False
+        self.interleaved_beats = 0
         self.rng = random.Random(seed)
         self.read_log = []
         self.write_log = []

@@ -1114,6 +1114,7 @@ class EngineScoreboard:
         self.holders = {}
         self.announcements = {}
         self.reads = {}
+        self.open_reads = {}
         self.stale = 0
         self.errors = []
         self.log = []
@@ -1333,10 +1334,12 @@ class EngineScoreboard:
         offered = [a for a in self.announcements.values() if a.peer == wr.peer and a.message.addr <= wr.remote_addr and wr.remote_addr + wr.length <= a.message.addr + a.message.length]
         if not offered:
             self.error(f"RDMA_READ of {wr.remote_addr:#x}+{wr.length} at peer {wr.peer} that no announcement offered")
-        self.reads[wr.tag] = {"peer": wr.peer, "remote": wr.remote_addr, "length": wr.length, "local": wr.local_addr, "done": False, "owner": None}
+        # Key each read by its order, because a tag is reused once its completion is in
+        self.open_reads[wr.tag] = len(self.reads)
+        self.reads[len(self.reads)] = {"tag": wr.tag, "peer": wr.peer, "remote": wr.remote_addr, "length": wr.length, "local": wr.local_addr, "done": False, "owner": None}
 
     def read_completed(self, tag, status=0):
-        read = self.reads.get(tag)
+        read = self.reads.get(self.open_reads.pop(tag, None))
         if read is not None:
             read["done"] = True
             read["status"] = status
@@ -1395,9 +1398,9 @@ class EngineScoreboard:
                     problems.append(f"receive {use.slot}.{use.gen:#x} never completed")
         if self.expected_sends:
             problems.append(f"sends never announced: {self.expected_sends}")
-        for tag, read in self.reads.items():
+        for read in self.reads.values():
             if read["owner"] is None and not self.aborts:
-                problems.append(f"read tag {tag} of {read['remote']:#x} belongs to no FIN")
+                problems.append(f"read tag {read['tag']} of {read['remote']:#x} belongs to no FIN")
         return problems
 
 

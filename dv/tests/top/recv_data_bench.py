@@ -242,10 +242,12 @@ async def setup(
     transport_latency=(16, 64),
     control_credits=64,
     bulk_credits=192,
+    interleave=False,
     **transport_args,
 ):
     """Engine as rank 0 of communicator 0, with `ranks` emulated peers behind one transport."""
     env = await start(dut, read_latency=read_latency, write_latency=write_latency)
+    env.mem.interleave = interleave
     fabric = Fabric(dut.clk, seed=3)
     streams = {"wr": env.wr_sink, "ctl": env.ctl_sink, "cpl": env.cpl_source, "ctl_in": env.ctl_source, "rxd": env.rxd_source}
     transport = DataTransport(dut, 0, fabric, env.mem, streams=streams, busy=busy, read_latency=transport_latency, **transport_args)
@@ -425,7 +427,7 @@ async def reduce_sweep(dut):
     length = 3072
     stride = 0x4000
     off_a, off_b = 0x300, 0x680
-    env, transport, (peer,) = await setup(dut, busy=0.2)
+    env, transport, (peer,) = await setup(dut, busy=0.2, interleave=True)
     rng = np.random.default_rng(20 + fmt)
     image = ScheduleImage(buffers=[Buffer(OPERAND, stride * len(cases)), Buffer(RESULT, stride * len(cases))])
     data = []
@@ -462,6 +464,7 @@ async def reduce_sweep(dut):
         env.log.info("%s: %d overflowing sums checked", FORMAT_NAMES[fmt], overflows)
         env.soft(overflows > 0, "no FP8 sum overflowed, so SATURATE went unchecked")
     env.soft(len(peer.rank.completed()) == len(cases), f"{len(peer.rank.completed())} of {len(cases)} peer sends completed")
+    env.log.info("%d operand read beats interleaved with an open burst of another ID", env.mem.interleaved_beats)
     env.finish(transport_idle=False)
 
 
