@@ -41,7 +41,8 @@ Testbench
      - Concurrent assertions on handshakes, FIFOs and invariants, bound into
        each unit and at the top-level ports.
    * - Cover points
-     - ``dv/sva/<unit>_cover.sv``, ``dv/sva/top_cover.sv``
+     - ``dv/sva/<unit>_cover.sv``, ``dv/sva/top_cover.sv``,
+       ``dv/sva/engine_cover.sv``
      - The cover points of the test plan below, as SVA ``cover property``
        statements bound into the same modules.
 
@@ -85,16 +86,25 @@ A cover point is a concurrent ``cover property`` in a cover module of its
 own, bound like the checker of the same unit. The cover modules of the
 registers, the matcher, the reduce datapath, the resolver, the hashed index
 and the transport interface are built into the benches that list the
-checker of the same unit. ``top_cover.sv`` is bound to ``mdo_coe_top`` in
-the single-engine and four-rank builds. It watches the top-level ports and
-the ports of the units as they are wired inside ``mdo_coe_top``, never the
-inside of a unit. Where a cover point depends on state kept in the cover
-module (for example the last generation sent for each slot), its row in the
-test plan says so.
+checker of the same unit. ``top_cover.sv`` and ``engine_cover.sv`` are bound
+to ``mdo_coe_top`` in the single-engine builds. They watch the top-level
+ports and the ports of the units as they are wired inside ``mdo_coe_top``,
+never the inside of a unit. Where a cover point depends on state kept in the
+cover module (for example the last generation sent for each slot), its row in
+the test plan says so.
 
 Every cover point of a variant must be hit by the benches of that variant.
 The FP8 points exist only in COE-A builds and the FP64, product and bitwise
 points only in COE-H builds.
+
+Most single-engine top cases of the protocol, host queue, ring and error
+features do not depend on the variant and run on COE-A only.
+``top/test_top_cover_h.py`` runs a selection of them on COE-H, chosen so that
+each point of ``top_cover.sv`` and ``engine_cover.sv`` that the other COE-H
+benches leave unhit is reached by at least one case. The cases run in a few
+simulations and check their results against the model as they do on COE-A.
+The cases of ``top/test_top_cover.py`` run on both variants, and the register
+bench runs in full on both.
 
 Test plan
 =========
@@ -120,9 +130,10 @@ Ports and registers
      - ``csr_cover.sv`` ``c_write_together``, ``c_write_address_first``,
        ``c_write_data_first``; ``top_cover.sv`` ``c_axil_write_together``,
        ``c_axil_read``
-   * - Register responses held by the host, and a read beside a write
+   * - Register responses held by the host, and a read taken in the cycle in
+       which a write is taken (the read returns the value before the write)
      - ``unit/csr/csr_tests.py`` ``write_channel_order``,
-       ``reset_in_traffic``
+       ``read_response_held``, ``read_beside_write``
      - ``csr_cover.sv`` ``c_write_response_held``,
        ``c_read_response_held``, ``c_read_beside_write``
    * - Table commands while the loader looks up the same table (BUSY stays
@@ -133,8 +144,11 @@ Ports and registers
    * - 64 reads outstanding on ``m_axi``
      - ``top/test_top_host.py`` ``abort_64_reads``
      - ``top_cover.sv`` ``c_reads_at_limit``
-   * - Read data of different IDs interleaved
-     - ``top/test_top_recv_data.py`` ``reduce_sweep``
+   * - Read data of different IDs interleaved. The host memory model sends
+       one beat of each due burst in turn when its ``interleave`` mode is
+       set.
+     - ``top/test_top_cover.py`` ``weighted_copies``;
+       ``top/test_top_recv_data.py`` ``reduce_sweep``
      - ``top_cover.sv`` ``c_read_interleaved``
    * - 16-beat write bursts and partial write strobes (ends of a transfer,
        completion entries, interrupt messages)
@@ -167,9 +181,12 @@ Transport
    * - Every tag of the control pool (64) and of the bulk pool (192)
        outstanding
      - ``unit/xport/xport_tests.py`` ``test_tag_pools``;
-       ``top/test_top_errors.py`` ``dr08_operand_error_waiting_pieces``
+       ``top/test_top_cover.py`` ``bulk_tags_all_out``
      - ``xport_cover.sv`` ``c_control_tags_all_out``,
        ``c_bulk_tags_all_out``; ``top_cover.sv`` ``c_bulk_tags_all_out``
+   * - A control work request taken while every bulk credit is in use
+     - ``top/test_top_cover.py`` ``bulk_tags_all_out``
+     - ``engine_cover.sv`` ``c_control_while_bulk_exhausted``
    * - CREDIT_LOAD while work requests are outstanding (ignored)
      - ``unit/xport/xport_tests.py`` ``test_credits``
      - ``xport_cover.sv`` ``c_credit_load_while_busy``
@@ -190,9 +207,11 @@ Transport
    * - Multi-beat read responses, ``s_axis_rxd_tready`` held low, and data
        beats of a tag that is not outstanding (discarded)
      - ``top/test_top_recv_data.py`` ``reduce_operand_slverr``;
-       ``top/test_top_reset.py`` ``stale_after_reset``
+       ``top/test_top_reset.py`` ``stale_after_reset``;
+       ``unit/xport/xport_tests.py`` ``test_data_not_outstanding``
      - ``top_cover.sv`` ``c_rxd_multi_beat``, ``c_rxd_held``;
-       ``xport_cover.sv`` ``c_data_not_outstanding``
+       ``xport_cover.sv`` ``c_data_not_outstanding``; ``engine_cover.sv``
+       ``c_rxd_not_outstanding``
 
 Control messages and protocol rules
 -----------------------------------
@@ -212,9 +231,13 @@ Control messages and protocol rules
        ``c_out_rcv_rdy_any_source``, ``c_out_rcv_rdy_any_tag``,
        ``c_out_ack``, ``c_out_fin``, ``c_out_fin_ack``, ``c_out_rcv_cancel``
    * - Every message type received, a wildcard RCV_RDY, and a message of an
-       unknown TYPE (dropped)
+       unknown TYPE (dropped). A RCV_CANCEL comes from an emulated peer whose
+       ANY_SOURCE receive was answered by the engine and then started by
+       another rank. The engine must announce the send again, and the send
+       completes with a later receive of the peer.
      - ``top/test_top_protocol.py`` (all cases); ``top/test_top_races.py``
-       ``wildcard_answer_restarted_on_fin``; ``unit/xport/xport_tests.py``
+       ``wildcard_answer_restarted_on_fin``; ``top/test_top_cover.py``
+       ``rcv_cancel_from_peer``; ``unit/xport/xport_tests.py``
        ``test_control_demux``
      - ``top_cover.sv`` ``c_in_snd_rdy``, ``c_in_rcv_rdy_specific``,
        ``c_in_rcv_rdy_wildcard``, ``c_in_ack``, ``c_in_fin``,
@@ -302,12 +325,21 @@ Host rings and commands
        ``unit/resolver/resolver_tb.py`` ``epoch_wrap``
      - ``top_cover.sv`` ``c_rerun_without_fetch``, ``c_epoch_rewrite``;
        ``resolver_cover.sv`` ``c_rerun``, ``c_epoch_rewrite``
-   * - Completion ring wrap
+   * - Completion ring wrap, and a completion written into the last free
+       entry of the ring (two before CQ_HEAD)
      - ``top/test_top.py`` ``completion_ring_wrap``
-     - ``top_cover.sv`` ``c_cq_wrap``
-   * - Interrupt message written
-     - ``top/test_top_host.py`` ``irq_by_count``
-     - ``top_cover.sv`` ``c_interrupt``
+     - ``top_cover.sv`` ``c_cq_wrap``; ``engine_cover.sv`` ``c_cq_full``
+   * - CONTROL.ENABLE clear while commands read from the submission ring
+       wait to be taken. The cover module keeps the ring index at which the
+       last completed read of the ring ended.
+     - ``top/test_top_ring.py`` ``enable_cleared_with_fetched_commands``
+     - ``engine_cover.sv`` ``c_enable_cleared_with_fetched``
+   * - Interrupt message written, and one written by the timer with fewer
+       completions than COUNT. The cover module counts the CQ_TAIL advances
+       since the last message.
+     - ``top/test_top_host.py`` ``irq_by_count``, ``irq_by_timer``
+     - ``top_cover.sv`` ``c_interrupt``; ``engine_cover.sv``
+       ``c_interrupt_by_timer``
    * - Fatal errors of cause 1, 2 and 3
      - ``top/test_top_host.py`` ``fatal_sq_read``, ``fatal_cq_write``,
        ``irq_write_error``
@@ -347,6 +379,17 @@ Execution
    * - An abort that starts during a walk
      - ``unit/resolver/resolver_tb.py`` ``abort_during_wide_walk``
      - ``resolver_cover.sv`` ``c_abort_during_walk``
+   * - Weighted round-robin. A schedule of WEIGHT 2 or more is handed two or
+       more copies in a row on the mover port between copies of another
+       schedule.
+     - ``top/test_top_cover.py`` ``weighted_copies``
+     - ``engine_cover.sv`` ``c_weighted_share``
+   * - A schedule with exactly LIMIT transfers outstanding, for a LIMIT below
+       4,096. The cover module counts the transfers handed to the engines
+       less the completions taken by the resolver and the receives handed
+       back.
+     - ``top/test_top_cover.py`` ``limit_held_receives``
+     - ``engine_cover.sv`` ``c_schedule_at_limit``
 
 Errors and abort
 ----------------
@@ -434,6 +477,10 @@ Reset
    * - Reset with reads outstanding
      - ``top/test_top.py`` ``reset_in_mid_traffic``
      - ``top_cover.sv`` ``c_reset_with_reads_out``
+   * - A FIN or FIN_ACK after a reset that names a generation of the
+       earlier INCARNATION (dropped)
+     - ``top/test_top_reset.py`` ``stale_after_reset``
+     - ``engine_cover.sv`` ``c_stale_incarnation``
    * - A register access in the first cycle after reset, and before the
        tables are clear
      - ``top/test_top_host.py`` ``reset_first_cycle_write``;

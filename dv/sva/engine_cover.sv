@@ -6,6 +6,10 @@ module mdo_engine_cover (
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awaddr,
+    m_axi_awid,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
     m_axi_arvalid,
     m_axi_arready,
     m_axi_araddr,
@@ -75,6 +79,10 @@ module mdo_engine_cover (
   input logic m_axi_awvalid;
   input logic m_axi_awready;
   input logic [63:0] m_axi_awaddr;
+  input logic [5:0] m_axi_awid;
+  input logic m_axi_bvalid;
+  input logic m_axi_bready;
+  input logic [5:0] m_axi_bid;
   input logic m_axi_arvalid;
   input logic m_axi_arready;
   input logic [63:0] m_axi_araddr;
@@ -140,6 +148,7 @@ module mdo_engine_cover (
 
   // handshakes
   wire aw_take = m_axi_awvalid && m_axi_awready;
+  wire b_take = m_axi_bvalid && m_axi_bready;
   wire ar_take = m_axi_arvalid && m_axi_arready;
   wire r_take = m_axi_rvalid && m_axi_rready;
   wire wr_take = m_axis_wr_tvalid && m_axis_wr_tready;
@@ -295,13 +304,33 @@ module mdo_engine_cover (
     end
   end
 
-  // The host can take an entry and move CQ_HEAD before the write response
-  // moves CQ_TAIL, so the ring is seen full by the slot that a completion
-  // write fills, two before CQ_HEAD.
+  // Note the completion writes waiting for their responses
   wire [63:0] cq_offset = m_axi_awaddr - csr_cq_base;
   wire aw_in_cq = csr_cq_size != 4'd0 && m_axi_awaddr >= csr_cq_base &&
       cq_offset < (64'd32 << csr_cq_size);
-  wire [15:0] cq_slot = cq_offset[20:5] & cq_mask;
+  logic [63:0] cq_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_write_q <= '0;
+    end else begin
+      if (b_take) cq_write_q[m_axi_bid] <= 1'b0;
+      if (aw_take) cq_write_q[m_axi_awid] <= aw_in_cq;
+    end
+  end
+
+  // The host can take an entry and move CQ_HEAD before its write response
+  // moves CQ_TAIL, so the ring counts as full only with no completion write
+  // outstanding, for 4 cycles in a row to allow for the tail update.
+  wire cq_full = csr_cq_size != 4'd0 && cq_write_q == '0 &&
+      ((hq_cq_tail + 16'd1) & cq_mask) == (csr_cq_head & cq_mask);
+  logic [2:0] cq_full_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cq_full_cycles_q <= '0;
+    else if (!cq_full) cq_full_cycles_q <= '0;
+    else if (cq_full_cycles_q != 3'd7) cq_full_cycles_q <= cq_full_cycles_q + 3'd1;
+  end
 
   wire [15:0] sq_fetched_ahead = (sq_fetch_end_q - hq_sq_head) & sq_mask;
   wire [15:0] sq_pending = (csr_sq_tail - hq_sq_head) & sq_mask;
@@ -317,8 +346,7 @@ module mdo_engine_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       hq_cnt_interrupt && !hq_fatal && unreported_q < irq_threshold);
   c_cq_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      aw_take && aw_in_cq && cq_slot == ((csr_cq_head - 16'd2) & cq_mask));
+  cover property (@(posedge clk) disable iff (!rst_n) cq_full_cycles_q >= 3'd4);
   c_enable_cleared_with_fetched :
   cover property (@(posedge clk) disable iff (!rst_n)
       !csr_enable && sq_fetched_q && sq_fetched_ahead != '0 && sq_pending != '0);

@@ -11,6 +11,7 @@ from protocol_bench import AREA_BYTES, PEER_RECV_BASE, PEER_SEND_BASE, RECV_BASE
 from top_bench import expect_bytes, fill, rng
 
 COPY_BYTES = 8192
+PUT_AREA = PEER_RECV_BASE + 0x40_0000
 
 
 def copy_schedule(source, dest, count):
@@ -104,9 +105,18 @@ async def rcv_cancel_from_peer(dut):
     bench.env.mem.interleave = True
     engine_rank, starter = 1, 2
 
-    # The engine's send finds no receive at rank 1 and is dropped there
+    # The engine's send finds no receive at rank 1 and is dropped there. A PUT
+    # to rank 1 runs beside it.
     vertex, send, data = bench.engine_send(tag=7, length=2500, offset=0x200, data_seed="cancel-engine")
-    handle = await bench.load([vertex], [send])
+    put_data = pattern("cancel-put", 3000)
+    bench.env.write_host(SEND_BASE + 0x4000, put_data)
+    bench.ranks[engine_rank].memory.write(PUT_AREA, bytes([0xA5]) * 4096)
+    image = ScheduleImage(buffers=[Buffer(SEND_BASE, AREA_BYTES), Buffer(RECV_BASE, AREA_BYTES), Buffer(PUT_AREA, 0x1_0000, remote=True)])
+    image.add(vertex)
+    image.add(Vertex(opcode=D.OPC_PUT, buf_a=0, off_a=0x4000, buf_b=2, off_b=0, length=3000, comm=0, rank=engine_rank))
+    image.root = [0, 1]
+    handle = await bench.env.load(image)
+    bench.images[handle] = [send]
     cookie = await bench.start_run(handle)
     await bench.wait_for(lambda: bench.ranks[engine_rank].engine.counters[UNMATCHED] >= 1, "SND_RDY dropped at rank 1")
 
@@ -138,6 +148,8 @@ async def rcv_cancel_from_peer(dut):
     await bench.settle()
     bench.expect_peer_recv(0x2000, 4096, data, rank=engine_rank)
     bench.expect_peer_recv(0, 4000, other_data, rank=engine_rank)
+    put_seen = bench.ranks[engine_rank].memory.read(PUT_AREA, 4096)
+    bench.env.soft(put_seen == put_data + bytes([0xA5]) * (4096 - 3000), "PUT data at rank 1 differs")
     cancels = bench.inbound(RCV_CANCEL)
     bench.env.soft(len(cancels) == 1, f"engine got {len(cancels)} RCV_CANCELs, expected 1")
     await bench.finish()

@@ -42,7 +42,7 @@ GROUPS = {
     "enable": ("ring_bench", ["enable_cleared_with_fetched_commands"]),
     "walk": ("errors_bench", ["dr06_abort_rerun_during_long_walk"]),
     "stale": ("reset_bench", ["stale_after_reset"]),
-    "closure": ("closure_bench", ["put_transport_error", "index_full_send"]),
+    "index": ("closure_bench", ["index_full_send"]),
 }
 
 
