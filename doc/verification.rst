@@ -542,3 +542,24 @@ Corner cases of the requirements
        ``reduce_result_slverr``
      - ``top_cover.sv`` ``c_read_slverr_mid_reduction``,
        ``c_write_slverr_mid_reduction``
+
+Features without cover points
+-----------------------------
+
+The cover modules see only the ports of ``mdo_coe_top`` and of its units,
+so the following are reached by the tests named above but have no cover
+point of their own.
+
+* A pick held back because its schedule is at its LIMIT. The point
+  ``c_schedule_at_limit`` shows that the limit is reached, but a transfer
+  that waits behind it is queued inside the dispatcher.
+* The weighted round-robin share on the send, receive and RDMA ports. Each
+  kind leaves the dispatcher through an output buffer of its own, so only
+  the hand-outs on one port show the order of the picks, and
+  ``c_weighted_share`` follows the mover port.
+* INCARNATION in a SND_RDY or ACK. The engine checks the generation of a
+  FIN and a FIN_ACK only, so ``c_stale_incarnation`` watches those two.
+* The inside of the dispatcher, the send and receive engines, the mover, the
+  loader, the host queue and the abort unit, which have no cover module of
+  their own. Their unit benches check them against their models, and
+  ``top_cover.sv`` and ``engine_cover.sv`` cover what reaches their ports.

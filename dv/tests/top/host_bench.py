@@ -8,7 +8,7 @@ from cocotbext.axi import AxiResp, AxiStreamFrame
 
 from mdo_compile import copy_chain, nop_chain
 from mdo_defs import D, error_name, status_name
-from mdo_env import CQ_BASE, DATA_BASE, IMAGE_BASE, IRQ_ADDR, SQ_BASE, start, top_test
+from mdo_env import CQ_BASE, DATA_BASE, IMAGE_BASE, IRQ_ADDR, SQ_BASE, start, top_test, variant
 from mdo_image import Buffer, ScheduleImage, Vertex
 from mdo_ring import CQE_BYTES, SQE_BYTES, Completion, abort, load, run, unload
 from model.interrupts import InterruptCoalescing, match_timeline
@@ -876,7 +876,7 @@ async def abort_64_reads(dut):
 
     # Fill the read window with a 256 KiB reduce receive, since copies hold fewer reads
     length = 256 * 1024
-    fmt = D.FMT_BF16
+    fmt = D.FMT_FP64 if variant() else D.FMT_BF16
     env, transport, (peer,) = await setup(dut, read_latency=16, write_latency=8, transport_latency=(16, 32))
     log = PortLog(env)
     env.mem.set_read_latency(OPERAND, OPERAND + length, 1500)
