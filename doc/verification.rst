@@ -31,8 +31,9 @@ Testbench
    * - Single-engine top
      - ``dv/tests/top``, ``dv/lib/mdo_env.py``, ``dv/lib/mdo_transport.py``
      - ``mdo_coe_top`` with cocotbext-axi on every AXI port, a host memory
-       model with set latencies and injected error responses, and a
-       transport model that emulates peer ranks.
+       model with set latencies, injected error responses and, on request,
+       read data interleaved between IDs, and a transport model that
+       emulates peer ranks.
    * - Four-rank top
      - ``dv/tests/quad``, ``dv/tb/mdo_quad_top.v``, ``dv/lib/mdo_fabric.py``
      - Four engines joined by a Python fabric that runs whole collectives.
@@ -105,6 +106,47 @@ benches leave unhit is reached by at least one case. The cases run in a few
 simulations and check their results against the model as they do on COE-A.
 The cases of ``top/test_top_cover.py`` run on both variants, and the register
 bench runs in full on both.
+
+.. list-table:: Groups of ``top/test_top_cover_h.py``
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Group
+     - Cases
+     - Cover points that it adds on COE-H
+   * - ``protocol``
+     - ``stale_fin_and_fin_ack``, ``truncated_receive``,
+       ``wildcard_first_sends_later``, ``any_tag_one_peer``,
+       ``wildcard_abort_after_copies_left``,
+       ``late_ack_after_receive_slot_reused``
+     - ``c_fin_after_slot_reuse``, ``c_fin_ack_after_slot_reuse``,
+       ``c_ack_after_slot_reuse``, ``c_abort_truncated``,
+       ``c_out_rcv_rdy_any_source``, ``c_out_rcv_rdy_any_tag``,
+       ``c_out_rcv_cancel``, ``c_wildcard_before_specific``
+   * - ``host``
+     - ``irq_by_timer``, ``fatal_sq_read``, ``fatal_cq_write``,
+       ``irq_write_error``, ``abort_64_reads``, ``counters_wr_timeouts``
+     - ``c_interrupt``, ``c_interrupt_by_timer``, the three fatal causes,
+       ``c_aborting_with_reads_at_limit``, ``c_abort_done_after_read_limit``,
+       ``c_wr_timeout``, ``c_abort_wr_timeout``
+   * - ``rings``
+     - ``fetch_error``, ``rerun_epoch_wrap``, ``completion_ring_wrap``,
+       ``run_timeout``
+     - ``c_load_fetch_error``, ``c_epoch_rewrite``, ``c_cq_wrap``,
+       ``c_cq_full``, ``c_abort_run_timeout``
+   * - ``enable``
+     - ``enable_cleared_with_fetched_commands``
+     - ``c_enable_cleared_with_fetched``
+   * - ``walk``
+     - ``dr06_abort_rerun_during_long_walk``
+     - ``c_vertex_4096_successors``, ``c_release_walk_4096``,
+       ``c_abort_beside_running``
+   * - ``stale``
+     - ``stale_after_reset``
+     - ``c_stale_incarnation``, ``c_rxd_not_outstanding``
+   * - ``index``
+     - ``index_full_send``
+     - ``c_abort_index_full``
 
 Test plan
 =========

@@ -18,9 +18,6 @@ from mdo_build import BUILD, run_top  # noqa: E402
 # are listed in doc/verification.rst.
 GROUPS = {
     "protocol": ("protocol_bench", [
-        "send_peer_receive_first",
-        "receive_peer_send_first",
-        "duplicate_snd_rdy",
         "stale_fin_and_fin_ack",
         "truncated_receive",
         "wildcard_first_sends_later",
@@ -29,14 +26,12 @@ GROUPS = {
         "late_ack_after_receive_slot_reused",
     ]),
     "host": ("host_bench", [
-        "irq_by_count",
         "irq_by_timer",
         "fatal_sq_read",
         "fatal_cq_write",
         "irq_write_error",
         "abort_64_reads",
         "counters_wr_timeouts",
-        "reset_first_cycle_write",
     ]),
     "rings": ("top_bench", ["fetch_error", "rerun_epoch_wrap", "completion_ring_wrap", "run_timeout"]),
     "enable": ("ring_bench", ["enable_cleared_with_fetched_commands"]),
