@@ -214,7 +214,8 @@ Transport
      - Cover points
    * - Work requests of each opcode
      - ``top/test_top_protocol.py`` (all cases), ``top/test_top_closure.py``
-       ``put_transport_error``
+       ``put_transport_error``, ``top/test_top_cover.py``
+       ``rcv_cancel_from_peer`` (a PUT beside the send)
      - ``top_cover.sv`` ``c_wr_send_inline``, ``c_wr_rdma_read``,
        ``c_wr_rdma_write``
    * - A SEND_INLINE and its control beat accepted in either order
@@ -408,7 +409,8 @@ Execution
        ``c_vertex_4096_successors``, ``c_release_walk_4096``
    * - Releases and local picks of different schedules back to back
      - ``unit/resolver/resolver_tb.py`` ``update_rate``;
-       ``top/test_top_closure.py`` ``ready_queue_append_while_popped``
+       ``top/test_top_closure.py`` ``ready_queue_append_while_popped``;
+       ``top/test_top_cover.py`` ``weighted_copies``
      - ``resolver_cover.sv`` ``c_release_other_schedule``;
        ``top_cover.sv`` ``c_local_pick_other_schedule``
    * - Completions offered on several ports at once, and a completion taken
