@@ -31,8 +31,9 @@ Testbench
    * - Single-engine top
      - ``dv/tests/top``, ``dv/lib/mdo_env.py``, ``dv/lib/mdo_transport.py``
      - ``mdo_coe_top`` with cocotbext-axi on every AXI port, a host memory
-       model with set latencies and injected error responses, and a
-       transport model that emulates peer ranks.
+       model with set latencies, injected error responses and, on request,
+       read data interleaved between IDs, and a transport model that
+       emulates peer ranks.
    * - Four-rank top
      - ``dv/tests/quad``, ``dv/tb/mdo_quad_top.v``, ``dv/lib/mdo_fabric.py``
      - Four engines joined by a Python fabric that runs whole collectives.
@@ -41,7 +42,8 @@ Testbench
      - Concurrent assertions on handshakes, FIFOs and invariants, bound into
        each unit and at the top-level ports.
    * - Cover points
-     - ``dv/sva/<unit>_cover.sv``, ``dv/sva/top_cover.sv``
+     - ``dv/sva/<unit>_cover.sv``, ``dv/sva/top_cover.sv``,
+       ``dv/sva/engine_cover.sv``
      - The cover points of the test plan below, as SVA ``cover property``
        statements bound into the same modules.
 
@@ -85,16 +87,66 @@ A cover point is a concurrent ``cover property`` in a cover module of its
 own, bound like the checker of the same unit. The cover modules of the
 registers, the matcher, the reduce datapath, the resolver, the hashed index
 and the transport interface are built into the benches that list the
-checker of the same unit. ``top_cover.sv`` is bound to ``mdo_coe_top`` in
-the single-engine and four-rank builds. It watches the top-level ports and
-the ports of the units as they are wired inside ``mdo_coe_top``, never the
-inside of a unit. Where a cover point depends on state kept in the cover
-module (for example the last generation sent for each slot), its row in the
-test plan says so.
+checker of the same unit. ``top_cover.sv`` and ``engine_cover.sv`` are bound
+to ``mdo_coe_top`` in the single-engine builds. They watch the top-level
+ports and the ports of the units as they are wired inside ``mdo_coe_top``,
+never the inside of a unit. Where a cover point depends on state kept in the
+cover module (for example the last generation sent for each slot), its row in
+the test plan says so.
 
 Every cover point of a variant must be hit by the benches of that variant.
 The FP8 points exist only in COE-A builds and the FP64, product and bitwise
 points only in COE-H builds.
+
+Most single-engine top cases of the protocol, host queue, ring and error
+features do not depend on the variant and run on COE-A only.
+``top/test_top_cover_h.py`` runs a selection of them on COE-H, chosen so that
+each point of ``top_cover.sv`` and ``engine_cover.sv`` that the other COE-H
+benches leave unhit is reached by at least one case. The cases run in a few
+simulations and check their results against the model as they do on COE-A.
+The cases of ``top/test_top_cover.py`` run on both variants, and the register
+bench runs in full on both.
+
+.. list-table:: Groups of ``top/test_top_cover_h.py``
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Group
+     - Cases
+     - Cover points that it adds on COE-H
+   * - ``protocol``
+     - ``stale_fin_and_fin_ack``, ``truncated_receive``,
+       ``wildcard_first_sends_later``, ``any_tag_one_peer``,
+       ``wildcard_abort_after_copies_left``,
+       ``late_ack_after_receive_slot_reused``
+     - ``c_fin_after_slot_reuse``, ``c_fin_ack_after_slot_reuse``,
+       ``c_ack_after_slot_reuse``, ``c_abort_truncated``,
+       ``c_out_rcv_rdy_any_source``, ``c_out_rcv_rdy_any_tag``,
+       ``c_out_rcv_cancel``, ``c_wildcard_before_specific``
+   * - ``host``
+     - ``irq_by_timer``, ``fatal_sq_read``, ``fatal_cq_write``,
+       ``irq_write_error``, ``abort_64_reads``, ``counters_wr_timeouts``
+     - ``c_interrupt``, ``c_interrupt_by_timer``, the three fatal causes,
+       ``c_aborting_with_reads_at_limit``, ``c_abort_done_after_read_limit``,
+       ``c_wr_timeout``, ``c_abort_wr_timeout``
+   * - ``rings``
+     - ``fetch_error``, ``rerun_epoch_wrap``, ``completion_ring_wrap``,
+       ``run_timeout``
+     - ``c_load_fetch_error``, ``c_epoch_rewrite``, ``c_cq_wrap``,
+       ``c_cq_full``, ``c_abort_run_timeout``
+   * - ``enable``
+     - ``enable_cleared_with_fetched_commands``
+     - ``c_enable_cleared_with_fetched``
+   * - ``walk``
+     - ``dr06_abort_rerun_during_long_walk``
+     - ``c_vertex_4096_successors``, ``c_release_walk_4096``,
+       ``c_abort_beside_running``
+   * - ``stale``
+     - ``stale_after_reset``
+     - ``c_stale_incarnation``, ``c_rxd_not_outstanding``
+   * - ``index``
+     - ``index_full_send``
+     - ``c_abort_index_full``
 
 Test plan
 =========
@@ -120,9 +172,10 @@ Ports and registers
      - ``csr_cover.sv`` ``c_write_together``, ``c_write_address_first``,
        ``c_write_data_first``; ``top_cover.sv`` ``c_axil_write_together``,
        ``c_axil_read``
-   * - Register responses held by the host, and a read beside a write
+   * - Register responses held by the host, and a read taken in the cycle in
+       which a write is taken (the read returns the value before the write)
      - ``unit/csr/csr_tests.py`` ``write_channel_order``,
-       ``reset_in_traffic``
+       ``read_response_held``, ``read_beside_write``
      - ``csr_cover.sv`` ``c_write_response_held``,
        ``c_read_response_held``, ``c_read_beside_write``
    * - Table commands while the loader looks up the same table (BUSY stays
@@ -133,8 +186,11 @@ Ports and registers
    * - 64 reads outstanding on ``m_axi``
      - ``top/test_top_host.py`` ``abort_64_reads``
      - ``top_cover.sv`` ``c_reads_at_limit``
-   * - Read data of different IDs interleaved
-     - ``top/test_top_recv_data.py`` ``reduce_sweep``
+   * - Read data of different IDs interleaved. The host memory model sends
+       one beat of each due burst in turn when its ``interleave`` mode is
+       set.
+     - ``top/test_top_cover.py`` ``weighted_copies``;
+       ``top/test_top_recv_data.py`` ``reduce_sweep``
      - ``top_cover.sv`` ``c_read_interleaved``
    * - 16-beat write bursts and partial write strobes (ends of a transfer,
        completion entries, interrupt messages)
@@ -158,7 +214,8 @@ Transport
      - Cover points
    * - Work requests of each opcode
      - ``top/test_top_protocol.py`` (all cases), ``top/test_top_closure.py``
-       ``put_transport_error``
+       ``put_transport_error``, ``top/test_top_cover.py``
+       ``rcv_cancel_from_peer`` (a PUT beside the send)
      - ``top_cover.sv`` ``c_wr_send_inline``, ``c_wr_rdma_read``,
        ``c_wr_rdma_write``
    * - A SEND_INLINE and its control beat accepted in either order
@@ -167,9 +224,12 @@ Transport
    * - Every tag of the control pool (64) and of the bulk pool (192)
        outstanding
      - ``unit/xport/xport_tests.py`` ``test_tag_pools``;
-       ``top/test_top_errors.py`` ``dr08_operand_error_waiting_pieces``
+       ``top/test_top_cover.py`` ``bulk_tags_all_out``
      - ``xport_cover.sv`` ``c_control_tags_all_out``,
        ``c_bulk_tags_all_out``; ``top_cover.sv`` ``c_bulk_tags_all_out``
+   * - A control work request taken while every bulk credit is in use
+     - ``top/test_top_cover.py`` ``bulk_tags_all_out``
+     - ``engine_cover.sv`` ``c_control_while_bulk_exhausted``
    * - CREDIT_LOAD while work requests are outstanding (ignored)
      - ``unit/xport/xport_tests.py`` ``test_credits``
      - ``xport_cover.sv`` ``c_credit_load_while_busy``
@@ -190,9 +250,11 @@ Transport
    * - Multi-beat read responses, ``s_axis_rxd_tready`` held low, and data
        beats of a tag that is not outstanding (discarded)
      - ``top/test_top_recv_data.py`` ``reduce_operand_slverr``;
-       ``top/test_top_reset.py`` ``stale_after_reset``
+       ``top/test_top_reset.py`` ``stale_after_reset``;
+       ``unit/xport/xport_tests.py`` ``test_data_not_outstanding``
      - ``top_cover.sv`` ``c_rxd_multi_beat``, ``c_rxd_held``;
-       ``xport_cover.sv`` ``c_data_not_outstanding``
+       ``xport_cover.sv`` ``c_data_not_outstanding``; ``engine_cover.sv``
+       ``c_rxd_not_outstanding``
 
 Control messages and protocol rules
 -----------------------------------
@@ -212,9 +274,13 @@ Control messages and protocol rules
        ``c_out_rcv_rdy_any_source``, ``c_out_rcv_rdy_any_tag``,
        ``c_out_ack``, ``c_out_fin``, ``c_out_fin_ack``, ``c_out_rcv_cancel``
    * - Every message type received, a wildcard RCV_RDY, and a message of an
-       unknown TYPE (dropped)
+       unknown TYPE (dropped). A RCV_CANCEL comes from an emulated peer whose
+       ANY_SOURCE receive was answered by the engine and then started by
+       another rank. The engine must announce the send again, and the send
+       completes with a later receive of the peer.
      - ``top/test_top_protocol.py`` (all cases); ``top/test_top_races.py``
-       ``wildcard_answer_restarted_on_fin``; ``unit/xport/xport_tests.py``
+       ``wildcard_answer_restarted_on_fin``; ``top/test_top_cover.py``
+       ``rcv_cancel_from_peer``; ``unit/xport/xport_tests.py``
        ``test_control_demux``
      - ``top_cover.sv`` ``c_in_snd_rdy``, ``c_in_rcv_rdy_specific``,
        ``c_in_rcv_rdy_wildcard``, ``c_in_ack``, ``c_in_fin``,
@@ -302,12 +368,21 @@ Host rings and commands
        ``unit/resolver/resolver_tb.py`` ``epoch_wrap``
      - ``top_cover.sv`` ``c_rerun_without_fetch``, ``c_epoch_rewrite``;
        ``resolver_cover.sv`` ``c_rerun``, ``c_epoch_rewrite``
-   * - Completion ring wrap
+   * - Completion ring wrap, and a completion written into the last free
+       entry of the ring (two before CQ_HEAD)
      - ``top/test_top.py`` ``completion_ring_wrap``
-     - ``top_cover.sv`` ``c_cq_wrap``
-   * - Interrupt message written
-     - ``top/test_top_host.py`` ``irq_by_count``
-     - ``top_cover.sv`` ``c_interrupt``
+     - ``top_cover.sv`` ``c_cq_wrap``; ``engine_cover.sv`` ``c_cq_full``
+   * - CONTROL.ENABLE clear while commands read from the submission ring
+       wait to be taken. The cover module keeps the ring index at which the
+       last completed read of the ring ended.
+     - ``top/test_top_ring.py`` ``enable_cleared_with_fetched_commands``
+     - ``engine_cover.sv`` ``c_enable_cleared_with_fetched``
+   * - Interrupt message written, and one written by the timer with fewer
+       completions than COUNT. The cover module counts the CQ_TAIL advances
+       since the last message.
+     - ``top/test_top_host.py`` ``irq_by_count``, ``irq_by_timer``
+     - ``top_cover.sv`` ``c_interrupt``; ``engine_cover.sv``
+       ``c_interrupt_by_timer``
    * - Fatal errors of cause 1, 2 and 3
      - ``top/test_top_host.py`` ``fatal_sq_read``, ``fatal_cq_write``,
        ``irq_write_error``
@@ -334,7 +409,8 @@ Execution
        ``c_vertex_4096_successors``, ``c_release_walk_4096``
    * - Releases and local picks of different schedules back to back
      - ``unit/resolver/resolver_tb.py`` ``update_rate``;
-       ``top/test_top_closure.py`` ``ready_queue_append_while_popped``
+       ``top/test_top_closure.py`` ``ready_queue_append_while_popped``;
+       ``top/test_top_cover.py`` ``weighted_copies``
      - ``resolver_cover.sv`` ``c_release_other_schedule``;
        ``top_cover.sv`` ``c_local_pick_other_schedule``
    * - Completions offered on several ports at once, and a completion taken
@@ -347,6 +423,17 @@ Execution
    * - An abort that starts during a walk
      - ``unit/resolver/resolver_tb.py`` ``abort_during_wide_walk``
      - ``resolver_cover.sv`` ``c_abort_during_walk``
+   * - Weighted round-robin. A schedule of WEIGHT 2 or more is handed two or
+       more copies in a row on the mover port between copies of another
+       schedule.
+     - ``top/test_top_cover.py`` ``weighted_copies``
+     - ``engine_cover.sv`` ``c_weighted_share``
+   * - A schedule with exactly LIMIT transfers outstanding, for a LIMIT below
+       4,096. The cover module counts the transfers handed to the engines
+       less the completions taken by the resolver and the receives handed
+       back.
+     - ``top/test_top_cover.py`` ``limit_held_receives``
+     - ``engine_cover.sv`` ``c_schedule_at_limit``
 
 Errors and abort
 ----------------
@@ -450,6 +537,10 @@ Reset
    * - Reset with reads outstanding
      - ``top/test_top.py`` ``reset_in_mid_traffic``
      - ``top_cover.sv`` ``c_reset_with_reads_out``
+   * - A FIN or FIN_ACK after a reset that names a generation of the
+       earlier INCARNATION (dropped)
+     - ``top/test_top_reset.py`` ``stale_after_reset``
+     - ``engine_cover.sv`` ``c_stale_incarnation``
    * - A register access in the first cycle after reset, and before the
        tables are clear
      - ``top/test_top_host.py`` ``reset_first_cycle_write``;
@@ -511,3 +602,24 @@ Corner cases of the requirements
        ``reduce_result_slverr``
      - ``top_cover.sv`` ``c_read_slverr_mid_reduction``,
        ``c_write_slverr_mid_reduction``
+
+Features without cover points
+-----------------------------
+
+The cover modules see only the ports of ``mdo_coe_top`` and of its units,
+so the following are reached by the tests named above but have no cover
+point of their own.
+
+* A pick held back because its schedule is at its LIMIT. The point
+  ``c_schedule_at_limit`` shows that the limit is reached, but a transfer
+  that waits behind it is queued inside the dispatcher.
+* The weighted round-robin share on the send, receive and RDMA ports. Each
+  kind leaves the dispatcher through an output buffer of its own, so only
+  the hand-outs on one port show the order of the picks, and
+  ``c_weighted_share`` follows the mover port.
+* INCARNATION in a SND_RDY or ACK. The engine checks the generation of a
+  FIN and a FIN_ACK only, so ``c_stale_incarnation`` watches those two.
+* The inside of the dispatcher, the send and receive engines, the mover, the
+  loader, the host queue and the abort unit, which have no cover module of
+  their own. Their unit benches check them against their models, and
+  ``top_cover.sv`` and ``engine_cover.sv`` cover what reaches their ports.
