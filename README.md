@@ -125,8 +125,11 @@ and per variant:
 The cover points of the test plan (`doc/verification.rst`) are in
 `dv/sva/<unit>_cover.sv`, built into the unit benches of the registers, the
 matcher, the reduce datapath, the resolver, the hashed index (also the send
-engine bench) and the transport interface, and in `dv/sva/top_cover.sv`,
-bound to `mdo_coe_top` in both top-level builds.
+engine bench) and the transport interface, and in `dv/sva/top_cover.sv` and
+`dv/sva/engine_cover.sv`, bound to `mdo_coe_top` in both single-engine top
+builds. `test_top_cover_h.py` runs 20 of the COE-A protocol, host queue,
+ring and error cases on COE-H in 7 simulations, each kept because it reaches
+a point that no other COE-H case reaches.
 
 The counters halve the simulation rate of the single-engine top (see
 Measured results). `make test COVERAGE=0` builds and runs without them, and
@@ -276,6 +279,13 @@ Through the top level (`dv/tests/top`, against the reference model in
   a completed ANY_SOURCE receive, held back by one control credit until the
   next RUN of the handle is taken, then failed with TRANSPORT or left to
   time out. The next run must complete OK.
+- Cover cases (`test_top_cover.py`, both variants): copies of two schedules
+  with weights 4 and 1 with read data interleaved between IDs; six receives
+  of a schedule with LIMIT 3, at most three posted before any send arrives;
+  a RCV_CANCEL from a peer whose ANY_SOURCE receive the engine answered and
+  another rank started, after which the engine announces its send again,
+  with a PUT beside it; five plain receives holding all 192 bulk tags while
+  an ACK leaves.
 - Resets (`test_top_reset.py`): stale control messages and a stale RDMA read
   response arriving after a reset, with and without new traffic on the same
   slots (R2-05), reset in the middle of a reduction on both variants, reset
@@ -390,7 +400,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (5,521 of 5,549) and 98.3% of branches (5,325 of 5,419); COE-H 99.0% (5,530 of 5,587) and 96.1% (6,142 of 6,394); no exclusion | `make coverage` after `make test`, in the `.ci/run` above |
-| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 154 of 160, COE-H 104 of 151 (42 of the 47 points not hit on COE-H are in `top_cover.sv`: the protocol, host queue and abort cases of the single-engine top run on COE-A only); the points not hit are listed by `make coverage` and in Known issues | `make coverage`, in the `.ci/run` above |
+| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 168 of 168, COE-H 159 of 159, from the data of the full `make test` of commit 0d33835 (the two-core `.ci/run` above) merged with the runs of the new and changed benches; a full `make test` of the current tree has not been counted yet | `make coverage` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants`, in the `.ci/run` above |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
@@ -433,12 +443,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` restricted to two cores took 103.5 minutes against the 100-minute target (first attempt, on commit 0d33835, see Measured results), which is inside CI's 120-minute limit with 16.5 minutes to spare. make test took 80.6 minutes of it and the mutants 22.4 minutes | The run shared the machine's memory and caches with a whole-engine synthesis on the other six cores, so a quiet two-core machine may be faster, which was not measured. The four-rank cases and the builds dominate |
-| Coverage | On COE-H, 47 of 151 cover points are not hit, 42 of them in `top_cover.sv` (control messages of each type, slot reuse, the abort causes, the ring and interrupt cases, 4,096 successors) and 9 in `csr_cover.sv` | The single-engine top cases of those features run on COE-A only, and the COE-H builds of the register bench do not reach the nine register points; on COE-A every point is hit except the six listed below |
-| Coverage | `csr_cover.sv` `c_read_beside_write` and `c_read_response_held` are not hit. No case of the register bench offers a read in the cycle in which a write is taken, or holds `s_axil_rready` low under a read response | Not written yet |
-| Coverage | `top_cover.sv` `c_read_interleaved` is not hit. The host memory model of the top-level benches returns the beats of each read burst together, so read data of different IDs never interleaves on `m_axi` | The memory model does not interleave bursts yet |
-| Coverage | `top_cover.sv` `c_bulk_tags_all_out` and `c_in_rcv_cancel` are not hit by the top-level cases that were run. The transport interface bench holds all 192 bulk tags (`xport_cover.sv` `c_bulk_tags_all_out`). A RCV_CANCEL reaches an engine only from a peer whose ANY_SOURCE receive was started by another rank, which the four-rank wildcard benches do and the single-engine peers do not | The four-rank top was not run with the cover points |
-| Coverage | `xport_cover.sv` `c_data_not_outstanding` is not hit. No case of the transport interface bench sends a data beat on a tag that is not outstanding. The top-level reset bench does (`stale_after_reset`), but the top-level cover module has no point for it | Not written yet |
-| Coverage | The test plan has no cover points yet for the weighted round-robin shares and the LIMIT of a schedule, interrupts by timer apart from by count, a full completion ring, CONTROL.ENABLE cleared with commands fetched, INCARNATION, the control path running while bulk credit is exhausted, or the dispatcher, send engine, receive engine, mover, loader, host queue and abort unit apart from what `top_cover.sv` sees at their ports | The dispatcher, the receive engine and the mover were being changed while the cover points were written, and the rest is not written yet |
+| Coverage | No cover point of its own for a pick held back at its schedule's LIMIT, the weighted share on the send, receive and RDMA ports, INCARNATION in SND_RDY and ACK, or the inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points) |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
