@@ -255,14 +255,23 @@ module mdo_matcher (
   end
 
   assign mat_init_done = ~mat_init_active;
+  // pipeline valid bits
+  reg mat_valid_s1;
+  reg mat_valid_s2;
+  reg mat_valid_s3;
+  reg mat_valid_s4;
+  reg mat_valid_s5;
+  reg mat_valid_s6;
+  reg mat_valid_s7;
 
-  // Every table finishes its read-modify-write within 4 cycles of the
-  // operation's first access, so issuing at most once per 4 cycles keeps
-  // operations apart on every single-port RAM and lets each one read what
-  // the previous one wrote.
+  // Issue at most once every 4 cycles. The tables are read in stage 2 or 5
+  // and written in stage 8, so an operation issued 6 cycles after another
+  // would read a table in the cycle that the other writes it. That cycle is
+  // skipped. The one write that lands between a stage 2 read and its use in
+  // stage 4 is forwarded by the table.
   reg [1:0] mat_gap;
   reg [1:0] mat_last_op;
-  wire mat_issue_free = ~mat_init_active & (mat_gap == 2'd0);
+  wire mat_issue_free = ~mat_init_active & (mat_gap == 2'd0) & ~mat_valid_s6;
   wire [2:0] mat_request = {rcv_unpost_valid, rcv_match_valid, rcv_post_valid};
   wire [2:0] mat_grant = grant3(mat_request, mat_last_op) & {3{mat_issue_free}};
   wire mat_issue_s0 = |mat_grant;
@@ -284,11 +293,6 @@ module mdo_matcher (
   end
 
   // pipeline state
-  reg mat_valid_s1;
-  reg mat_valid_s2;
-  reg mat_valid_s3;
-  reg mat_valid_s4;
-
   reg [1:0] mat_op_s1;
   reg [KEY_W-1:0] mat_key_s1;
   reg [MDO_SLOT_W-1:0] mat_slot_s1;
@@ -322,16 +326,57 @@ module mdo_matcher (
   reg mat_any_tag_s4;
   reg [SET_W-1:0] mat_set0_s4;
   reg [SET_W-1:0] mat_set1_s4;
-  reg mat_hit_s4;
-  reg [CELL_W-1:0] mat_hit_cell_s4;
-  reg [ENTRY_W-1:0] mat_hit_entry_s4;
-  reg mat_room_s4;
-  reg [CELL_W-1:0] mat_free_cell_s4;
-  reg [COMM_WORD_W-1:0] mat_comm_word_q_s4;
-  reg mat_quarter_busy_s4;
-  reg [RECORD_W-1:0] mat_record_q_s4;
-  reg [MDO_SLOT_W-1:0] mat_next_q_s4;
-  reg [MDO_SLOT_W-1:0] mat_prev_q_s4;
+
+  reg [1:0] mat_op_s5;
+  reg [KEY_W-1:0] mat_key_s5;
+  reg [MDO_SLOT_W-1:0] mat_slot_s5;
+  reg [7:0] mat_id_s5;
+  reg mat_any_source_s5;
+  reg mat_any_tag_s5;
+  reg [SET_W-1:0] mat_set0_s5;
+  reg [SET_W-1:0] mat_set1_s5;
+  reg mat_hit_s5;
+  reg [CELL_W-1:0] mat_hit_cell_s5;
+  reg [ENTRY_W-1:0] mat_hit_entry_s5;
+  reg mat_room_s5;
+  reg [CELL_W-1:0] mat_free_cell_s5;
+  reg [RECORD_W-1:0] mat_record_s5;
+  reg [MDO_SLOT_W-1:0] mat_next_s5;
+  reg [MDO_SLOT_W-1:0] mat_prev_s5;
+
+  reg [1:0] mat_op_s6;
+  reg [KEY_W-1:0] mat_key_s6;
+  reg [MDO_SLOT_W-1:0] mat_slot_s6;
+  reg [7:0] mat_id_s6;
+  reg mat_any_source_s6;
+  reg mat_any_tag_s6;
+  reg [SET_W-1:0] mat_set0_s6;
+  reg [SET_W-1:0] mat_set1_s6;
+  reg mat_hit_s6;
+  reg [CELL_W-1:0] mat_hit_cell_s6;
+  reg [ENTRY_W-1:0] mat_hit_entry_s6;
+  reg mat_room_s6;
+  reg [CELL_W-1:0] mat_free_cell_s6;
+  reg [RECORD_W-1:0] mat_record_s6;
+  reg [MDO_SLOT_W-1:0] mat_next_s6;
+  reg [MDO_SLOT_W-1:0] mat_prev_s6;
+
+  reg [1:0] mat_op_s7;
+  reg [KEY_W-1:0] mat_key_s7;
+  reg [MDO_SLOT_W-1:0] mat_slot_s7;
+  reg [7:0] mat_id_s7;
+  reg mat_any_source_s7;
+  reg mat_any_tag_s7;
+  reg [SET_W-1:0] mat_set0_s7;
+  reg [SET_W-1:0] mat_set1_s7;
+  reg mat_hit_s7;
+  reg [CELL_W-1:0] mat_hit_cell_s7;
+  reg [ENTRY_W-1:0] mat_hit_entry_s7;
+  reg mat_room_s7;
+  reg [CELL_W-1:0] mat_free_cell_s7;
+  reg [RECORD_W-1:0] mat_record_s7;
+  reg [MDO_SLOT_W-1:0] mat_next_s7;
+  reg [MDO_SLOT_W-1:0] mat_prev_s7;
 
   // accept one operation
   always @(posedge clk) begin
@@ -353,15 +398,25 @@ module mdo_matcher (
       mat_valid_s2 <= 1'b0;
       mat_valid_s3 <= 1'b0;
       mat_valid_s4 <= 1'b0;
+      mat_valid_s5 <= 1'b0;
+      mat_valid_s6 <= 1'b0;
+      mat_valid_s7 <= 1'b0;
     end else begin
       mat_valid_s1 <= mat_issue_s0;
       mat_valid_s2 <= mat_valid_s1;
       mat_valid_s3 <= mat_valid_s2;
       mat_valid_s4 <= mat_valid_s3;
+      mat_valid_s5 <= mat_valid_s4;
+      mat_valid_s6 <= mat_valid_s5;
+      mat_valid_s7 <= mat_valid_s6;
     end
   end
 
   // hash the envelope
+  wire [SET_W-1:0] mat_set0_s1 = hash_set(mat_key_s1, HASH0_MASKS);
+  wire [SET_W-1:0] mat_set1_s1 = hash_set(mat_key_s1, HASH1_MASKS);
+
+  // carry the operation
   always @(posedge clk) begin
     mat_op_s2 <= mat_op_s1;
     mat_key_s2 <= mat_key_s1;
@@ -369,8 +424,8 @@ module mdo_matcher (
     mat_id_s2 <= mat_id_s1;
     mat_any_source_s2 <= mat_any_source_s1;
     mat_any_tag_s2 <= mat_any_tag_s1;
-    mat_set0_s2 <= hash_set(mat_key_s1, HASH0_MASKS);
-    mat_set1_s2 <= hash_set(mat_key_s1, HASH1_MASKS);
+    mat_set0_s2 <= mat_set0_s1;
+    mat_set1_s2 <= mat_set1_s1;
     mat_op_s3 <= mat_op_s2;
     mat_key_s3 <= mat_key_s2;
     mat_slot_s3 <= mat_slot_s2;
@@ -387,221 +442,238 @@ module mdo_matcher (
     mat_any_tag_s4 <= mat_any_tag_s3;
     mat_set0_s4 <= mat_set0_s3;
     mat_set1_s4 <= mat_set1_s3;
+    mat_op_s5 <= mat_op_s4;
+    mat_key_s5 <= mat_key_s4;
+    mat_slot_s5 <= mat_slot_s4;
+    mat_id_s5 <= mat_id_s4;
+    mat_any_source_s5 <= mat_any_source_s4;
+    mat_any_tag_s5 <= mat_any_tag_s4;
+    mat_set0_s5 <= mat_set0_s4;
+    mat_set1_s5 <= mat_set1_s4;
+    mat_op_s6 <= mat_op_s5;
+    mat_key_s6 <= mat_key_s5;
+    mat_slot_s6 <= mat_slot_s5;
+    mat_id_s6 <= mat_id_s5;
+    mat_any_source_s6 <= mat_any_source_s5;
+    mat_any_tag_s6 <= mat_any_tag_s5;
+    mat_set0_s6 <= mat_set0_s5;
+    mat_set1_s6 <= mat_set1_s5;
+    mat_op_s7 <= mat_op_s6;
+    mat_key_s7 <= mat_key_s6;
+    mat_slot_s7 <= mat_slot_s6;
+    mat_id_s7 <= mat_id_s6;
+    mat_any_source_s7 <= mat_any_source_s6;
+    mat_any_tag_s7 <= mat_any_tag_s6;
+    mat_set0_s7 <= mat_set0_s6;
+    mat_set1_s7 <= mat_set1_s6;
   end
 
   // operation kinds by stage
-  wire mat_lookup_s2 = mat_valid_s2 & (mat_op_s2 != OP_UNPOST);
-  wire mat_unpost_s2 = mat_valid_s2 & (mat_op_s2 == OP_UNPOST);
-  wire mat_match_s3 = mat_valid_s3 & (mat_op_s3 == OP_MATCH);
-  wire mat_unpost_s3 = mat_valid_s3 & (mat_op_s3 == OP_UNPOST);
-  wire mat_post_s4 = mat_valid_s4 & (mat_op_s4 == OP_POST);
+  wire mat_lookup_s1 = mat_valid_s1 & (mat_op_s1 != OP_UNPOST);
+  wire mat_unpost_s1 = mat_valid_s1 & (mat_op_s1 == OP_UNPOST);
   wire mat_match_s4 = mat_valid_s4 & (mat_op_s4 == OP_MATCH);
   wire mat_unpost_s4 = mat_valid_s4 & (mat_op_s4 == OP_UNPOST);
+  wire mat_post_s7 = mat_valid_s7 & (mat_op_s7 == OP_POST);
+  wire mat_match_s7 = mat_valid_s7 & (mat_op_s7 == OP_MATCH);
+  wire mat_unpost_s7 = mat_valid_s7 & (mat_op_s7 == OP_UNPOST);
 
-  // table ports
+  // Table read data. A post or match reads the bins in stage 2 and a match
+  // the head's slot in stage 5, an unpost its slot in stage 2 and the bins
+  // in stage 5. Each result is used 2 cycles after its read.
   wire [CELL_COUNT*ENTRY_W-1:0] mat_bin_rdata;
   wire [RECORD_W-1:0] mat_record_rdata;
   wire [MDO_SLOT_W-1:0] mat_next_rdata;
   wire [MDO_SLOT_W-1:0] mat_prev_rdata;
-  wire [COMM_WORD_W-1:0] mat_comm_rdata;
-
-  reg mat_bin_write_s5;
-  reg [CELL_W-1:0] mat_bin_cell_s5;
-  reg [SET_W-1:0] mat_bin_set_s5;
-  reg [ENTRY_W-1:0] mat_bin_entry_s5;
-  reg mat_record_write_s5;
-  reg [MDO_SLOT_W-1:0] mat_record_slot_s5;
-  reg [RECORD_W-1:0] mat_record_data_s5;
-  reg mat_next_write_s5;
-  reg [MDO_SLOT_W-1:0] mat_next_slot_s5;
-  reg [MDO_SLOT_W-1:0] mat_next_data_s5;
-  reg mat_prev_write_s5;
-  reg [MDO_SLOT_W-1:0] mat_prev_slot_s5;
-  reg [MDO_SLOT_W-1:0] mat_prev_data_s5;
-  reg mat_comm_write_s5;
-  reg [MDO_COMM_W-1:0] mat_comm_addr_s5;
-  reg [COMM_WORD_W-1:0] mat_comm_data_s5;
-
-  // Stage 3 reads for an unpost come straight from its slot record, which
-  // was read in stage 2.
-  wire [SET_W-1:0] mat_unpost_set_s3 = mat_record_rdata[SET_W-1:0];
-  wire [MDO_COMM_W-1:0] mat_unpost_comm_s3 = mat_record_rdata[RECORD_COMM_LSB+:MDO_COMM_W];
+  reg [COMM_WORD_W-1:0] mat_comm_word_s7;
 
   // compare the way entries
-  reg [CELL_COUNT-1:0] mat_way_valid_s3;
-  reg [CELL_COUNT-1:0] mat_way_hit_s3;
-  reg [ENTRY_W-1:0] mat_hit_entry_s3;
+  reg [CELL_COUNT-1:0] mat_way_valid_s4;
+  reg [CELL_COUNT-1:0] mat_way_hit_s4;
+  reg [ENTRY_W-1:0] mat_hit_entry_s4;
   integer way_cell;
 
   always @(*) begin
-    mat_hit_entry_s3 = {ENTRY_W{1'b0}};
+    mat_hit_entry_s4 = {ENTRY_W{1'b0}};
     for (way_cell = 0; way_cell < CELL_COUNT; way_cell = way_cell + 1) begin
-      mat_way_valid_s3[way_cell] = mat_bin_rdata[way_cell*ENTRY_W+ENTRY_VALID];
-      mat_way_hit_s3[way_cell] = mat_way_valid_s3[way_cell]
-          & (mat_bin_rdata[way_cell*ENTRY_W+ENTRY_KEY_LSB+:KEY_W] == mat_key_s3);
-      mat_hit_entry_s3 = mat_hit_entry_s3
-          | (mat_bin_rdata[way_cell*ENTRY_W+:ENTRY_W] & {ENTRY_W{mat_way_hit_s3[way_cell]}});
+      mat_way_valid_s4[way_cell] = mat_bin_rdata[way_cell*ENTRY_W+ENTRY_VALID];
+      mat_way_hit_s4[way_cell] = mat_way_valid_s4[way_cell]
+          & (mat_bin_rdata[way_cell*ENTRY_W+ENTRY_KEY_LSB+:KEY_W] == mat_key_s4);
+      mat_hit_entry_s4 = mat_hit_entry_s4
+          | (mat_bin_rdata[way_cell*ENTRY_W+:ENTRY_W] & {ENTRY_W{mat_way_hit_s4[way_cell]}});
     end
   end
 
-  wire mat_hit_s3 = |mat_way_hit_s3;
-  wire [CELL_W-1:0] mat_hit_cell_s3 = encode8(mat_way_hit_s3);
-  wire [MDO_SLOT_W-1:0] mat_hit_head_s3 = mat_hit_entry_s3[ENTRY_HEAD_LSB+:MDO_SLOT_W];
+  wire mat_hit_s4 = |mat_way_hit_s4;
+  wire [CELL_W-1:0] mat_hit_cell_s4 = encode8(mat_way_hit_s4);
+  wire [MDO_SLOT_W-1:0] mat_hit_head_s4 = mat_hit_entry_s4[ENTRY_HEAD_LSB+:MDO_SLOT_W];
 
   // choose the emptier set, bank 0 on a tie
-  wire [2:0] mat_count0_s3 = count4(mat_way_valid_s3[3:0]);
-  wire [2:0] mat_count1_s3 = count4(mat_way_valid_s3[7:4]);
-  wire mat_pick_bank1_s3 = (mat_count1_s3 < mat_count0_s3);
-  wire [3:0] mat_pick_used_s3 = mat_pick_bank1_s3 ? mat_way_valid_s3[7:4] : mat_way_valid_s3[3:0];
-  wire mat_room_s3 = ~(&mat_pick_used_s3);
-  wire [CELL_W-1:0] mat_free_cell_s3 = {mat_pick_bank1_s3, first_free4(mat_pick_used_s3)};
+  wire [2:0] mat_count0_s4 = count4(mat_way_valid_s4[3:0]);
+  wire [2:0] mat_count1_s4 = count4(mat_way_valid_s4[7:4]);
+  wire mat_pick_bank1_s4 = (mat_count1_s4 < mat_count0_s4);
+  wire [3:0] mat_pick_used_s4 = mat_pick_bank1_s4 ? mat_way_valid_s4[7:4] : mat_way_valid_s4[3:0];
+  wire mat_room_s4 = ~(&mat_pick_used_s4);
+  wire [CELL_W-1:0] mat_free_cell_s4 = {mat_pick_bank1_s4, first_free4(mat_pick_used_s4)};
 
-  // A post that opens a new quarter needs that quarter empty, so no live
-  // sequence number is ever 2^SEQ_W or more behind the next one.
-  wire [SEQ_W-1:0] mat_next_seq_s3 = mat_comm_rdata[SEQ_W-1:0];
-  wire mat_quarter_open_s3 = (mat_next_seq_s3[QUARTER_LOW_W-1:0] == {QUARTER_LOW_W{1'b0}});
-  wire mat_quarter_busy_s3 = mat_quarter_open_s3 & (quarter_count(
-      mat_comm_rdata, mat_next_seq_s3[SEQ_W-1-:2]
-  ) != {COUNT_W{1'b0}});
+  // An unpost finds its bin and communicator in its slot record.
+  wire [SET_W-1:0] mat_unpost_set_s4 = mat_record_rdata[SET_W-1:0];
+  wire [MDO_COMM_W-1:0] mat_unpost_comm_s4 = mat_record_rdata[RECORD_COMM_LSB+:MDO_COMM_W];
 
   // register the lookup
   always @(posedge clk) begin
-    mat_hit_s4 <= mat_hit_s3;
-    mat_hit_cell_s4 <= mat_hit_cell_s3;
-    mat_hit_entry_s4 <= mat_hit_entry_s3;
-    mat_room_s4 <= mat_room_s3;
-    mat_free_cell_s4 <= mat_free_cell_s3;
-    mat_comm_word_q_s4 <= mat_comm_rdata;
-    mat_quarter_busy_s4 <= mat_quarter_busy_s3;
-    mat_record_q_s4 <= mat_record_rdata;
-    mat_next_q_s4 <= mat_next_rdata;
-    mat_prev_q_s4 <= mat_prev_rdata;
+    mat_hit_s5 <= mat_hit_s4;
+    mat_hit_cell_s5 <= mat_hit_cell_s4;
+    mat_hit_entry_s5 <= mat_hit_entry_s4;
+    mat_room_s5 <= mat_room_s4;
+    mat_free_cell_s5 <= mat_free_cell_s4;
+    mat_record_s5 <= mat_record_rdata;
+    mat_next_s5 <= mat_next_rdata;
+    mat_prev_s5 <= mat_prev_rdata;
+    mat_hit_s6 <= mat_hit_s5;
+    mat_hit_cell_s6 <= mat_hit_cell_s5;
+    mat_hit_entry_s6 <= mat_hit_entry_s5;
+    mat_room_s6 <= mat_room_s5;
+    mat_free_cell_s6 <= mat_free_cell_s5;
+    mat_record_s6 <= mat_record_s5;
+    mat_next_s6 <= mat_next_s5;
+    mat_prev_s6 <= mat_prev_s5;
+    mat_hit_s7 <= mat_hit_s6;
+    mat_hit_cell_s7 <= mat_hit_cell_s6;
+    mat_hit_entry_s7 <= mat_hit_entry_s6;
+    mat_room_s7 <= mat_room_s6;
+    mat_free_cell_s7 <= mat_free_cell_s6;
+    mat_record_s7 <= mat_record_s6;
+    mat_next_s7 <= mat_next_s6;
+    mat_prev_s7 <= mat_prev_s6;
   end
 
-  // Stage 4 operands. An unpost read the bin and its communicator in stage
-  // 3, a post or match read them in stage 2 and registered them.
-  wire [RECORD_W-1:0] mat_unpost_record_s4 = mat_record_q_s4;
-  wire [CELL_W-1:0] mat_unpost_cell_s4 = mat_unpost_record_s4[RECORD_CELL_LSB+:CELL_W];
-  wire [ENTRY_W-1:0] mat_entry_s4 = mat_unpost_s4 ?
-      mat_bin_rdata[mat_unpost_cell_s4*ENTRY_W+:ENTRY_W] : mat_hit_entry_s4;
-  wire [COMM_WORD_W-1:0] mat_comm_word_s4 = mat_unpost_s4 ? mat_comm_rdata : mat_comm_word_q_s4;
-  wire [MDO_SLOT_W-1:0] mat_head_s4 = mat_entry_s4[ENTRY_HEAD_LSB+:MDO_SLOT_W];
-  wire [MDO_SLOT_W-1:0] mat_tail_s4 = mat_entry_s4[MDO_SLOT_W-1:0];
-  wire [SEQ_W-1:0] mat_next_seq_s4 = mat_comm_word_s4[SEQ_W-1:0];
+  // Stage 7 operands. An unpost read its bin and communicator in stage 5,
+  // a post or match read its bins in stage 2 and registered them.
+  wire [RECORD_W-1:0] mat_unpost_record_s7 = mat_record_s7;
+  wire [CELL_W-1:0] mat_unpost_cell_s7 = mat_unpost_record_s7[RECORD_CELL_LSB+:CELL_W];
+  wire [ENTRY_W-1:0] mat_entry_s7 = mat_unpost_s7 ?
+      mat_bin_rdata[mat_unpost_cell_s7*ENTRY_W+:ENTRY_W] : mat_hit_entry_s7;
+  wire [MDO_SLOT_W-1:0] mat_head_s7 = mat_entry_s7[ENTRY_HEAD_LSB+:MDO_SLOT_W];
+  wire [MDO_SLOT_W-1:0] mat_tail_s7 = mat_entry_s7[MDO_SLOT_W-1:0];
+  wire [SEQ_W-1:0] mat_next_seq_s7 = mat_comm_word_s7[SEQ_W-1:0];
+
+  // A post that opens a new quarter needs that quarter empty, so no live
+  // sequence number is ever 2^SEQ_W or more behind the next one.
+  wire mat_quarter_open_s7 = (mat_next_seq_s7[QUARTER_LOW_W-1:0] == {QUARTER_LOW_W{1'b0}});
+  wire mat_quarter_busy_s7 = mat_quarter_open_s7 & (quarter_count(
+      mat_comm_word_s7, mat_next_seq_s7[SEQ_W-1-:2]
+  ) != {COUNT_W{1'b0}});
 
   // first store hit of a match or unpost
-  wire mat_store_found_s4;
-  wire [MDO_SLOT_W-1:0] mat_store_slot_s4;
-  wire [SEQ_W-1:0] mat_store_seq_s4;
-  wire mat_store_full_s4;
+  wire mat_store_found_s7;
+  wire [MDO_SLOT_W-1:0] mat_store_slot_s7;
+  wire [SEQ_W-1:0] mat_store_seq_s7;
+  wire mat_store_full_s7;
 
   // pick the older of the FIFO head and the store entry
-  wire [SEQ_W-1:0] mat_exact_seq_s4 = mat_record_rdata[RECORD_SEQ_LSB+:SEQ_W];
-  wire mat_exact_older_s4 = seq_older(mat_exact_seq_s4, mat_store_seq_s4, mat_next_seq_s4);
-  wire mat_take_exact_s4 = mat_hit_s4 & (~mat_store_found_s4 | mat_exact_older_s4);
-  wire mat_found_s4 = mat_take_exact_s4 | mat_store_found_s4;
-  wire [MDO_SLOT_W-1:0] mat_win_slot_s4 = mat_take_exact_s4 ? mat_head_s4 : mat_store_slot_s4;
-  wire [1:0] mat_win_quarter_s4 = mat_take_exact_s4 ? mat_exact_seq_s4[SEQ_W-1-:2] :
-      mat_store_seq_s4[SEQ_W-1-:2];
-  wire [ENTRY_W-1:0] mat_pop_entry_s4 = (mat_head_s4 == mat_tail_s4) ? {ENTRY_W{1'b0}} :
-      {1'b1, mat_key_s4, mat_next_rdata, mat_tail_s4};
+  wire [SEQ_W-1:0] mat_exact_seq_s7 = mat_record_rdata[RECORD_SEQ_LSB+:SEQ_W];
+  wire mat_exact_older_s7 = seq_older(mat_exact_seq_s7, mat_store_seq_s7, mat_next_seq_s7);
+  wire mat_take_exact_s7 = mat_hit_s7 & (~mat_store_found_s7 | mat_exact_older_s7);
+  wire mat_found_s7 = mat_take_exact_s7 | mat_store_found_s7;
+  wire [MDO_SLOT_W-1:0] mat_win_slot_s7 = mat_take_exact_s7 ? mat_head_s7 : mat_store_slot_s7;
+  wire [1:0] mat_win_quarter_s7 = mat_take_exact_s7 ? mat_exact_seq_s7[SEQ_W-1-:2] :
+      mat_store_seq_s7[SEQ_W-1-:2];
+  wire [ENTRY_W-1:0] mat_pop_entry_s7 = (mat_head_s7 == mat_tail_s7) ? {ENTRY_W{1'b0}} :
+      {1'b1, mat_key_s7, mat_next_rdata, mat_tail_s7};
 
   // place a post in the bins or, for a wildcard or two full sets, the store
-  wire mat_wild_s4 = mat_any_source_s4 | mat_any_tag_s4;
-  wire mat_post_bin_s4 = ~mat_wild_s4 & (mat_hit_s4 | mat_room_s4);
-  wire mat_post_ok_s4 = ~mat_quarter_busy_s4 & (mat_post_bin_s4 | ~mat_store_full_s4);
-  wire mat_post_store_s4 = mat_post_s4 & mat_post_ok_s4 & ~mat_post_bin_s4;
-  wire mat_store_remove_s4 = (mat_match_s4 & mat_store_found_s4 & ~mat_take_exact_s4)
-      | (mat_unpost_s4 & mat_store_found_s4);
-  wire [CELL_W-1:0] mat_post_cell_s4 = mat_hit_s4 ? mat_hit_cell_s4 : mat_free_cell_s4;
-  wire [SET_W-1:0] mat_post_set_s4 = mat_post_cell_s4[CELL_W-1] ? mat_set1_s4 : mat_set0_s4;
-  wire [ENTRY_W-1:0] mat_post_entry_s4 = {
-    1'b1, mat_key_s4, mat_hit_s4 ? mat_head_s4 : mat_slot_s4, mat_slot_s4
+  wire mat_wild_s7 = mat_any_source_s7 | mat_any_tag_s7;
+  wire mat_post_bin_s7 = ~mat_wild_s7 & (mat_hit_s7 | mat_room_s7);
+  wire mat_post_ok_s7 = ~mat_quarter_busy_s7 & (mat_post_bin_s7 | ~mat_store_full_s7);
+  wire mat_post_store_s7 = mat_post_s7 & mat_post_ok_s7 & ~mat_post_bin_s7;
+  wire mat_store_remove_s7 = (mat_match_s7 & mat_store_found_s7 & ~mat_take_exact_s7)
+      | (mat_unpost_s7 & mat_store_found_s7);
+  wire [CELL_W-1:0] mat_post_cell_s7 = mat_hit_s7 ? mat_hit_cell_s7 : mat_free_cell_s7;
+  wire [SET_W-1:0] mat_post_set_s7 = mat_post_cell_s7[CELL_W-1] ? mat_set1_s7 : mat_set0_s7;
+  wire [ENTRY_W-1:0] mat_post_entry_s7 = {
+    1'b1, mat_key_s7, mat_hit_s7 ? mat_head_s7 : mat_slot_s7, mat_slot_s7
   };
 
   // Receives are doubly linked, so an unpost from anywhere in a FIFO
   // finishes in one issue slot like a decision.
-  wire mat_unpost_live_s4 = mat_unpost_s4 & mat_unpost_record_s4[RECORD_LIVE];
-  wire mat_unpost_bin_s4 = mat_unpost_live_s4 & ~mat_unpost_record_s4[RECORD_STORED];
-  wire mat_unpost_head_s4 = (mat_slot_s4 == mat_head_s4);
-  wire mat_unpost_tail_s4 = (mat_slot_s4 == mat_tail_s4);
-  wire mat_unpost_inner_s4 = ~mat_unpost_head_s4 & ~mat_unpost_tail_s4;
-  wire [1:0] mat_unpost_quarter_s4 = mat_unpost_record_s4[RECORD_SEQ_LSB+SEQ_W-1-:2];
-  reg [ENTRY_W-1:0] mat_unpost_entry_s4;
+  wire mat_unpost_live_s7 = mat_unpost_s7 & mat_unpost_record_s7[RECORD_LIVE];
+  wire mat_unpost_bin_s7 = mat_unpost_live_s7 & ~mat_unpost_record_s7[RECORD_STORED];
+  wire mat_unpost_head_s7 = (mat_slot_s7 == mat_head_s7);
+  wire mat_unpost_tail_s7 = (mat_slot_s7 == mat_tail_s7);
+  wire mat_unpost_inner_s7 = ~mat_unpost_head_s7 & ~mat_unpost_tail_s7;
+  wire [1:0] mat_unpost_quarter_s7 = mat_unpost_record_s7[RECORD_SEQ_LSB+SEQ_W-1-:2];
+  reg [ENTRY_W-1:0] mat_unpost_entry_s7;
 
   always @(*) begin
-    mat_unpost_entry_s4 = mat_entry_s4;
-    if (mat_unpost_head_s4 & mat_unpost_tail_s4) begin
-      mat_unpost_entry_s4 = {ENTRY_W{1'b0}};
-    end else if (mat_unpost_head_s4) begin
-      mat_unpost_entry_s4[ENTRY_HEAD_LSB+:MDO_SLOT_W] = mat_next_q_s4;
-    end else if (mat_unpost_tail_s4) begin
-      mat_unpost_entry_s4[MDO_SLOT_W-1:0] = mat_prev_q_s4;
+    mat_unpost_entry_s7 = mat_entry_s7;
+    if (mat_unpost_head_s7 & mat_unpost_tail_s7) begin
+      mat_unpost_entry_s7 = {ENTRY_W{1'b0}};
+    end else if (mat_unpost_head_s7) begin
+      mat_unpost_entry_s7[ENTRY_HEAD_LSB+:MDO_SLOT_W] = mat_next_s7;
+    end else if (mat_unpost_tail_s7) begin
+      mat_unpost_entry_s7[MDO_SLOT_W-1:0] = mat_prev_s7;
     end
   end
 
-  // stage the table writes
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mat_bin_write_s5 <= 1'b0;
-      mat_record_write_s5 <= 1'b0;
-      mat_next_write_s5 <= 1'b0;
-      mat_prev_write_s5 <= 1'b0;
-      mat_comm_write_s5 <= 1'b0;
-    end else begin
-      mat_bin_write_s5 <= (mat_post_s4 & mat_post_ok_s4 & mat_post_bin_s4)
-          | (mat_match_s4 & mat_take_exact_s4) | (mat_unpost_bin_s4 & ~mat_unpost_inner_s4);
-      mat_record_write_s5 <= (mat_post_s4 & mat_post_ok_s4) | (mat_match_s4 & mat_found_s4)
-          | mat_unpost_live_s4;
-      mat_next_write_s5 <= (mat_post_s4 & mat_post_ok_s4 & mat_post_bin_s4 & mat_hit_s4)
-          | (mat_unpost_bin_s4 & mat_unpost_inner_s4);
-      mat_prev_write_s5 <= (mat_post_s4 & mat_post_ok_s4 & mat_post_bin_s4 & mat_hit_s4)
-          | (mat_unpost_bin_s4 & mat_unpost_inner_s4);
-      mat_comm_write_s5 <= (mat_post_s4 & mat_post_ok_s4) | (mat_match_s4 & mat_found_s4)
-          | mat_unpost_live_s4;
-    end
-  end
+  // table writes, taken into the tables' flops and applied in stage 8
+  wire mat_bin_write_s7 = (mat_post_s7 & mat_post_ok_s7 & mat_post_bin_s7)
+      | (mat_match_s7 & mat_take_exact_s7) | (mat_unpost_bin_s7 & ~mat_unpost_inner_s7);
+  wire mat_record_write_s7 = (mat_post_s7 & mat_post_ok_s7) | (mat_match_s7 & mat_found_s7)
+      | mat_unpost_live_s7;
+  wire mat_next_write_s7 = (mat_post_s7 & mat_post_ok_s7 & mat_post_bin_s7 & mat_hit_s7)
+      | (mat_unpost_bin_s7 & mat_unpost_inner_s7);
+  wire mat_prev_write_s7 = mat_next_write_s7;
+  wire mat_comm_write_s7 = mat_record_write_s7;
+  reg [CELL_W-1:0] mat_bin_cell_s7;
+  reg [SET_W-1:0] mat_bin_set_s7;
+  reg [ENTRY_W-1:0] mat_bin_entry_s7;
+  reg [MDO_SLOT_W-1:0] mat_record_slot_s7;
+  reg [RECORD_W-1:0] mat_record_data_s7;
+  reg [MDO_SLOT_W-1:0] mat_next_slot_s7;
+  reg [MDO_SLOT_W-1:0] mat_next_data_s7;
+  reg [MDO_SLOT_W-1:0] mat_prev_slot_s7;
+  reg [MDO_SLOT_W-1:0] mat_prev_data_s7;
+  reg [MDO_COMM_W-1:0] mat_comm_addr_s7;
+  reg [COMM_WORD_W-1:0] mat_comm_data_s7;
 
-  always @(posedge clk) begin
-    if (mat_post_s4) begin
-      mat_bin_cell_s5 <= mat_post_cell_s4;
-      mat_bin_set_s5 <= mat_post_set_s4;
-      mat_bin_entry_s5 <= mat_post_entry_s4;
-      mat_record_slot_s5 <= mat_slot_s4;
-      mat_record_data_s5 <= {
+  always @(*) begin
+    mat_record_slot_s7 = mat_slot_s7;
+    mat_record_data_s7 = {RECORD_W{1'b0}};
+    mat_next_slot_s7 = mat_prev_s7;
+    mat_next_data_s7 = mat_next_s7;
+    mat_prev_slot_s7 = mat_next_s7;
+    mat_prev_data_s7 = mat_prev_s7;
+    if (mat_op_s7 == OP_POST) begin
+      mat_bin_cell_s7 = mat_post_cell_s7;
+      mat_bin_set_s7 = mat_post_set_s7;
+      mat_bin_entry_s7 = mat_post_entry_s7;
+      mat_record_data_s7 = {
         1'b1,
-        ~mat_post_bin_s4,
-        mat_key_s4[KEY_W-1-:MDO_COMM_W],
-        mat_next_seq_s4,
-        mat_post_cell_s4,
-        mat_post_set_s4
+        ~mat_post_bin_s7,
+        mat_key_s7[KEY_W-1-:MDO_COMM_W],
+        mat_next_seq_s7,
+        mat_post_cell_s7,
+        mat_post_set_s7
       };
-      mat_next_slot_s5 <= mat_tail_s4;
-      mat_next_data_s5 <= mat_slot_s4;
-      mat_prev_slot_s5 <= mat_slot_s4;
-      mat_prev_data_s5 <= mat_tail_s4;
-      mat_comm_addr_s5 <= mat_key_s4[KEY_W-1-:MDO_COMM_W];
-      mat_comm_data_s5 <= comm_update(mat_comm_word_s4, mat_next_seq_s4[SEQ_W-1-:2], 1'b1);
-    end else if (mat_match_s4) begin
-      mat_bin_cell_s5 <= mat_hit_cell_s4;
-      mat_bin_set_s5 <= mat_hit_cell_s4[CELL_W-1] ? mat_set1_s4 : mat_set0_s4;
-      mat_bin_entry_s5 <= mat_pop_entry_s4;
-      mat_record_slot_s5 <= mat_win_slot_s4;
-      mat_record_data_s5 <= {RECORD_W{1'b0}};
-      mat_comm_addr_s5 <= mat_key_s4[KEY_W-1-:MDO_COMM_W];
-      mat_comm_data_s5 <= comm_update(mat_comm_word_s4, mat_win_quarter_s4, 1'b0);
+      mat_next_slot_s7 = mat_tail_s7;
+      mat_next_data_s7 = mat_slot_s7;
+      mat_prev_slot_s7 = mat_slot_s7;
+      mat_prev_data_s7 = mat_tail_s7;
+      mat_comm_addr_s7 = mat_key_s7[KEY_W-1-:MDO_COMM_W];
+      mat_comm_data_s7 = comm_update(mat_comm_word_s7, mat_next_seq_s7[SEQ_W-1-:2], 1'b1);
+    end else if (mat_op_s7 == OP_MATCH) begin
+      mat_bin_cell_s7 = mat_hit_cell_s7;
+      mat_bin_set_s7 = mat_hit_cell_s7[CELL_W-1] ? mat_set1_s7 : mat_set0_s7;
+      mat_bin_entry_s7 = mat_pop_entry_s7;
+      mat_record_slot_s7 = mat_win_slot_s7;
+      mat_comm_addr_s7 = mat_key_s7[KEY_W-1-:MDO_COMM_W];
+      mat_comm_data_s7 = comm_update(mat_comm_word_s7, mat_win_quarter_s7, 1'b0);
     end else begin
-      mat_bin_cell_s5 <= mat_unpost_cell_s4;
-      mat_bin_set_s5 <= mat_unpost_record_s4[SET_W-1:0];
-      mat_bin_entry_s5 <= mat_unpost_entry_s4;
-      mat_record_slot_s5 <= mat_slot_s4;
-      mat_record_data_s5 <= {RECORD_W{1'b0}};
-      mat_next_slot_s5 <= mat_prev_q_s4;
-      mat_next_data_s5 <= mat_next_q_s4;
-      mat_prev_slot_s5 <= mat_next_q_s4;
-      mat_prev_data_s5 <= mat_prev_q_s4;
-      mat_comm_addr_s5 <= mat_unpost_record_s4[RECORD_COMM_LSB+:MDO_COMM_W];
-      mat_comm_data_s5 <= comm_update(mat_comm_word_s4, mat_unpost_quarter_s4, 1'b0);
+      mat_bin_cell_s7 = mat_unpost_cell_s7;
+      mat_bin_set_s7 = mat_unpost_record_s7[SET_W-1:0];
+      mat_bin_entry_s7 = mat_unpost_entry_s7;
+      mat_comm_addr_s7 = mat_unpost_record_s7[RECORD_COMM_LSB+:MDO_COMM_W];
+      mat_comm_data_s7 = comm_update(mat_comm_word_s7, mat_unpost_quarter_s7, 1'b0);
     end
   end
 
@@ -611,59 +683,61 @@ module mdo_matcher (
       mat_post_done_valid <= 1'b0;
       mat_decision_valid  <= 1'b0;
     end else begin
-      mat_post_done_valid <= mat_post_s4;
-      mat_decision_valid  <= mat_match_s4;
+      mat_post_done_valid <= mat_post_s7;
+      mat_decision_valid  <= mat_match_s7;
     end
   end
 
   always @(posedge clk) begin
-    mat_post_done_ok <= mat_post_ok_s4;
-    mat_post_done_slot <= mat_slot_s4;
-    mat_decision_found <= mat_found_s4;
-    mat_decision_slot <= mat_win_slot_s4;
-    mat_decision_id <= mat_id_s4;
+    mat_post_done_ok <= mat_post_ok_s7;
+    mat_post_done_slot <= mat_slot_s7;
+    mat_decision_found <= mat_found_s7;
+    mat_decision_slot <= mat_win_slot_s7;
+    mat_decision_id <= mat_id_s7;
   end
 
   // bin table
-  wire mat_bin_read = mat_lookup_s2 | mat_unpost_s3;
+  wire mat_bin_read = mat_lookup_s1 | mat_unpost_s4;
 
   mdo_matcher_bins u_bins (
       .clk(clk),
+      .rst_n(rst_n),
       .bin_init_active(mat_init_active),
       .bin_init_index(mat_init_index),
       .bin_read_valid(mat_bin_read),
-      .bin_read_set0(mat_unpost_s3 ? mat_unpost_set_s3 : mat_set0_s2),
-      .bin_read_set1(mat_unpost_s3 ? mat_unpost_set_s3 : mat_set1_s2),
-      .bin_write_valid(mat_bin_write_s5),
-      .bin_write_cell(mat_bin_cell_s5),
-      .bin_write_set(mat_bin_set_s5),
-      .bin_write_entry(mat_bin_entry_s5),
+      .bin_read_set0(mat_unpost_s4 ? mat_unpost_set_s4 : mat_set0_s1),
+      .bin_read_set1(mat_unpost_s4 ? mat_unpost_set_s4 : mat_set1_s1),
+      .bin_write_valid(mat_bin_write_s7),
+      .bin_write_cell(mat_bin_cell_s7),
+      .bin_write_set(mat_bin_set_s7),
+      .bin_write_entry(mat_bin_entry_s7),
       .bin_read_entries(mat_bin_rdata)
   );
 
   // slot records and links
-  wire mat_slot_read = mat_unpost_s2 | (mat_match_s3 & mat_hit_s3);
+  wire mat_slot_read = mat_unpost_s1 | (mat_match_s4 & mat_hit_s4);
 
   mdo_matcher_slots #(
       .SEQ_W(SEQ_W)
   ) u_slots (
       .clk(clk),
+      .rst_n(rst_n),
       .slt_init_active(mat_init_active),
       .slt_init_index(mat_init_index),
       .slt_read_valid(mat_slot_read),
-      .slt_read_slot(mat_unpost_s2 ? mat_slot_s2 : mat_hit_head_s3),
+      .slt_read_slot(mat_unpost_s1 ? mat_slot_s1 : mat_hit_head_s4),
       .slt_read_record(mat_record_rdata),
       .slt_read_next(mat_next_rdata),
       .slt_read_prev(mat_prev_rdata),
-      .slt_record_write(mat_record_write_s5),
-      .slt_record_slot(mat_record_slot_s5),
-      .slt_record_data(mat_record_data_s5),
-      .slt_next_write(mat_next_write_s5),
-      .slt_next_slot(mat_next_slot_s5),
-      .slt_next_data(mat_next_data_s5),
-      .slt_prev_write(mat_prev_write_s5),
-      .slt_prev_slot(mat_prev_slot_s5),
-      .slt_prev_data(mat_prev_data_s5)
+      .slt_record_write(mat_record_write_s7),
+      .slt_record_slot(mat_record_slot_s7),
+      .slt_record_data(mat_record_data_s7),
+      .slt_next_write(mat_next_write_s7),
+      .slt_next_slot(mat_next_slot_s7),
+      .slt_next_data(mat_next_data_s7),
+      .slt_prev_write(mat_prev_write_s7),
+      .slt_prev_slot(mat_prev_slot_s7),
+      .slt_prev_data(mat_prev_data_s7)
   );
 
   // ordered store
@@ -672,32 +746,57 @@ module mdo_matcher (
   ) u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .sto_find_valid_s1(mat_valid_s1 & (mat_op_s1 != OP_POST)),
-      .sto_find_by_slot_s1(mat_op_s1 == OP_UNPOST),
-      .sto_find_slot_s1(mat_slot_s1),
-      .sto_find_comm_s1(mat_key_s1[KEY_W-1-:MDO_COMM_W]),
-      .sto_find_rank_s1(mat_key_s1[MDO_TAG_W+:MDO_RANK_W]),
-      .sto_find_tag_s1(mat_key_s1[MDO_TAG_W-1:0]),
-      .sto_found_s4(mat_store_found_s4),
-      .sto_found_slot_s4(mat_store_slot_s4),
-      .sto_found_seq_s4(mat_store_seq_s4),
-      .sto_full_s4(mat_store_full_s4),
-      .sto_append_s4(mat_post_store_s4),
-      .sto_append_slot_s4(mat_slot_s4),
-      .sto_append_comm_s4(mat_key_s4[KEY_W-1-:MDO_COMM_W]),
-      .sto_append_rank_s4(mat_key_s4[MDO_TAG_W+:MDO_RANK_W]),
-      .sto_append_tag_s4(mat_key_s4[MDO_TAG_W-1:0]),
-      .sto_append_any_source_s4(mat_any_source_s4),
-      .sto_append_any_tag_s4(mat_any_tag_s4),
-      .sto_append_seq_s4(mat_next_seq_s4),
-      .sto_remove_s4(mat_store_remove_s4)
+      .sto_find_valid_s4(mat_valid_s4 & (mat_op_s4 != OP_POST)),
+      .sto_find_by_slot_s4(mat_op_s4 == OP_UNPOST),
+      .sto_find_slot_s4(mat_slot_s4),
+      .sto_find_comm_s4(mat_key_s4[KEY_W-1-:MDO_COMM_W]),
+      .sto_find_rank_s4(mat_key_s4[MDO_TAG_W+:MDO_RANK_W]),
+      .sto_find_tag_s4(mat_key_s4[MDO_TAG_W-1:0]),
+      .sto_found_s7(mat_store_found_s7),
+      .sto_found_slot_s7(mat_store_slot_s7),
+      .sto_found_seq_s7(mat_store_seq_s7),
+      .sto_full_s7(mat_store_full_s7),
+      .sto_append_s7(mat_post_store_s7),
+      .sto_append_slot_s7(mat_slot_s7),
+      .sto_append_comm_s7(mat_key_s7[KEY_W-1-:MDO_COMM_W]),
+      .sto_append_rank_s7(mat_key_s7[MDO_TAG_W+:MDO_RANK_W]),
+      .sto_append_tag_s7(mat_key_s7[MDO_TAG_W-1:0]),
+      .sto_append_any_source_s7(mat_any_source_s7),
+      .sto_append_any_tag_s7(mat_any_tag_s7),
+      .sto_append_seq_s7(mat_next_seq_s7),
+      .sto_remove_s7(mat_store_remove_s7)
   );
 
-  // communicator words, cleared by the first 64 cycles of the sweep
-  wire mat_comm_read = mat_lookup_s2 | mat_unpost_s3;
+  // Communicator words, read by every operation in stage 5 and cleared by
+  // the first 64 cycles of the sweep. The table is one macro, but it keeps
+  // the same registered ports as the others so that its stage 5 read and
+  // stage 8 write line up with theirs.
+  wire mat_comm_read = mat_valid_s4;
   wire mat_comm_sweep = mat_init_active & ~(|mat_init_index[SET_W-1:MDO_COMM_W]);
-  wire [MDO_COMM_W-1:0] mat_comm_read_addr = mat_unpost_s3 ? mat_unpost_comm_s3 :
-      mat_key_s2[KEY_W-1-:MDO_COMM_W];
+  wire [MDO_COMM_W-1:0] mat_comm_read_addr = mat_unpost_s4 ? mat_unpost_comm_s4 :
+      mat_key_s4[KEY_W-1-:MDO_COMM_W];
+  reg mat_comm_en_q;
+  reg mat_comm_we_q;
+  reg [MDO_COMM_W-1:0] mat_comm_addr_q;
+  reg [COMM_WORD_W-1:0] mat_comm_wdata_q;
+  wire [COMM_WORD_W-1:0] mat_comm_rdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mat_comm_en_q <= 1'b0;
+      mat_comm_we_q <= 1'b0;
+    end else begin
+      mat_comm_en_q <= mat_comm_sweep | mat_comm_read | mat_comm_write_s7;
+      mat_comm_we_q <= mat_comm_sweep | mat_comm_write_s7;
+    end
+  end
+
+  always @(posedge clk) begin
+    mat_comm_addr_q <= mat_comm_sweep ? mat_init_index[MDO_COMM_W-1:0] :
+        mat_comm_write_s7 ? mat_comm_addr_s7 : mat_comm_read_addr;
+    mat_comm_wdata_q <= mat_comm_sweep ? {COMM_WORD_W{1'b0}} : mat_comm_data_s7;
+    mat_comm_word_s7 <= mat_comm_rdata;
+  end
 
   mdo_ram_sp #(
       .WIDTH (COMM_WORD_W),
@@ -705,11 +804,10 @@ module mdo_matcher (
       .ADDR_W(MDO_COMM_W)
   ) u_comm (
       .clk(clk),
-      .ram_en(mat_comm_sweep | mat_comm_read | mat_comm_write_s5),
-      .ram_we(mat_comm_sweep | mat_comm_write_s5),
-      .ram_addr(mat_comm_sweep ? mat_init_index[MDO_COMM_W-1:0] :
-                mat_comm_write_s5 ? mat_comm_addr_s5 : mat_comm_read_addr),
-      .ram_wdata(mat_comm_sweep ? {COMM_WORD_W{1'b0}} : mat_comm_data_s5),
+      .ram_en(mat_comm_en_q),
+      .ram_we(mat_comm_we_q),
+      .ram_addr(mat_comm_addr_q),
+      .ram_wdata(mat_comm_wdata_q),
       .ram_rdata(mat_comm_rdata)
   );
 

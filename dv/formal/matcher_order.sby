@@ -12,7 +12,7 @@
 
 [options]
 mode bmc
-depth 20
+depth 24
 
 [engines]
 smtbmc bitwuzla

@@ -23,7 +23,7 @@ module mdo_matcher_latency_formal (
 );
 
   localparam DECISION_BOUND = 24;
-  localparam PIPELINE = 5;
+  localparam PIPELINE = 8;
   localparam OP_MATCH = 2'd1;
 
   // reset in the first cycle only
@@ -139,29 +139,48 @@ module mdo_matcher_latency_formal (
   end
 
   // Invariants for the induction step: the request waits at most the bound
-  // less the pipeline, and once taken it moves one stage per cycle.
-  wire [3:0] stage_valid = {
-    u_matcher.mat_valid_s4, u_matcher.mat_valid_s3, u_matcher.mat_valid_s2, u_matcher.mat_valid_s1
+  // less the pipeline, and once taken it moves one stage per cycle. Issues
+  // are at least 4 cycles apart, and the gap count follows the newest one.
+  localparam STAGES = PIPELINE - 1;
+
+  wire [STAGES-1:0] stage_valid = {
+    u_matcher.mat_valid_s7,
+    u_matcher.mat_valid_s6,
+    u_matcher.mat_valid_s5,
+    u_matcher.mat_valid_s4,
+    u_matcher.mat_valid_s3,
+    u_matcher.mat_valid_s2,
+    u_matcher.mat_valid_s1
   };
-  wire [3:0] stage_match = {
+  wire [STAGES-1:0] stage_match = {
+    u_matcher.mat_op_s7 == OP_MATCH,
+    u_matcher.mat_op_s6 == OP_MATCH,
+    u_matcher.mat_op_s5 == OP_MATCH,
     u_matcher.mat_op_s4 == OP_MATCH,
     u_matcher.mat_op_s3 == OP_MATCH,
     u_matcher.mat_op_s2 == OP_MATCH,
     u_matcher.mat_op_s1 == OP_MATCH
   };
-  wire [7:0] stage_id[4];
+  wire [7:0] stage_id[STAGES];
   assign stage_id[0] = u_matcher.mat_id_s1;
   assign stage_id[1] = u_matcher.mat_id_s2;
   assign stage_id[2] = u_matcher.mat_id_s3;
   assign stage_id[3] = u_matcher.mat_id_s4;
+  assign stage_id[4] = u_matcher.mat_id_s5;
+  assign stage_id[5] = u_matcher.mat_id_s6;
+  assign stage_id[6] = u_matcher.mat_id_s7;
 
   always_comb begin
     if (rst_n) begin
-      assert ((stage_valid & (stage_valid - 4'd1)) == 4'd0);
+      for (int i = 0; i < STAGES; i++) begin
+        for (int j = i + 1; j < STAGES && j < i + 4; j++) begin
+          assert (!(stage_valid[i] && stage_valid[j]));
+        end
+      end
       if (stage_valid[0]) assert (u_matcher.mat_gap == 2'd3);
       if (stage_valid[1]) assert (u_matcher.mat_gap == 2'd2);
       if (stage_valid[2]) assert (u_matcher.mat_gap == 2'd1);
-      if (stage_valid[3]) assert (u_matcher.mat_gap == 2'd0);
+      if (!(|stage_valid[2:0])) assert (u_matcher.mat_gap == 2'd0);
       if (!init_done) assert (!(|stage_valid));
     end
     if (rst_n && watching) begin
@@ -172,7 +191,7 @@ module mdo_matcher_latency_formal (
       end else begin
         assert (grant_age <= DECISION_BOUND - PIPELINE);
         assert (since_grant >= 1 && since_grant <= PIPELINE);
-        for (int k = 0; k < 4; k++) begin
+        for (int k = 0; k < STAGES; k++) begin
           if (since_grant == k + 1) begin
             assert (stage_valid[k] && stage_match[k] && stage_id[k] == watch_id);
           end

@@ -24,7 +24,7 @@ module mdo_matcher_order_formal #(
 );
 
   localparam WATCHED = 2;
-  localparam PIPELINE = 5;
+  localparam PIPELINE = 8;
 
   // reset in the first cycle only
   logic rst_n = 1'b0;

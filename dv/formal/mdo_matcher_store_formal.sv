@@ -7,22 +7,22 @@ module mdo_matcher_store_formal #(
     parameter ENTRY_COUNT = 4
 ) (
     input logic clk,
-    input logic find_valid_s1,
-    input logic find_by_slot_s1,
-    input logic [MDO_SLOT_W-1:0] find_slot_s1,
-    input logic [MDO_COMM_W-1:0] find_comm_s1,
-    input logic [MDO_RANK_W-1:0] find_rank_s1,
-    input logic [MDO_TAG_W-1:0] find_tag_s1,
-    input logic post_s1,
-    input logic append_s4,
-    input logic [MDO_SLOT_W-1:0] append_slot_s4,
-    input logic [MDO_COMM_W-1:0] append_comm_s4,
-    input logic [MDO_RANK_W-1:0] append_rank_s4,
-    input logic [MDO_TAG_W-1:0] append_tag_s4,
-    input logic append_any_source_s4,
-    input logic append_any_tag_s4,
-    input logic [SEQ_W-1:0] append_seq_s4,
-    input logic remove_s4
+    input logic find_valid_s4,
+    input logic find_by_slot_s4,
+    input logic [MDO_SLOT_W-1:0] find_slot_s4,
+    input logic [MDO_COMM_W-1:0] find_comm_s4,
+    input logic [MDO_RANK_W-1:0] find_rank_s4,
+    input logic [MDO_TAG_W-1:0] find_tag_s4,
+    input logic post_s4,
+    input logic append_s7,
+    input logic [MDO_SLOT_W-1:0] append_slot_s7,
+    input logic [MDO_COMM_W-1:0] append_comm_s7,
+    input logic [MDO_RANK_W-1:0] append_rank_s7,
+    input logic [MDO_TAG_W-1:0] append_tag_s7,
+    input logic append_any_source_s7,
+    input logic append_any_tag_s7,
+    input logic [SEQ_W-1:0] append_seq_s7,
+    input logic remove_s7
 );
 
   localparam WATCHED = 2;
@@ -31,61 +31,61 @@ module mdo_matcher_store_formal #(
   logic rst_n = 1'b0;
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  logic found_s4;
-  logic [MDO_SLOT_W-1:0] found_slot_s4;
-  logic [SEQ_W-1:0] found_seq_s4;
-  logic full_s4;
+  logic found_s7;
+  logic [MDO_SLOT_W-1:0] found_slot_s7;
+  logic [SEQ_W-1:0] found_seq_s7;
+  logic full_s7;
 
   mdo_matcher_store #(
       .SEQ_W(SEQ_W)
   ) u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .sto_find_valid_s1(find_valid_s1),
-      .sto_find_by_slot_s1(find_by_slot_s1),
-      .sto_find_slot_s1(find_slot_s1),
-      .sto_find_comm_s1(find_comm_s1),
-      .sto_find_rank_s1(find_rank_s1),
-      .sto_find_tag_s1(find_tag_s1),
-      .sto_found_s4(found_s4),
-      .sto_found_slot_s4(found_slot_s4),
-      .sto_found_seq_s4(found_seq_s4),
-      .sto_full_s4(full_s4),
-      .sto_append_s4(append_s4),
-      .sto_append_slot_s4(append_slot_s4),
-      .sto_append_comm_s4(append_comm_s4),
-      .sto_append_rank_s4(append_rank_s4),
-      .sto_append_tag_s4(append_tag_s4),
-      .sto_append_any_source_s4(append_any_source_s4),
-      .sto_append_any_tag_s4(append_any_tag_s4),
-      .sto_append_seq_s4(append_seq_s4),
-      .sto_remove_s4(remove_s4)
+      .sto_find_valid_s4(find_valid_s4),
+      .sto_find_by_slot_s4(find_by_slot_s4),
+      .sto_find_slot_s4(find_slot_s4),
+      .sto_find_comm_s4(find_comm_s4),
+      .sto_find_rank_s4(find_rank_s4),
+      .sto_find_tag_s4(find_tag_s4),
+      .sto_found_s7(found_s7),
+      .sto_found_slot_s7(found_slot_s7),
+      .sto_found_seq_s7(found_seq_s7),
+      .sto_full_s7(full_s7),
+      .sto_append_s7(append_s7),
+      .sto_append_slot_s7(append_slot_s7),
+      .sto_append_comm_s7(append_comm_s7),
+      .sto_append_rank_s7(append_rank_s7),
+      .sto_append_tag_s7(append_tag_s7),
+      .sto_append_any_source_s7(append_any_source_s7),
+      .sto_append_any_tag_s7(append_any_tag_s7),
+      .sto_append_seq_s7(append_seq_s7),
+      .sto_remove_s7(remove_s7)
   );
 
   // Operations enter at most once per 4 cycles, as the matcher issues them.
   logic [1:0] gap_q;
-  logic find_s2, find_s3, find_s4;
-  logic post_s2, post_s3, post_s4;
-  wire op_s1 = find_valid_s1 | post_s1;
+  logic find_s5, find_s6, find_s7;
+  logic post_s5, post_s6, post_s7;
+  wire op_s4 = find_valid_s4 | post_s4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gap_q <= 2'd0;
-      {find_s2, find_s3, find_s4} <= 3'b000;
-      {post_s2, post_s3, post_s4} <= 3'b000;
+      {find_s5, find_s6, find_s7} <= 3'b000;
+      {post_s5, post_s6, post_s7} <= 3'b000;
     end else begin
-      gap_q <= op_s1 ? 2'd3 : (gap_q != 2'd0) ? gap_q - 2'd1 : 2'd0;
-      {find_s2, find_s3, find_s4} <= {find_valid_s1, find_s2, find_s3};
-      {post_s2, post_s3, post_s4} <= {post_s1, post_s2, post_s3};
+      gap_q <= op_s4 ? 2'd3 : (gap_q != 2'd0) ? gap_q - 2'd1 : 2'd0;
+      {find_s5, find_s6, find_s7} <= {find_valid_s4, find_s5, find_s6};
+      {post_s5, post_s6, post_s7} <= {post_s4, post_s5, post_s6};
     end
   end
 
   always_comb begin
-    assume (rst_n || !op_s1);
-    assume (!(find_valid_s1 && post_s1));
-    assume (!op_s1 || gap_q == 2'd0);
-    assume (!append_s4 || (post_s4 && !full_s4));
-    assume (!remove_s4 || (find_s4 && found_s4));
+    assume (rst_n || !op_s4);
+    assume (!(find_valid_s4 && post_s4));
+    assume (!op_s4 || gap_q == 2'd0);
+    assume (!append_s7 || (post_s7 && !full_s7));
+    assume (!remove_s7 || (find_s7 && found_s7));
   end
 
   // Two watched slots, any values
@@ -108,8 +108,8 @@ module mdo_matcher_store_formal #(
     mdo_formal_const u_slot (.value(free_slot));
     assign watch_slot[w] = free_slot[MDO_SLOT_W-1:0];
 
-    wire appended = append_s4 && append_slot_s4 == watch_slot[w];
-    wire removed = remove_s4 && found_slot_s4 == watch_slot[w];
+    wire appended = append_s7 && append_slot_s7 == watch_slot[w];
+    wire removed = remove_s7 && found_slot_s7 == watch_slot[w];
 
     always_comb assume (!(appended && watch_present[w]));
 
@@ -128,12 +128,12 @@ module mdo_matcher_store_formal #(
 
     always_ff @(posedge clk) begin
       if (appended) begin
-        watch_comm[w] <= append_comm_s4;
-        watch_rank[w] <= append_rank_s4;
-        watch_tag[w] <= append_tag_s4;
-        watch_any_source[w] <= append_any_source_s4;
-        watch_any_tag[w] <= append_any_tag_s4;
-        watch_seq[w] <= append_seq_s4;
+        watch_comm[w] <= append_comm_s7;
+        watch_rank[w] <= append_rank_s7;
+        watch_tag[w] <= append_tag_s7;
+        watch_any_source[w] <= append_any_source_s7;
+        watch_any_tag[w] <= append_any_tag_s7;
+        watch_seq[w] <= append_seq_s7;
       end
     end
   end
@@ -148,45 +148,45 @@ module mdo_matcher_store_formal #(
   end
 
   // Eligibility of each watched slot, decided against the store contents
-  // that the lookup sees in stage 1
-  logic [WATCHED-1:0] eligible_s1;
-  logic [WATCHED-1:0] eligible_s2, eligible_s3, eligible_s4;
-  logic first_older_s2, first_older_s3, first_older_s4;
+  // that the lookup sees in stage 4
+  logic [WATCHED-1:0] eligible_s4;
+  logic [WATCHED-1:0] eligible_s5, eligible_s6, eligible_s7;
+  logic first_older_s5, first_older_s6, first_older_s7;
 
   for (genvar w = 0; w < WATCHED; w++) begin : g_eligible
-    wire rank_ok = watch_any_source[w] || watch_rank[w] == find_rank_s1;
-    wire tag_ok = watch_any_tag[w] || watch_tag[w] == find_tag_s1;
-    wire envelope_ok = watch_comm[w] == find_comm_s1 && rank_ok && tag_ok;
-    wire slot_ok = watch_slot[w] == find_slot_s1;
-    assign eligible_s1[w] = watch_present[w] && (find_by_slot_s1 ? slot_ok : envelope_ok);
+    wire rank_ok = watch_any_source[w] || watch_rank[w] == find_rank_s4;
+    wire tag_ok = watch_any_tag[w] || watch_tag[w] == find_tag_s4;
+    wire envelope_ok = watch_comm[w] == find_comm_s4 && rank_ok && tag_ok;
+    wire slot_ok = watch_slot[w] == find_slot_s4;
+    assign eligible_s4[w] = watch_present[w] && (find_by_slot_s4 ? slot_ok : envelope_ok);
   end
 
   always_ff @(posedge clk) begin
-    eligible_s2 <= eligible_s1;
-    eligible_s3 <= eligible_s2;
-    eligible_s4 <= eligible_s3;
-    first_older_s2 <= first_older;
-    first_older_s3 <= first_older_s2;
-    first_older_s4 <= first_older_s3;
+    eligible_s5 <= eligible_s4;
+    eligible_s6 <= eligible_s5;
+    eligible_s7 <= eligible_s6;
+    first_older_s5 <= first_older;
+    first_older_s6 <= first_older_s5;
+    first_older_s7 <= first_older_s6;
   end
 
   // check the decision
   always_comb begin
-    if (rst_n && find_s4) begin
+    if (rst_n && find_s7) begin
       for (int w = 0; w < WATCHED; w++) begin
         // an eligible entry is found
-        if (eligible_s4[w]) assert (found_s4);
+        if (eligible_s7[w]) assert (found_s7);
 
         // the entry found is eligible and carries its own sequence number
-        if (found_s4 && found_slot_s4 == watch_slot[w]) begin
-          assert (eligible_s4[w]);
-          assert (found_seq_s4 == watch_seq[w]);
+        if (found_s7 && found_slot_s7 == watch_slot[w]) begin
+          assert (eligible_s7[w]);
+          assert (found_seq_s7 == watch_seq[w]);
         end
       end
 
       // of two eligible entries the one posted later never wins
-      if (&eligible_s4) begin
-        assert (found_slot_s4 != watch_slot[first_older_s4 ? 1 : 0]);
+      if (&eligible_s7) begin
+        assert (found_slot_s7 != watch_slot[first_older_s7 ? 1 : 0]);
       end
     end
   end

@@ -31,22 +31,22 @@ module matcher_checker (
     input logic [11:0] rcv_unpost_slot,
     input logic mat_init_active,
     input logic mat_issue_s0,
-    input logic mat_valid_s3,
-    input logic [7:0] mat_way_hit_s3,
+    input logic mat_valid_s4,
+    input logic [7:0] mat_way_hit_s4,
     input logic mat_bin_read,
-    input logic mat_bin_write_s5,
+    input logic mat_bin_write_s7,
     input logic mat_slot_read,
-    input logic mat_record_write_s5,
-    input logic mat_next_write_s5,
-    input logic mat_prev_write_s5,
+    input logic mat_record_write_s7,
+    input logic mat_next_write_s7,
+    input logic mat_prev_write_s7,
     input logic mat_comm_read,
-    input logic mat_comm_write_s5,
-    input logic mat_unpost_s4,
-    input logic mat_unpost_live_s4,
-    input logic mat_unpost_bin_s4,
-    input logic mat_store_found_s4,
-    input logic mat_post_store_s4,
-    input logic mat_store_full_s4
+    input logic mat_comm_write_s7,
+    input logic mat_unpost_s7,
+    input logic mat_unpost_live_s7,
+    input logic mat_unpost_bin_s7,
+    input logic mat_store_found_s7,
+    input logic mat_post_store_s7,
+    input logic mat_store_full_s7
 );
 
   localparam int ISSUE_GAP = 4;
@@ -206,8 +206,8 @@ module matcher_checker (
 
   // Reference list of posted receives in posting order. The decision of a
   // match must name the first eligible one. An unpost takes effect with the
-  // 5-cycle pipeline, after every operation taken before it.
-  localparam int PIPELINE = 5;
+  // 8-cycle pipeline, after every operation taken before it.
+  localparam int PIPELINE = 8;
 
   typedef struct packed {
     logic [11:0] slot;
@@ -285,61 +285,61 @@ module matcher_checker (
 
   // an envelope sits in at most one way
   a_one_way_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) mat_valid_s3 |-> $onehot0(mat_way_hit_s3));
+  assert property (@(posedge clk) disable iff (!rst_n) mat_valid_s4 |-> $onehot0(mat_way_hit_s4));
 
   // a single-port table never sees a read and a write together
   a_bin_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mat_bin_read && mat_bin_write_s5));
+  assert property (@(posedge clk) disable iff (!rst_n) !(mat_bin_read && mat_bin_write_s7));
   a_slot_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(mat_slot_read && (mat_record_write_s5 || mat_next_write_s5 || mat_prev_write_s5)));
+      !(mat_slot_read && (mat_record_write_s7 || mat_next_write_s7 || mat_prev_write_s7)));
   a_comm_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mat_comm_read && mat_comm_write_s5));
+  assert property (@(posedge clk) disable iff (!rst_n) !(mat_comm_read && mat_comm_write_s7));
   // a slot record marks exactly the receives that sit in the store
   a_store_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mat_unpost_s4 |-> mat_store_found_s4 == (mat_unpost_live_s4 && !mat_unpost_bin_s4));
+      mat_unpost_s7 |-> mat_store_found_s7 == (mat_unpost_live_s7 && !mat_unpost_bin_s7));
   a_store_room :
-  assert property (@(posedge clk) disable iff (!rst_n) mat_post_store_s4 |-> !mat_store_full_s4);
+  assert property (@(posedge clk) disable iff (!rst_n) mat_post_store_s7 |-> !mat_store_full_s7);
 
   a_sweep_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mat_init_active |-> !mat_bin_read && !mat_bin_write_s5 && !mat_slot_read && !mat_record_write_s5
-      && !mat_next_write_s5 && !mat_prev_write_s5 && !mat_comm_read && !mat_comm_write_s5);
+      mat_init_active |-> !mat_bin_read && !mat_bin_write_s7 && !mat_slot_read && !mat_record_write_s7
+      && !mat_next_write_s7 && !mat_prev_write_s7 && !mat_comm_read && !mat_comm_write_s7);
 
 endmodule
 
 module matcher_store_checker (
     input logic clk,
     input logic rst_n,
-    input logic sto_find_valid_s1,
-    input logic sto_find_by_slot_s1,
-    input logic sto_append_s4,
-    input logic sto_remove_s4,
-    input logic sto_remove_s5,
-    input logic sto_found_s4,
-    input logic sto_full_s4,
+    input logic sto_find_valid_s4,
+    input logic sto_find_by_slot_s4,
+    input logic sto_append_s7,
+    input logic sto_remove_s7,
+    input logic sto_remove_s8,
+    input logic sto_found_s7,
+    input logic sto_full_s7,
     input logic [512:0] sto_valid,
-    input logic [511:0] sto_hit_s2,
+    input logic [511:0] sto_hit_s5,
     input logic [511:0] sto_mask_q,
-    input logic [11:0] sto_find_slot_s1,
-    input logic [5:0] sto_find_comm_s1,
-    input logic [15:0] sto_find_rank_s1,
-    input logic [31:0] sto_find_tag_s1,
-    input logic [11:0] sto_found_slot_s4,
-    input logic [11:0] sto_append_slot_s4,
-    input logic [5:0] sto_append_comm_s4,
-    input logic [15:0] sto_append_rank_s4,
-    input logic [31:0] sto_append_tag_s4,
-    input logic sto_append_any_source_s4,
-    input logic sto_append_any_tag_s4
+    input logic [11:0] sto_find_slot_s4,
+    input logic [5:0] sto_find_comm_s4,
+    input logic [15:0] sto_find_rank_s4,
+    input logic [31:0] sto_find_tag_s4,
+    input logic [11:0] sto_found_slot_s7,
+    input logic [11:0] sto_append_slot_s7,
+    input logic [5:0] sto_append_comm_s7,
+    input logic [15:0] sto_append_rank_s7,
+    input logic [31:0] sto_append_tag_s7,
+    input logic sto_append_any_source_s7,
+    input logic sto_append_any_tag_s7
 );
 
-  logic by_slot_s2;
+  logic by_slot_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) by_slot_s2 <= 1'b0;
-    else by_slot_s2 <= sto_find_valid_s1 && sto_find_by_slot_s1;
+    if (!rst_n) by_slot_s5 <= 1'b0;
+    else by_slot_s5 <= sto_find_valid_s4 && sto_find_by_slot_s4;
   end
 
   // live entries fill the bottom positions without a gap
@@ -349,23 +349,23 @@ module matcher_store_checker (
 
   // appends and removals never meet, and each has its entry
   a_append_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sto_append_s4 && sto_remove_s5));
+  assert property (@(posedge clk) disable iff (!rst_n) !(sto_append_s7 && sto_remove_s8));
   a_append_room :
-  assert property (@(posedge clk) disable iff (!rst_n) sto_append_s4 |-> !sto_full_s4);
+  assert property (@(posedge clk) disable iff (!rst_n) sto_append_s7 |-> !sto_full_s7);
   a_remove_found :
-  assert property (@(posedge clk) disable iff (!rst_n) sto_remove_s4 |-> sto_found_s4);
+  assert property (@(posedge clk) disable iff (!rst_n) sto_remove_s7 |-> sto_found_s7);
   a_remove_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sto_remove_s5 |-> (sto_mask_q & ~{sto_mask_q[510:0], 1'b0} & sto_valid[511:0]) != '0);
+      sto_remove_s8 |-> (sto_mask_q & ~{sto_mask_q[510:0], 1'b0} & sto_valid[511:0]) != '0);
 
   // the shift mask covers the first hit and everything above it
   a_mask_prefix :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sto_remove_s5 |-> (sto_mask_q[510:0] & ~sto_mask_q[511:1]) == '0);
+      sto_remove_s8 |-> (sto_mask_q[510:0] & ~sto_mask_q[511:1]) == '0);
 
   // a slot sits in the store at most once
   a_slot_once :
-  assert property (@(posedge clk) disable iff (!rst_n) by_slot_s2 |-> $onehot0(sto_hit_s2));
+  assert property (@(posedge clk) disable iff (!rst_n) by_slot_s5 |-> $onehot0(sto_hit_s5));
 
   // Reference list of the stored receives in posting order, searched from
   // the oldest when a lookup enters stage 1
@@ -389,10 +389,10 @@ module matcher_store_checker (
     expect_found_s1 = 1'b0;
     expect_slot_s1 = '0;
     foreach (ref_list[index]) begin
-      if (!expect_found_s1 && (sto_find_by_slot_s1 ? ref_list[index].slot == sto_find_slot_s1 :
-          ref_list[index].comm == sto_find_comm_s1
-          && (ref_list[index].any_source || ref_list[index].rank == sto_find_rank_s1)
-          && (ref_list[index].any_tag || ref_list[index].tag == sto_find_tag_s1))) begin
+      if (!expect_found_s1 && (sto_find_by_slot_s4 ? ref_list[index].slot == sto_find_slot_s4 :
+          ref_list[index].comm == sto_find_comm_s4
+          && (ref_list[index].any_source || ref_list[index].rank == sto_find_rank_s4)
+          && (ref_list[index].any_tag || ref_list[index].tag == sto_find_tag_s4))) begin
         expect_found_s1 = 1'b1;
         expect_slot_s1 = ref_list[index].slot;
       end
@@ -405,19 +405,19 @@ module matcher_store_checker (
       find_s <= '0;
       expect_found_s <= '0;
     end else begin
-      find_s <= {find_s[1:0], sto_find_valid_s1};
+      find_s <= {find_s[1:0], sto_find_valid_s4};
       expect_found_s <= {expect_found_s[1:0], expect_found_s1};
       expect_slot_s[0] <= expect_slot_s1;
       expect_slot_s[1] <= expect_slot_s[0];
       expect_slot_s[2] <= expect_slot_s[1];
-      if (sto_append_s4) begin
-        ref_list.push_back('{sto_append_slot_s4, sto_append_comm_s4, sto_append_rank_s4, sto_append_tag_s4,
-                             sto_append_any_source_s4, sto_append_any_tag_s4});
+      if (sto_append_s7) begin
+        ref_list.push_back('{sto_append_slot_s7, sto_append_comm_s7, sto_append_rank_s7, sto_append_tag_s7,
+                             sto_append_any_source_s7, sto_append_any_tag_s7});
       end
-      if (sto_remove_s4) begin
+      if (sto_remove_s7) begin
         automatic int found_at = -1;
         foreach (ref_list[index]) begin
-          if (found_at < 0 && ref_list[index].slot == sto_found_slot_s4) found_at = index;
+          if (found_at < 0 && ref_list[index].slot == sto_found_slot_s7) found_at = index;
         end
         if (found_at >= 0) ref_list.delete(found_at);
       end
@@ -426,10 +426,10 @@ module matcher_store_checker (
 
   // the lookup finds the oldest eligible receive
   a_earliest_found :
-  assert property (@(posedge clk) disable iff (!rst_n) find_s[2] |-> sto_found_s4 == expect_found_s[2]);
+  assert property (@(posedge clk) disable iff (!rst_n) find_s[2] |-> sto_found_s7 == expect_found_s[2]);
   a_earliest_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      find_s[2] && sto_found_s4 |-> sto_found_slot_s4 == expect_slot_s[2]);
+      find_s[2] && sto_found_s7 |-> sto_found_slot_s7 == expect_slot_s[2]);
 
 endmodule
 

@@ -25,12 +25,12 @@ module matcher_cover (
     input logic [7:0] mat_decision_id,
     input logic rcv_unpost_valid,
     input logic mat_unpost_ready,
-    input logic mat_unpost_s4,
-    input logic mat_unpost_live_s4,
-    input logic mat_unpost_bin_s4,
-    input logic mat_store_found_s4,
-    input logic mat_post_store_s4,
-    input logic mat_store_full_s4
+    input logic mat_unpost_s7,
+    input logic mat_unpost_live_s7,
+    input logic mat_unpost_bin_s7,
+    input logic mat_store_found_s7,
+    input logic mat_post_store_s7,
+    input logic mat_store_full_s7
 );
 
   localparam int SLOTS = 4096;
@@ -147,19 +147,19 @@ module matcher_cover (
 
   // ordered store
   c_post_into_store :
-  cover property (@(posedge clk) disable iff (!rst_n) mat_post_store_s4);
+  cover property (@(posedge clk) disable iff (!rst_n) mat_post_store_s7);
   c_store_full :
-  cover property (@(posedge clk) disable iff (!rst_n) mat_store_full_s4);
+  cover property (@(posedge clk) disable iff (!rst_n) mat_store_full_s7);
   c_post_handed_back :
   cover property (@(posedge clk) disable iff (!rst_n) mat_post_done_valid && !mat_post_done_ok);
 
   // unposts
   c_unpost_from_bin :
-  cover property (@(posedge clk) disable iff (!rst_n) mat_unpost_s4 && mat_unpost_live_s4 && mat_unpost_bin_s4);
+  cover property (@(posedge clk) disable iff (!rst_n) mat_unpost_s7 && mat_unpost_live_s7 && mat_unpost_bin_s7);
   c_unpost_from_store :
-  cover property (@(posedge clk) disable iff (!rst_n) mat_unpost_s4 && mat_store_found_s4);
+  cover property (@(posedge clk) disable iff (!rst_n) mat_unpost_s7 && mat_store_found_s7);
   c_unpost_not_posted :
-  cover property (@(posedge clk) disable iff (!rst_n) mat_unpost_s4 && !mat_unpost_live_s4);
+  cover property (@(posedge clk) disable iff (!rst_n) mat_unpost_s7 && !mat_unpost_live_s7);
   c_unpost_beside_match :
   cover property (@(posedge clk) disable iff (!rst_n)
       (unpost_take && rcv_match_valid) || (match_take && rcv_unpost_valid));
