@@ -295,6 +295,32 @@ module matcher_checker (
       !(mat_slot_read && (mat_record_write_s7 || mat_next_write_s7 || mat_prev_write_s7)));
   a_comm_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(mat_comm_read && mat_comm_write_s7));
+  // The tables forward only their last write, so the writes of one table
+  // are at least 4 cycles apart.
+  logic [2:0] bin_written_q;
+  logic [2:0] record_written_q;
+  logic [2:0] next_written_q;
+  logic [2:0] prev_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_written_q <= '0;
+      record_written_q <= '0;
+      next_written_q <= '0;
+      prev_written_q <= '0;
+    end else begin
+      bin_written_q <= {bin_written_q[1:0], mat_bin_write_s7};
+      record_written_q <= {record_written_q[1:0], mat_record_write_s7};
+      next_written_q <= {next_written_q[1:0], mat_next_write_s7};
+      prev_written_q <= {prev_written_q[1:0], mat_prev_write_s7};
+    end
+  end
+
+  a_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mat_bin_write_s7 && bin_written_q != '0) && !(mat_record_write_s7 && record_written_q != '0)
+      && !(mat_next_write_s7 && next_written_q != '0) && !(mat_prev_write_s7 && prev_written_q != '0));
+
   // a slot record marks exactly the receives that sit in the store
   a_store_record :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -30,11 +30,29 @@ module matcher_cover (
     input logic mat_unpost_bin_s7,
     input logic mat_store_found_s7,
     input logic mat_post_store_s7,
-    input logic mat_store_full_s7
+    input logic mat_store_full_s7,
+    input logic [1:0] mat_gap,
+    input logic mat_valid_s2,
+    input logic mat_valid_s3,
+    input logic mat_valid_s6,
+    input logic [1:0] mat_op_s2,
+    input logic [1:0] mat_op_s3,
+    input logic [11:0] mat_slot_s2,
+    input logic [11:0] mat_slot_s3,
+    input logic [9:0] mat_set0_s2,
+    input logic [9:0] mat_set1_s2,
+    input logic [9:0] mat_set0_s3,
+    input logic [9:0] mat_set1_s3,
+    input logic mat_bin_write_s7,
+    input logic [2:0] mat_bin_cell_s7,
+    input logic [9:0] mat_bin_set_s7,
+    input logic mat_record_write_s7,
+    input logic [11:0] mat_record_slot_s7
 );
 
   localparam int SLOTS = 4096;
   localparam int MATCH_GAP = 4;
+  localparam logic [1:0] OP_UNPOST = 2'd2;
 
   wire post_take = rcv_post_valid && mat_post_ready;
   wire match_take = rcv_match_valid && mat_match_ready;
@@ -163,6 +181,29 @@ module matcher_cover (
   c_unpost_beside_match :
   cover property (@(posedge clk) disable iff (!rst_n)
       (unpost_take && rcv_match_valid) || (match_take && rcv_unpost_valid));
+
+
+  // A write of stage 7 lands after the stage 2 read of the next operation,
+  // which must take it from the table's last-write register.
+  wire [9:0] write_read_set_s2 = mat_bin_cell_s7[2] ? mat_set1_s2 : mat_set0_s2;
+  wire [9:0] write_read_set_s3 = mat_bin_cell_s7[2] ? mat_set1_s3 : mat_set0_s3;
+  wire bin_forward_s2 = mat_valid_s2 && mat_op_s2 != OP_UNPOST && write_read_set_s2 == mat_bin_set_s7;
+  wire bin_forward_s3 = mat_valid_s3 && mat_op_s3 != OP_UNPOST && write_read_set_s3 == mat_bin_set_s7;
+  wire record_forward_s2 = mat_valid_s2 && mat_op_s2 == OP_UNPOST && mat_slot_s2 == mat_record_slot_s7;
+  wire record_forward_s3 = mat_valid_s3 && mat_op_s3 == OP_UNPOST && mat_slot_s3 == mat_record_slot_s7;
+
+  // forwarding and the skipped issue cycle
+  c_bin_forward_gap_four :
+  cover property (@(posedge clk) disable iff (!rst_n) mat_bin_write_s7 && bin_forward_s3);
+  c_bin_forward_gap_five :
+  cover property (@(posedge clk) disable iff (!rst_n) mat_bin_write_s7 && bin_forward_s2);
+  c_record_forward_gap_four :
+  cover property (@(posedge clk) disable iff (!rst_n) mat_record_write_s7 && record_forward_s3);
+  c_record_forward_gap_five :
+  cover property (@(posedge clk) disable iff (!rst_n) mat_record_write_s7 && record_forward_s2);
+  c_issue_skipped_behind_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (rcv_post_valid || rcv_match_valid || rcv_unpost_valid) && mat_gap == 2'd0 && mat_valid_s6);
 
 endmodule
 

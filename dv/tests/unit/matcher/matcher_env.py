@@ -85,6 +85,7 @@ class Bench:
         self.reset_release = 0
         self.init_cycles = None
         self.last_accept = None
+        self.accept_log = []
         self.accepted = {name: 0 for name in PORT_FIELDS}
         self.results = {"post_ok": 0, "post_back": 0, "found": 0, "missed": 0}
         self.decision_cycles = []
@@ -178,6 +179,7 @@ class Bench:
     def _accept(self, name, item):
         port = self.ports[name]
         self.accepted[name] += 1
+        self.accept_log.append((name, self.cycle))
         if name == "post":
             ok = self.model.post(item["slot"], item["comm"], item["rank"], item["tag"], bool(item["any_source"]),
                                  bool(item["any_tag"]))

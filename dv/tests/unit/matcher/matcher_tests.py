@@ -581,3 +581,181 @@ async def unpost_before_any_post(dut):
             await bench.drain()
     assert bench.results["post_back"] == 0
     assert bench.results["found"] == bench.results["post_ok"]
+
+
+# Operations that meet on one bin or one receive. Each scenario posts a few
+# receives on one envelope, then offers two or three operations at chosen
+# cycle offsets, so that the later ones reach the bins and slot tables while
+# the earlier ones are still between their reads and their writes.
+MEET_OFFSETS = (4, 5, 6, 7, 8, 9)
+MEET_PAIRS = (
+    (("post", "new"), ("match", None), (0, 1, 2)),
+    (("post", "new"), ("unpost", "new"), (0, 1, 2)),
+    (("post", "new"), ("post", "next"), (0, 1)),
+    (("post", "new"), ("unpost", "head"), (1, 2)),
+    (("match", None), ("post", "new"), (1, 2)),
+    (("match", None), ("match", None), (1, 2, 3)),
+    (("match", None), ("unpost", "second"), (2, 3)),
+    (("match", None), ("unpost", "head"), (1, 2)),
+    (("unpost", "head"), ("match", None), (1, 2, 3)),
+    (("unpost", "tail"), ("match", None), (1, 2)),
+    (("unpost", "tail"), ("post", "new"), (1, 2, 3)),
+    (("unpost", "head"), ("post", "new"), (1,)),
+    (("unpost", "head"), ("unpost", "second"), (2, 3)),
+    (("unpost", "second"), ("unpost", "tail"), (3,)),
+)
+
+
+class Meeting:
+    """Runs operations on one envelope at chosen offsets and checks the receives left, via the model."""
+
+    def __init__(self, bench, first_slot=1000, slot_span=3000):
+        self.bench = bench
+        self.first_slot = first_slot
+        self.slot_span = slot_span
+        self.count = 0
+        self.offsets = {}
+
+    def take_slot(self):
+        slot = self.first_slot + self.count % self.slot_span
+        self.count += 1
+        assert slot not in self.bench.model.live, f"test error: slot {slot} still posted"
+        return slot
+
+    async def run(self, envelope, setup, steps, wild=None):
+        """Post `setup` receives, and a wildcard receive accepting the envelope if `wild` gives its
+        (any_source, any_tag) flags, then offer each (kind, target, at) `at` cycles after the first."""
+        bench = self.bench
+        for _ in range(setup):
+            bench.post(self.take_slot(), *envelope)
+        wild_slot = None
+        if wild is not None:
+            wild_slot = self.take_slot()
+            bench.post(wild_slot, *envelope, any_source=wild[0], any_tag=wild[1])
+        await bench.drain()
+        queue = bench.model.queue_of(*envelope)
+        fresh = {"new": self.take_slot(), "next": self.take_slot()}
+        targets = dict(fresh)
+        if queue:
+            targets.update(head=queue[0], second=queue[1 % len(queue)], tail=queue[-1])
+
+        # same kind twice goes through one port, which presents the second
+        # request one cycle after the first is taken plus its delay
+        start = len(bench.accept_log)
+        port_at = {}
+        for kind, target, at in steps:
+            delay = at if kind not in port_at else at - port_at[kind] - 1
+            port_at[kind] = at
+            if kind == "post":
+                bench.post(targets[target], *envelope, delay=delay)
+            elif kind == "match":
+                bench.match(*envelope, delay=delay)
+            else:
+                bench.unpost(targets[target], delay=delay)
+        await bench.drain()
+        taken = bench.accept_log[start:]
+        assert len(taken) == len(steps)
+        for (earlier, at_earlier), (later, at_later) in zip(taken, taken[1:]):
+            key = (earlier, later, at_later - at_earlier)
+            self.offsets[key] = self.offsets.get(key, 0) + 1
+
+        # match the envelope out; every decision is checked against the model
+        for _ in range(setup + len(steps) + 2):
+            bench.match(*envelope)
+        if wild_slot is not None:
+            bench.unpost(wild_slot)
+        await bench.drain()
+        assert not bench.model.queue_of(*envelope)
+        assert bench.decision_log[-1][1] is None
+
+    def log(self, label):
+        spread = {}
+        for (earlier, later, offset), count in sorted(self.offsets.items()):
+            spread.setdefault(f"{earlier}->{later}", []).append(f"{offset}:{count}")
+        for pair, counts in spread.items():
+            self.bench.dut._log.info("%s: %s at offsets %s", label, pair, " ".join(counts))
+
+    def seen(self, earlier, later):
+        return {offset for (first, second, offset) in self.offsets if (first, second) == (earlier, later)}
+
+
+@cocotb.test()
+async def meet_on_one_bin(dut):
+    """A post, a match and an unpost on one bin or receive, at every issue offset the pipeline overlaps."""
+    bench = await started(dut, 23)
+    meeting = Meeting(bench)
+    envelope_index = 0
+
+    def envelope():
+        nonlocal envelope_index
+        envelope_index += 1
+        return (envelope_index % COMM_COUNT, 40 + envelope_index // COMM_COUNT, 0x5000 + envelope_index)
+
+    # pairs at each offset
+    for first, second, setups in MEET_PAIRS:
+        for setup in setups:
+            for offset in MEET_OFFSETS:
+                await meeting.run(envelope(), setup, [first + (0,), second + (offset,)])
+    for first, second, _ in MEET_PAIRS:
+        covered = meeting.seen(first[0], second[0])
+        assert {4, 5, 7, 8} <= covered, f"{first[0]} then {second[0]} met only at offsets {sorted(covered)}"
+
+    # all three, in every order, two offsets each
+    kinds = (("post", "new"), ("match", None), ("unpost", "tail"))
+    orders = [(a, b, c) for a in kinds for b in kinds for c in kinds if len({a[0], b[0], c[0]}) == 3]
+    for order in orders:
+        for setup in (1, 2):
+            for gap_one in (4, 5, 6):
+                for gap_two in (4, 5, 6):
+                    steps = [order[0] + (0,), order[1] + (gap_one,), order[2] + (gap_one + gap_two,)]
+                    await meeting.run(envelope(), setup, steps)
+    meeting.log("meet")
+    dut._log.info("meet: %d posts, %d decisions checked against the model", len(bench.post_log),
+                  len(bench.decision_log))
+
+
+@cocotb.test()
+async def meet_on_one_set(dut):
+    """A way freed or taken in a full set is seen by the next post of another envelope at every offset."""
+    bench = await started(dut, 24)
+    meeting = Meeting(bench)
+    comm, rank = 14, 36
+    solver = TagSolver(comm, rank)
+    next_slot = 1000
+
+    def slot():
+        nonlocal next_slot
+        next_slot += 1
+        return next_slot
+
+    for round_index, offset in enumerate(MEET_OFFSETS * 2):
+        set0, set1 = 0x100 + round_index, 0x300 + round_index
+        tags = solver.tags(set0, set1, 10)
+
+        # Seven envelopes leave one way free. The eighth takes it and the
+        # ninth, offered `offset` cycles later, must then go to the store.
+        for tag in tags[:7]:
+            bench.post(slot(), comm, rank, tag)
+        await bench.drain()
+        bench.post(slot(), comm, rank, tags[7])
+        bench.post(slot(), comm, rank, tags[8], delay=offset - 1)
+        await bench.drain()
+        assert [ok for _, ok in bench.post_log[-2:]] == [True, True]
+        assert len(bench.model.store) == 1
+
+        # A match empties one way and a new envelope offered `offset` cycles
+        # later takes it.
+        bench.match(comm, rank, tags[0])
+        bench.post(slot(), comm, rank, tags[9], delay=offset)
+        await bench.drain()
+        assert bench.model.queue_of(comm, rank, tags[9]), "the freed way was not taken"
+        taken = bench.accept_log[-2:]
+        meeting.offsets[(taken[0][0], taken[1][0], taken[1][1] - taken[0][1])] = 1
+
+        # empty both sets and the store
+        for tag in tags[1:]:
+            bench.match(comm, rank, tag)
+        await bench.drain()
+        assert len(bench.model) == 0, f"{len(bench.model)} receives left"
+    assert {4, 5, 7, 8} <= meeting.seen("match", "post")
+    meeting.log("meet on one set")

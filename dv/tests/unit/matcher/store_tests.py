@@ -4,7 +4,7 @@ import cocotb
 
 from matcher_env import DECISION_BOUND, INIT_BOUND, SEQ_W, SLOT_COUNT, Bench
 from matcher_model import COMM_COUNT, MatcherModel
-from matcher_tests import TagSolver
+from matcher_tests import MEET_OFFSETS, MEET_PAIRS, Meeting, TagSolver
 
 STORE_ENTRIES = 512
 WILDCARD_SHARE = 0.10
@@ -599,3 +599,19 @@ async def churn_narrow_with_wildcards(dut):
     assert bench.model.handbacks["quarter"] > 0 and bench.results["found"] > 1000
     await match_out(bench)
 
+
+
+@cocotb.test()
+async def meet_beside_wildcard(dut):
+    """Pairs of operations on one envelope at every offset, with an older wildcard receive that also accepts it."""
+    bench = await started(dut, 45)
+    meeting = Meeting(bench)
+    for index, (first, second, setups) in enumerate(MEET_PAIRS):
+        for offset in MEET_OFFSETS:
+            wild = wildcard_kind(bench.rng)
+            envelope = (index % COMM_COUNT, 60 + offset, 0x7000 + index)
+            await meeting.run(envelope, setups[-1], [first + (0,), second + (offset,)], wild=wild)
+    for first, second, _ in MEET_PAIRS:
+        covered = meeting.seen(first[0], second[0])
+        assert {4, 5, 7, 8} <= covered, f"{first[0]} then {second[0]} met only at offsets {sorted(covered)}"
+    meeting.log("meet beside a wildcard")

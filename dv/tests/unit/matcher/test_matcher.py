@@ -19,6 +19,8 @@ FULL_WIDTH_TESTS = [
     "unpost_positions",
     "full_sets_use_store",
     "emptier_set_choice",
+    "meet_on_one_set",
+    "meet_on_one_bin",
     "back_to_back_rate",
     "wildcards_in_posting_order",
     "reset_in_traffic",

@@ -14,6 +14,7 @@ FULL_WIDTH_CASES = [
     "oldest_store_entry_wins",
     "store_removal_positions",
     "store_hazards_back_to_back",
+    "meet_beside_wildcard",
     "exact_overflow_keeps_order",
     "full_store_handed_back",
     "rate_at_capacity_with_wildcards",
