@@ -621,12 +621,74 @@ back only when its sequence number would open a quarter that still holds live
 receives, so every live number stays within the last 2^24 issued.
 
 Posts, matches and removals share one issue slot every 4 cycles, taken in
-turn, and each takes effect in the order it was accepted. Its result comes 5
-cycles after acceptance. Every RAM access of one operation falls within
-pipeline stages 2 to 5, so two operations never meet on a single-port RAM,
-and each operation reads what the previous one wrote. Receives are doubly
-linked, so a removal from the head, middle or tail of a FIFO takes one issue
-slot. A removal of a slot that is not posted is ignored.
+turn, and each takes effect in the order it was accepted. Its result comes 8
+cycles after acceptance. Every table of the matcher (the bin ways, the slot
+records, the next and previous links and the communicator words) takes its
+address, write data and enables from flops and registers its read data
+before any logic uses it. A read asked for in one stage therefore returns
+three stages later, and a lookup that addresses one table from another's
+data spends those stages between the two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Stage
+     - Post
+     - Match
+     - Unpost
+   * - 0
+     - Accepted
+     - Accepted
+     - Accepted
+   * - 1
+     - Hash the envelope, ask for its two sets
+     - Hash the envelope, ask for its two sets
+     - Ask for the slot record and links
+   * - 2
+     - Bins read
+     - Bins read
+     - Slot tables read
+   * - 3
+     - Read data registered
+     - Read data registered
+     - Read data registered
+   * - 4
+     - Compare the eight ways, pick a free way
+     - Compare the eight ways, ask for the head's record and next link, look
+       the envelope up in the store
+     - Ask for the record's set of the bins, look the slot up in the store
+   * - 5
+     - Communicator word read
+     - Slot tables and communicator word read
+     - Bins and communicator word read
+   * - 6
+     - Read data registered
+     - Read data registered
+     - Read data registered
+   * - 7
+     - Check the quarter, choose bins or store, ask for the writes
+     - Choose the older of the head and the store hit, ask for the writes
+     - Unlink the receive, ask for the writes
+   * - 8
+     - Tables written, ``mat_post_done`` valid
+     - Tables written, ``mat_decision`` valid
+     - Tables written
+
+Each table is read in stage 2 or stage 5 and written in stage 8. An
+operation issued 6 cycles after another would read a table in the cycle of
+the other's write, so the matcher skips that issue cycle. Issues 4, 5, 7 or
+more cycles apart go ahead. Between its stage 2 read and stage 4, an
+operation issued 4 or 5 cycles after another sees that operation's writes
+land. Each table keeps its last write in flops and returns it in place of
+the read word when the address is the same, so every operation sees the
+effect of every operation accepted before it. The reads of stage 5 come after
+the writes of the previous operation and need no forwarding. Receives are
+doubly linked, so a removal from the head, middle or tail of a FIFO takes
+one issue slot. A removal of a slot that is not posted is ignored.
+
+A match request waits at most 11 cycles for its issue slot, behind one post
+and one unpost, so the longest time from header to decision is 19 cycles.
 
 Ordered store
 ~~~~~~~~~~~~~
@@ -639,17 +701,17 @@ down by one position, so the store never needs sorting and the oldest hit is
 the lowest position.
 
 A match or an unpost looks the store up in the same pipeline as the bins.
-Stage 1 compares the envelope, or the slot of an unpost, with all 512
+Stage 4 compares the envelope, or the slot of an unpost, with all 512
 entries. An entry matches an envelope when its communicator is equal, its
 rank is equal or it has ANY_SOURCE, and its tag is equal or it has ANY_TAG.
-Stage 2 forms the prefix OR of the 512 hit bits, which marks the first hit
-and every position above it. Stage 3 selects the slot and sequence number of
-the first hit, and stage 4 compares that number with the FIFO head's,
+Stage 5 forms the prefix OR of the 512 hit bits, which marks the first hit
+and every position above it. Stage 6 selects the slot and sequence number of
+the first hit, and stage 7 compares that number with the FIFO head's,
 relative to the communicator's next number. A post appends at the end of
-stage 4. A removal is applied one cycle later, in stage 5, with the prefix
+stage 7. A removal is applied one cycle later, in stage 8, with the prefix
 mask as the shift mask. The next operation compares in that same cycle, so
 its hit bits are shifted down by the same mask to index the store as it will
-be. The stage 4 comparison therefore drives one flop, not the 47,000 flops
+be. The stage 7 comparison therefore drives one flop, not the 47,000 flops
 of the store.
 
 The slot record of a stored receive carries a store flag. An unpost reads
@@ -663,7 +725,7 @@ The receive engine drives three request ports (``rcv_post``, ``rcv_match``
 and ``rcv_unpost``). Each request holds its valid and fields until it is
 accepted. The matcher accepts at most one request every 4 cycles, and none
 before ``mat_init_done`` rises. Every accepted post gets exactly one
-``mat_post_done`` and every accepted match exactly one ``mat_decision``, 5
+``mat_post_done`` and every accepted match exactly one ``mat_decision``, 8
 cycles after acceptance, in acceptance order. An unpost has no result.
 
 .. list-table::

@@ -277,6 +277,16 @@ Tag matcher
        ``store_removal_positions``
      - ``matcher_cover.sv`` ``c_unpost_from_bin``, ``c_unpost_from_store``,
        ``c_unpost_not_posted``, ``c_unpost_beside_match``
+   * - A post, a match and an unpost that meet on one bin, one set or one
+       receive, two or three of them at every issue offset from 4 to 9
+       cycles, with and without a wildcard receive that accepts the same
+       header
+     - ``unit/matcher/matcher_tests.py`` ``meet_on_one_bin``,
+       ``meet_on_one_set``; ``unit/matcher/store_tests.py``
+       ``meet_beside_wildcard``
+     - ``matcher_cover.sv`` ``c_bin_forward_gap_four``,
+       ``c_bin_forward_gap_five``, ``c_record_forward_gap_four``,
+       ``c_record_forward_gap_five``, ``c_issue_skipped_behind_write``
 
 Host rings and commands
 -----------------------
