@@ -680,12 +680,13 @@ operation issued 6 cycles after another would read a table in the cycle of
 the other's write, so the matcher skips that issue cycle. Issues 4, 5, 7 or
 more cycles apart go ahead. Between its stage 2 read and stage 4, an
 operation issued 4 or 5 cycles after another sees that operation's writes
-land. Each table keeps its last write in flops and returns it in place of
-the read word when the address is the same, so every operation sees the
-effect of every operation accepted before it. The reads of stage 5 come after
-the writes of the previous operation and need no forwarding. Receives are
-doubly linked, so a removal from the head, middle or tail of a FIFO takes
-one issue slot. A removal of a slot that is not posted is ignored.
+land. The bin table and the slot tables, which are read in stage 2, keep
+their last write in flops and return it in place of the read word when the
+address is the same, so every operation sees the effect of every operation
+accepted before it. The reads of stage 5 come after the writes of the
+previous operation and need no forwarding. Receives are doubly linked, so a
+removal from the head, middle or tail of a FIFO takes one issue slot. A
+removal of a slot that is not posted is ignored.
 
 A match request waits at most 11 cycles for its issue slot, behind one post
 and one unpost, so the longest time from header to decision is 19 cycles.
