@@ -320,7 +320,7 @@ induction, an error or the 600-second limit of one proof fails the target.
 
 Every proof but one is unbounded. It runs k-induction in smtbmc with yices
 at the depth given, with its base case from reset. `matcher_order` is a
-bounded check of 20 cycles in smtbmc with bitwuzla, which takes the
+bounded check of 24 cycles in smtbmc with bitwuzla, which takes the
 matcher from reset through its table clear and three operations (two
 posts and a match, for example). Each harness instantiates the module,
 leaves its inputs free apart from the assumptions in the table, and
@@ -334,17 +334,17 @@ with the properties.
 
 | Proof | Property | Module and size | Mode and depth | Assumptions (input contract) | Concurrent SVA | Result | Processor time |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `store_order` | A lookup by envelope finds an eligible stored receive whenever one is stored, the receive found is eligible and carries its own sequence number, and of two eligible receives the one posted later never wins, over ANY_SOURCE, ANY_TAG and specific entries. A lookup by slot finds exactly that slot | `mdo_matcher_store`, 8 entries, 3-bit slots, 1-bit communicators, 2-bit ranks and tags, 3-bit sequence numbers | prove (k-induction), 8 | One operation every 4 cycles at most, as the matcher issues them. An append only in stage 4 of a post and only while the store is not full. A removal only in stage 4 of a lookup that found an entry. A slot is not appended again while it is stored | `matcher_store_checker`: `a_earliest_found`, `a_earliest_slot` | PASS | 20.1 s |
+| `store_order` | A lookup by envelope finds an eligible stored receive whenever one is stored, the receive found is eligible and carries its own sequence number, and of two eligible receives the one posted later never wins, over ANY_SOURCE, ANY_TAG and specific entries. A lookup by slot finds exactly that slot | `mdo_matcher_store`, 8 entries, 3-bit slots, 1-bit communicators, 2-bit ranks and tags, 3-bit sequence numbers | prove (k-induction), 8 | One operation every 4 cycles at most, as the matcher issues them. An append only in stage 7 of a post and only while the store is not full. A removal only in stage 7 of a lookup that found an entry. A slot is not appended again while it is stored | `matcher_store_checker`: `a_earliest_found`, `a_earliest_slot` | PASS | 21.6 s |
 | `resolver_release` | A vertex is released only in a run, after exactly as many decrements of that run as its in-degree, and at most once per run. Once its last decrement has left the pipeline it has been released. Updates of one counter may arrive in consecutive cycles, so each of the three forwarding paths is taken | `mdo_resolver_count`, 16 vertices in 4 counter banks, 3-bit in-degree, 2-bit epochs (wrap and rewrite), 2 schedules | prove (k-induction), 8 | Updates of the watched vertex start with a SET, INC only before its first run, SET, INC and REWRITE only while no decrement of its schedule is in flight. A decrement carries its run's epoch, and a run sends at most one per in-degree. A new run starts only with no decrement of its schedule in flight and not past the last epoch. Updates of every other vertex are free | `resolver_count_checker`: `a_release_after_all`, `a_release_at_last`, `a_release_once` | PASS | 17.8 s |
-| `matcher_order` | A match decision finds a receive whenever an eligible one is posted, the receive found is posted and eligible, and of two eligible receives the one posted later never wins, over the exact bins and the ordered store, with ANY_SOURCE, ANY_TAG and specific receives of the same tag and with posts handed back | `mdo_matcher`, 4 sets per bank, 8 slots, 2 communicators, 2-bit ranks and tags, 4-bit sequence numbers, ordered store of 4 entries | bmc, 20 cycles | A slot is posted only while it is neither posted nor on its way. Matches and unposts are free | `matcher_checker`: `a_decision_earliest_found`, `a_decision_earliest_slot` | PASS | 65.0 s |
+| `matcher_order` | A match decision finds a receive whenever an eligible one is posted, the receive found is posted and eligible, and of two eligible receives the one posted later never wins, over the exact bins and the ordered store, with ANY_SOURCE, ANY_TAG and specific receives of the same tag and with posts handed back | `mdo_matcher`, 4 sets per bank, 8 slots, 2 communicators, 2-bit ranks and tags, 4-bit sequence numbers, ordered store of 4 entries | bmc, 24 cycles | A slot is posted only while it is neither posted nor on its way. Matches and unposts are free | `matcher_checker`: `a_decision_earliest_found`, `a_decision_earliest_slot` | PASS | 137.4 s |
 | `matcher_latency` | A match request presented after initialization is decided within 24 cycles, and its decision carries its ID | `mdo_matcher`, ordered store of 4 entries, full widths | prove (k-induction), 16 | A match request holds its valid and ID until it is taken. Posts and unposts are free | `matcher_checker`: `a_decision_latency`, `a_decision_pending_age`, `a_match_waiting_age` (bound of 24 cycles) | PASS | 2.4 s |
 | `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.8 s |
 | `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.1 s |
 
-The whole target took 113 s of wall-clock time and 111 s of processor
-time on one core (`make formal`). With the bound set to 16 cycles the `matcher_latency`
-harness also passes, and with 15 it fails, so the matcher's worst case is
-16 cycles.
+The proofs took 186.5 s of processor time in all, with `matcher_order` the
+longest at 137.4 s (`python dv/formal/run.py`, on a loaded machine). With
+the bound set to 19 cycles the `matcher_latency` harness also passes, and
+with 18 its induction fails, so the matcher's worst case is 19 cycles.
 
 The proofs do not cover the following. The walk that turns a completion
 into one decrement per successor edge is not proved, only the counters.
@@ -363,7 +363,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Counter updates per cycle, 8 schedules of NOP trees | at least 0.8 | 0.823 (binary trees, every completion returned), 0.902 (random trees, every completion returned); 0.998 and 0.997 with the leaves held | `make test`, `dv/tests/unit/resolver` (`update_rate`) |
 | Abort completion after the last busy cycle of its schedule, with a unit that picks in the first aborting cycle | (no target) | 6 cycles, for aborts from one to four cycles before the run done | `make test`, `dv/tests/unit/abort` (`abort_around_last_release`) |
 | Matcher decision rate, 4,096 posted receives over 64 communicators, 397 of them wildcards, 512 back-to-back requests | one per 4 cycles | 0.250 per cycle | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`) |
-| Matcher header-to-decision latency, the same condition | at most 24 cycles | 5 to 8 cycles; at most 16 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
+| Matcher header-to-decision latency, the same condition | at most 24 cycles | 8 to 11 cycles; at most 19 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
 | Ordered store high-water mark under that churn | at most 512 | 406 | `make test`, `dv/tests/unit/matcher` (`churn_with_wildcards`) |
 | Send engine intake: posts, RCV_RDY and FIN, on 8 peers and on one peer | one every 4 cycles | one every 4.00 cycles in each stream | `make test`, `dv/tests/unit/send` (`sustained_rate_many_peers`, `sustained_rate_one_peer`) |
 | Dispatcher picks over 32 queues (8 schedules, 4 kinds), engines always ready | one per cycle | 0.999 per cycle | `make test`, `dv/tests/unit/dispatch` (`pops_across_queues_every_cycle`) |
@@ -402,7 +402,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (5,521 of 5,549) and 98.3% of branches (5,325 of 5,419); COE-H 99.0% (5,530 of 5,587) and 96.1% (6,142 of 6,394); no exclusion | `make coverage` after `make test`, in the `.ci/run` above |
 | Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 168 of 168, COE-H 159 of 159, from the data of the full `make test` of commit 0d33835 (the two-core `.ci/run` above) merged with the runs of the new and changed benches; a full `make test` of the current tree has not been counted yet | `make coverage` |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason | `make mutants`, in the `.ci/run` above |
-| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +716.7 ps `mdo_matcher`; +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
+| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | -481.8 ps from `op_we_q` to the write enables of the 68 operation-RAM macros; -291.3 ps from `p1_valid_q` through the pick to `in_flight_q`; in2reg -176.4 ps from `rsv_cpl_taken_sched` to the transfer count's `room_two_q`; reg2out +688.4 ps; 248,430 cells, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 26 minutes, 952 MB. Before the count moved to P1: -716.7 ps through the count (missed, see Known issues) | `make synth BLOCK=mdo_dispatch VARIANT=0` |
@@ -437,7 +437,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Timing | `mdo_dispatch` misses 533 MHz before placement (-481.8 ps). The RAM paths of the whole-engine run are gone, but each operation-RAM enable flop drives all 68 macros unbuffered (-481.8 ps), the pick (weighted round-robin over 64 schedules, then the kind) still fills the cycle into `in_flight_q` (-291.3 ps), and the port decrements of the transfer count reach its room flags late (in2reg -176.4 ps) | The pick needs a stage of its own or a candidate per kind computed a cycle ahead, the RAM enables need a flop per group of macros, and the port decrements need a register |
-| Timing | The matcher's bin RAMs (`u_bins`, three macros each) and the send engine's descriptor RAM (`u_descriptor`) still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro | Not reworked yet; the dispatcher was done first |
+| Timing | The send engine's descriptor RAM (`u_descriptor`) still takes its address from logic and feeds its read data into logic, against the rule for arrays that span more than one macro | Not reworked yet |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
@@ -449,5 +449,5 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | Not yet built: place and route (`make pnr`) | Later work |
 | Formal | No proof covers a protocol slot. The send engine's free slot stack is part of `mdo_send` (in `mdo_send.v`, not `mdo_send_list.v`) and the receive engine's of `mdo_recv`, so a proof needs a whole engine | Not written yet. A harness of `mdo_send` at reduced sizes is the next step |
-| Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 5-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
+| Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 8-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
