@@ -1331,11 +1331,12 @@ dependency path between them may run in any order and at the same time. If
 they touch the same memory, the result is free.
 
 Released operations of different schedules share the engine by weighted
-round-robin, using the WEIGHT of each LOAD. A schedule never has more than
-LIMIT transfers (sends, receives, PUTs, GETs and copies) outstanding. Note
-that a LIMIT below the concurrency that a schedule needs to make progress
-can stall it, for example when a send waits for a receive that is not yet
-posted because the limit is reached. The run timeout then aborts the run.
+round-robin, using the WEIGHT of each LOAD (see Dispatch order). A schedule
+never has more than LIMIT transfers (sends, receives, PUTs, GETs and copies)
+outstanding. Note that a LIMIT below the concurrency that a schedule needs
+to make progress can stall it, for example when a send waits for a receive
+that is not yet posted because the limit is reached. The run timeout then
+aborts the run.
 
 A SEND, RECV and RECV_REDUCE each hold one protocol slot from the time they
 start until they are freed. There are 4,096 send slots and 4,096 receive
@@ -1346,6 +1347,95 @@ at once, across all schedules. Receives with a specific source and tag use
 the same space when more distinct envelopes meet in the engine's hashed
 tables than those hold. A receive that finds this space full waits until a
 receive leaves it, and receives of other schedules are posted meanwhile.
+
+Dispatch order
+--------------
+
+A released operation waits in a ready queue of its schedule and class until
+the dispatcher picks it and hands it to its engine. There are five classes,
+each with a queue per schedule and an order of its own: SEND, RECV (RECV
+and RECV_REDUCE), RDMA (PUT and GET), COPY and NOP. A queue gives its
+operations in release order. A receive that the receive engine hands back,
+because it cannot be posted yet, goes ahead of the rest of its schedule's
+RECV queue, and several handed-back receives of one schedule go out again
+in the reverse order of their return.
+
+The dispatcher makes at most one pick per cycle over all classes. In each
+cycle it serves the first class after the class it served last, in the
+order SEND, RECV, RDMA, COPY, NOP, that has a pick to make and room for one
+more operation. Each class holds up to 8 operations that its engine has not
+yet taken, counting picks still in the dispatcher.
+
+Within a class, schedules take turns by weighted round-robin in rounds. The
+weight W of a schedule is its WEIGHT, with 0 counting as 1. A schedule is
+ready in a class when its queue of that class holds an operation, it is not
+aborting, and, in every class but NOP, it has fewer than LIMIT transfers
+outstanding. A ready schedule is busy in a class from a pick of it in that
+class until the pick has read the queue's next operation. That is the 3
+cycles after the pick, and up to 5 when the pick took the queue's last
+operation and another was released into the queue in the meantime. A queue
+therefore gives at most one operation in 4 cycles. The pick runs as follows
+in every class:
+
+1. Each schedule has a credit in the class, loaded with its W at the start
+   of a round.
+2. A pick takes the first schedule after the one last picked in the class,
+   in increasing handle order and wrapping from 63 to 0, that is ready, is
+   not busy and has credit left. The pick takes one credit from it.
+3. When no ready schedule has credit left, whether it is busy or not, a new
+   round starts. Every schedule's credit in the class is loaded with its W,
+   and the pick follows rule 2.
+4. In a cycle in which every ready schedule with credit is busy, the class
+   makes no pick, even when a ready schedule without credit is not busy.
+
+After reset every credit is empty and the last schedule picked is 63, so
+the first pick of a class starts a round at handle 0. A new WEIGHT takes
+effect at the next round of each class. A pick counts against the LIMIT of
+its schedule from the pick on, and a pick that is dropped because its
+schedule aborts keeps the credit it took.
+
+The order of picks in a class is the order in which its engine receives
+the operations. The orders of different classes are independent of each
+other, so the order between operations of different classes is free.
+
+The rounds give the following guarantees, on which a test can rely. They
+refer to a set of schedules that stay ready in one class throughout a
+window of picks, while no other schedule is ready in that class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Guarantee
+   * - Share
+     - Every round gives each schedule of the set exactly W picks. Over a
+       window of n picks of the class, a schedule of weight W takes
+       n x W / S picks, where S is the sum of the weights of the set, to
+       within 2 x W.
+   * - Longest wait
+     - Between two picks of a schedule, and from the cycle in which it
+       becomes ready to its first pick, the class picks other schedules at
+       most 2 x (S - W) times. In the RECV class this holds while no
+       receive is handed back, because a hand-back holds the RECV picks of
+       schedules with handed-back receives for a cycle.
+   * - Rate
+     - The class makes a pick in every cycle in which it has room and no
+       other class is served, while four or more schedules of the set have
+       credit left and at least two operations queued. With equal weights and four or more schedules, a
+       class that is the only one with work and whose engine takes an
+       operation every cycle therefore gives one operation per cycle. A
+       schedule of the largest weight Wmax takes at most one pick in 4
+       cycles, so with unequal weights the class gives at most
+       S / (4 x Wmax) operations per cycle over many rounds, 19 in 32
+       cycles for weights of 8, 1, 1, 1 and 8.
+
+Rule 4 keeps the shares at the weights while a schedule of large weight is
+busy, at the cost of idle cycles. When the picks of a class are at least 6
+cycles apart, no schedule is ever busy at a pick, and the order follows from
+rules 1 to 3 alone. A schedule that stops being ready between two cycles,
+for example because a pick in another class takes its last place under
+LIMIT, can cost its class one cycle without a pick.
 
 Transport
 =========
@@ -2123,3 +2213,6 @@ handle or resource.
      - The order is free.
    * - Two runs finishing in the same cycle
      - The order of their completion entries is free.
+   * - Operations of several schedules ready in one class
+     - They are picked in the order of Dispatch order. The order between
+       operations of different classes is free.
