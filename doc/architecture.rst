@@ -196,9 +196,34 @@ the dispatcher. The receive engine can hand a descriptor back when it cannot
 post it yet. The dispatcher then keeps it at the head of its queue and serves
 other schedules meanwhile.
 
-A pop passes through five stages, and every RAM in them takes its address,
-write data and enables from flops and has its read data registered before
-any logic uses it.
+The weighted round-robin of each class (the dispatcher keeps COPY and NOP
+as separate kinds) works in rounds of credits, as the specification's
+Dispatch order gives it. Each schedule has a credit per kind, loaded with
+its weight when a round starts. A pick takes the first schedule after the
+last one picked that is ready, has no pop in flight in that kind and has
+credit, and charges it one credit. A round starts only when no ready
+schedule has credit left, busy or not, so a schedule of large weight whose
+pop is in flight holds its share, and the kind waits for it rather than
+serve schedules that have spent their credit.
+
+A scan over 64 schedules and the choice of a kind do not fit one cycle
+together, so each kind keeps a registered candidate for the next cycle. The
+candidate stage (PC) computes it twice from flops, once as if this cycle's
+candidate is taken, starting after it with it marked busy and its credit
+spent, and once as if it is not. The pick of the cycle then only selects
+between the two. Each scan finds the first set bit above the last pick, and
+else the first set bit, with two parallel prefix ORs. The candidate stage
+sees an append in R3 as queued and a pop leaving P3 as free, so a queue is
+offered from the first cycle in which the pick may take it, and never while
+it is busy or empty. The pick (P0) checks
+the candidate against the flags of its own cycle (aborting, under the
+limit, a hand-back in its first stage) and drops it for a cycle if it
+fails, because a pick in another kind can take a schedule's last place
+under its limit.
+
+A pop passes through five stages after the candidate, and every RAM in
+them takes its address, write data and enables from flops and has its read
+data registered before any logic uses it.
 
 .. list-table::
    :header-rows: 1
@@ -206,9 +231,12 @@ any logic uses it.
 
    * - Stage
      - Work
+   * - PC
+     - Form the candidate of each kind from flags held in flops
+       (non-empty, pop in flight, aborting, under the limit, credit).
    * - P0
-     - Choose the queue from flags held in flops (non-empty, pop in flight,
-       aborting, under the limit, room in the output buffer).
+     - Choose the kind from the candidates that pass their checks and have
+       room in their output buffer, and charge the credit.
    * - P1
      - Read the head and tail of the queue from flops, decide whether the
        head is also the tail, and load the address flops of the link and
@@ -226,7 +254,8 @@ so a pick reads them without a RAM cycle. The new head of a queue is known
 only in P4, so a queue is not picked again until its pop has passed P3. A
 pick in the cycle of that pop's P4 reads the head in the cycle after it is
 written. Each queue therefore gives one descriptor every 4 cycles, and the
-dispatcher as a whole one per cycle over different queues.
+dispatcher as a whole one per cycle over different queues. A kind gives one
+per cycle when at least four of its schedules hold credit.
 
 Releases take four stages of their own: R1 reads the kind of the vertex
 from the kind RAM, R2 registers it, R3 appends the vertex to its queue, and

@@ -128,21 +128,41 @@ module mdo_dispatch (
     end
   endfunction
 
-  // first set bit after ptr, wrapping, ptr itself last
-  function [MDO_SCHED_W-1:0] first_after;
+  // first set bit inside the after mask, else the first set bit, as
+  // {found, mask above it, one-hot}
+  function [2*MDO_SCHED_COUNT:0] first_after;
     input [MDO_SCHED_COUNT-1:0] vec;
-    input [MDO_SCHED_W-1:0] ptr;
-    reg [2*MDO_SCHED_COUNT-1:0] wide;
-    reg found;
+    input [MDO_SCHED_COUNT-1:0] after;
+    reg [MDO_SCHED_COUNT-1:0] masked;
+    reg [MDO_SCHED_COUNT-1:0] masked_below;
+    reg [MDO_SCHED_COUNT-1:0] all_below;
+    integer shift;
+    begin
+      masked = vec & after;
+      masked_below = masked << 1;
+      all_below = vec << 1;
+      for (shift = 1; shift < MDO_SCHED_COUNT; shift = shift * 2) begin
+        masked_below = masked_below | (masked_below << shift);
+        all_below = all_below | (all_below << shift);
+      end
+      if (|masked) begin
+        first_after = {1'b1, masked_below, masked & ~masked_below};
+      end else begin
+        first_after = {|vec, all_below, vec & ~all_below};
+      end
+    end
+  endfunction
+
+  // one-hot to index
+  function [MDO_SCHED_W-1:0] encode;
+    input [MDO_SCHED_COUNT-1:0] one_hot;
+    integer bit_index;
     integer j;
     begin
-      wide = {vec, vec} >> ({1'b0, ptr} + 7'd1);
-      first_after = ptr;
-      found = 1'b0;
-      for (j = 0; j < MDO_SCHED_COUNT; j = j + 1) begin
-        if (!found && wide[j]) begin
-          found = 1'b1;
-          first_after = ptr + 6'd1 + j[MDO_SCHED_W-1:0];
+      encode = {MDO_SCHED_W{1'b0}};
+      for (bit_index = 0; bit_index < MDO_SCHED_W; bit_index = bit_index + 1) begin
+        for (j = 0; j < MDO_SCHED_COUNT; j = j + 1) begin
+          encode[bit_index] = encode[bit_index] | (one_hot[j] & j[bit_index]);
         end
       end
     end
@@ -290,6 +310,10 @@ module mdo_dispatch (
   reg [KIND_W-1:0] r3_kind_a_q;
   reg [KIND_W-1:0] r3_kind_b_q;
 
+  // Compare the run a stage early. The run number can change in between
+  // only as the aborting copy rises, which refuses the release in R3 anyway.
+  reg r3_current_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid_q <= 1'b0;
@@ -320,14 +344,14 @@ module mdo_dispatch (
       r3_entry_q  <= r2_entry_q;
       r3_kind_a_q <= kind_a_rdata;
       r3_kind_b_q <= kind_b_rdata;
+      r3_current_q <= (r2_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[r2_sched_q]);
     end
   end
 
   wire [KIND_W-1:0] r3_kind = r3_from_b_q ? r3_kind_b_q : r3_kind_a_q;
   wire [QUEUE_W-1:0] r3_queue = {r3_kind, r3_sched_q};
   wire [MDO_VERTEX_W-1:0] r3_vertex = r3_entry_q[MDO_VERTEX_W-1:0];
-  wire r3_current = (r3_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[r3_sched_q]);
-  wire r3_take = r3_valid_q & !aborting_q[r3_sched_q] & r3_current;
+  wire r3_take = r3_valid_q & !aborting_q[r3_sched_q] & r3_current_q;
 
   // ---------------------------------------------------------------
   // Queue state
@@ -543,53 +567,159 @@ module mdo_dispatch (
   );
 
   // ---------------------------------------------------------------
-  // Pick (P0): weighted round-robin per kind, round-robin across kinds
+  // Candidates (PC): credit round-robin per kind, one cycle ahead
   // ---------------------------------------------------------------
 
+  // Each kind keeps a registered candidate for the next cycle's pick. It is
+  // computed twice from flops: as if this cycle's candidate is taken (from
+  // the pointer at that candidate, which is then busy) and as if it is not.
+  // The pick of the cycle only selects between the two, so the 64-entry
+  // scan stays off the pick path. The scan sees an append in R3 as queued
+  // and a pop leaving P3 as free, so a queue is offered as early as the
+  // pick could take it.
   wire [QUEUE_COUNT-1:0] queue_ready;
-  wire [QUEUE_COUNT-1:0] queue_block;
+  wire [QUEUE_COUNT-1:0] queue_free;
+  wire [QUEUE_COUNT-1:0] credit_any;
   wire [KIND_COUNT-1:0] out_credit;
+  wire [KIND_COUNT-1:0] pick_kind;
+  reg [KIND_COUNT-1:0] kind_go;
+  reg p3_current_q;
+
+  wire [MDO_SCHED_COUNT*MDO_SQE_WEIGHT_W-1:0] weight_flat;
+  wire [MDO_SCHED_COUNT-1:0] weight_more;
+
+  generate
+    for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_weight
+      assign weight_flat[gs*MDO_SQE_WEIGHT_W+:MDO_SQE_WEIGHT_W] =
+          (weight_q[gs] == {MDO_SQE_WEIGHT_W{1'b0}}) ? {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight_q[gs];
+      assign weight_more[gs] = (weight_q[gs] > {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1});
+    end
+  endgenerate
 
   generate
     for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_kind_ready
       for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_sched_ready
+        localparam [QUEUE_W-1:0] QUEUE = gk * MDO_SCHED_COUNT + gs;
+        wire queued = nonempty_q[QUEUE] | (r3_valid_q & r3_current_q & (r3_queue == QUEUE));
         if (gk == KIND_RECV) begin : g_recv
-          assign queue_ready[gk*MDO_SCHED_COUNT+gs] = (nonempty_q[gk*MDO_SCHED_COUNT+gs]
-              | back_top_valid[gs]) & !aborting_q[gs] & under_limit_q[gs];
-          assign queue_block[gk*MDO_SCHED_COUNT+gs] = in_flight_q[gk*MDO_SCHED_COUNT+gs]
-              | (b1_valid_q & (back_top_valid[gs] | (b1_sched_q == gs[MDO_SCHED_W-1:0])));
+          assign queue_ready[QUEUE] = (queued | back_top_valid[gs]) & !aborting_q[gs] & under_limit_q[gs];
         end else begin : g_other
-          assign queue_ready[gk*MDO_SCHED_COUNT+gs] = nonempty_q[gk*MDO_SCHED_COUNT+gs]
-              & !aborting_q[gs] & ((gk == KIND_NOP) | under_limit_q[gs]);
-          assign queue_block[gk*MDO_SCHED_COUNT+gs] = in_flight_q[gk*MDO_SCHED_COUNT+gs];
+          assign queue_ready[QUEUE] = queued & !aborting_q[gs] & ((gk == KIND_NOP) | under_limit_q[gs]);
         end
       end
     end
   endgenerate
 
-  reg [MDO_SCHED_W-1:0] wrr_ptr_q[0:KIND_COUNT-1];
-  reg [MDO_SQE_WEIGHT_W-1:0] wrr_used_q[0:KIND_COUNT-1];
-  reg [MDO_SCHED_W-1:0] wrr_cand[0:KIND_COUNT-1];
-  reg [KIND_COUNT-1:0] wrr_stay;
-  reg [KIND_COUNT-1:0] kind_go;
-  reg [MDO_SQE_WEIGHT_W-1:0] ptr_weight;
-  reg [MDO_SCHED_COUNT-1:0] kind_vec;
+  wire [KIND_COUNT-1:0] cand_valid;
+  wire [KIND_COUNT-1:0] cand_round;
+  wire [KIND_COUNT-1:0] cand_abort;
+  wire [KIND_COUNT-1:0] cand_room;
+  wire [KIND_COUNT-1:0] cand_back;
+  wire [KIND_COUNT*MDO_SCHED_W-1:0] cand_sched_flat;
+  wire [KIND_COUNT*MDO_SCHED_COUNT-1:0] cand_flat;
 
-  // The operation RAM is written in the cycle in which a pick made now
-  // would read it.
+  generate
+    for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_cand
+      localparam BASE = gk * MDO_SCHED_COUNT;
+
+      reg cand_valid_q;
+      reg cand_round_q;
+      reg [MDO_SCHED_COUNT-1:0] cand_q;
+      reg [MDO_SCHED_COUNT-1:0] cand_after_q;
+      reg [MDO_SCHED_W-1:0] cand_sched_q;
+      reg [MDO_SCHED_COUNT-1:0] after_q;
+      reg [MDO_SQE_WEIGHT_W-1:0] credit_q[0:MDO_SCHED_COUNT-1];
+      wire [MDO_SCHED_COUNT-1:0] credit_more;
+
+      wire [MDO_SCHED_COUNT-1:0] ready = queue_ready[BASE+:MDO_SCHED_COUNT];
+      wire [MDO_SCHED_COUNT-1:0] idle = ready & queue_free[BASE+:MDO_SCHED_COUNT];
+      wire [MDO_SCHED_COUNT-1:0] credit = credit_any[BASE+:MDO_SCHED_COUNT];
+
+      for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_credit
+        assign credit_any[BASE+gs] = (credit_q[gs] != {MDO_SQE_WEIGHT_W{1'b0}});
+        assign credit_more[gs] = (credit_q[gs] > {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1});
+      end
+
+      // scan as if the candidate stays
+      wire stay_credit = |(ready & credit);
+      wire [MDO_SCHED_COUNT-1:0] stay_vec = idle & (stay_credit ? credit : {MDO_SCHED_COUNT{1'b1}});
+      wire [2*MDO_SCHED_COUNT:0] stay_scan = first_after(stay_vec, after_q);
+
+      // scan as if the candidate is taken, with its credit spent and the
+      // credits reloaded if it opens a round
+      wire [MDO_SCHED_COUNT-1:0] taken_left = cand_round_q ? ~cand_q : credit & ~cand_q;
+      wire taken_more = |(cand_q & ready & (cand_round_q ? weight_more : credit_more));
+      wire taken_credit = (|(ready & taken_left)) | taken_more;
+      wire [MDO_SCHED_COUNT-1:0] taken_vec = idle & ~cand_q
+          & (taken_credit ? taken_left : {MDO_SCHED_COUNT{1'b1}});
+      wire [2*MDO_SCHED_COUNT:0] taken_scan = first_after(taken_vec, cand_after_q);
+
+      wire picked = pick_kind[gk];
+      wire [2*MDO_SCHED_COUNT:0] next_scan = picked ? taken_scan : stay_scan;
+      wire next_round = picked ? !taken_credit : !stay_credit;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cand_valid_q <= 1'b0;
+          cand_round_q <= 1'b0;
+          cand_q <= {MDO_SCHED_COUNT{1'b0}};
+          cand_after_q <= {MDO_SCHED_COUNT{1'b0}};
+          cand_sched_q <= {MDO_SCHED_W{1'b0}};
+          after_q <= {MDO_SCHED_COUNT{1'b0}};
+          for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+            credit_q[i] <= {MDO_SQE_WEIGHT_W{1'b0}};
+          end
+        end else begin
+          cand_valid_q <= next_scan[2*MDO_SCHED_COUNT];
+          cand_round_q <= next_round;
+          cand_q <= next_scan[MDO_SCHED_COUNT-1:0];
+          cand_after_q <= next_scan[MDO_SCHED_COUNT+:MDO_SCHED_COUNT];
+          cand_sched_q <= picked ? encode(taken_scan[MDO_SCHED_COUNT-1:0]) :
+              encode(stay_scan[MDO_SCHED_COUNT-1:0]);
+
+          // charge the pick, or open a round with it
+          if (picked) begin
+            after_q <= cand_after_q;
+            for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+              if (cand_round_q) begin
+                credit_q[i] <= weight_flat[i*MDO_SQE_WEIGHT_W+:MDO_SQE_WEIGHT_W]
+                    - {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, cand_q[i]};
+              end else if (cand_q[i]) begin
+                credit_q[i] <= credit_q[i] - 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      // check the candidate against this cycle's flags
+      assign cand_valid[gk] = cand_valid_q;
+      assign cand_round[gk] = cand_round_q;
+      assign cand_abort[gk] = |(cand_q & aborting_q);
+      assign cand_room[gk] = (gk == KIND_NOP) | (|(cand_q & under_limit_q));
+      assign cand_back[gk] = |(cand_q & back_top_valid);
+      assign cand_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] = cand_sched_q;
+      assign cand_flat[BASE+:MDO_SCHED_COUNT] = cand_q;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------
+  // Pick (P0): the first kind after the last one granted
+  // ---------------------------------------------------------------
+
+  // A hand-back in B1 holds the receive candidate of its own schedule and
+  // of every schedule with a stacked hand-back. The operation RAM is
+  // written in the cycle in which a pick made now would read it.
+  wire recv_held = b1_valid_q & (cand_back[KIND_RECV]
+      | (b1_sched_q == cand_sched_flat[KIND_RECV*MDO_SCHED_W+:MDO_SCHED_W]));
+
   always @(*) begin
     for (k = 0; k < KIND_COUNT; k = k + 1) begin
-      kind_vec = queue_ready[k*MDO_SCHED_COUNT+:MDO_SCHED_COUNT];
-      ptr_weight = (weight_q[wrr_ptr_q[k]] == {MDO_SQE_WEIGHT_W{1'b0}}) ?
-          {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight_q[wrr_ptr_q[k]];
-      wrr_stay[k] = kind_vec[wrr_ptr_q[k]] & (wrr_used_q[k] < ptr_weight);
-      wrr_cand[k] = wrr_stay[k] ? wrr_ptr_q[k] : first_after(kind_vec, wrr_ptr_q[k]);
-      kind_go[k] = (|kind_vec) & !queue_block[{k[KIND_W-1:0], wrr_cand[k]}] & out_credit[k]
-          & !ldr_first_q;
+      kind_go[k] = cand_valid[k] & !cand_abort[k] & cand_room[k] & out_credit[k] & !ldr_first_q;
     end
+    kind_go[KIND_RECV] = kind_go[KIND_RECV] & !recv_held;
   end
 
-  // pick the first kind after the last one granted
   reg [KIND_W-1:0] last_kind_q;
   reg [KIND_W-1:0] sel_kind;
   reg [KIND_W-1:0] kind_try;
@@ -610,6 +740,12 @@ module mdo_dispatch (
 
   wire commit = kind_found;
 
+  generate
+    for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_pick_kind
+      assign pick_kind[gk] = kind_found & (sel_kind == gk);
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_kind_q <= KIND_NOP;
@@ -618,26 +754,14 @@ module mdo_dispatch (
     end
   end
 
-  wire [MDO_SCHED_W-1:0] sel_sched = wrr_cand[sel_kind];
-  wire [QUEUE_W-1:0] sel_queue = {sel_kind, sel_sched};
-  wire sel_back = (sel_kind == KIND_RECV) & back_top_valid[sel_sched];
+  wire [MDO_SCHED_W-1:0] sel_sched = cand_sched_flat[sel_kind*MDO_SCHED_W+:MDO_SCHED_W];
+  wire sel_back = pick_kind[KIND_RECV] & cand_back[KIND_RECV];
 
-  // advance the weighted round-robin of the granted kind
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < KIND_COUNT; i = i + 1) begin
-        wrr_ptr_q[i]  <= {MDO_SCHED_W{1'b1}};
-        wrr_used_q[i] <= {MDO_SQE_WEIGHT_W{1'b0}};
-      end
-    end else if (commit) begin
-      if (wrr_stay[sel_kind]) begin
-        wrr_used_q[sel_kind] <= wrr_used_q[sel_kind] + 1'b1;
-      end else begin
-        wrr_ptr_q[sel_kind]  <= sel_sched;
-        wrr_used_q[sel_kind] <= {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  end
+  // Leave the picked queue and its round flag to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QUEUE_W-1:0] sel_queue = {sel_kind, sel_sched};
+  wire sel_round = |(pick_kind & cand_round);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------
   // Pop pipeline: P1 head, P2 RAM reads, P3 RAM out, P4 head write and
@@ -681,6 +805,16 @@ module mdo_dispatch (
   wire [QUEUE_W-1:0] p2_queue = {p2_kind_q, p2_sched_q};
   wire [QUEUE_W-1:0] p3_queue = {p3_kind_q, p3_sched_q};
   wire [QUEUE_W-1:0] p4_queue = {p4_kind_q, p4_sched_q};
+
+  // free a queue for the candidates as its pop passes P3 with its next
+  // head known
+  wire p3_free = p3_valid_q & p3_current_q & (p3_back_q | !p3_last_q);
+
+  generate
+    for (gq = 0; gq < QUEUE_COUNT; gq = gq + 1) begin : g_free
+      assign queue_free[gq] = !in_flight_q[gq] | (p3_free & (p3_queue == gq[QUEUE_W-1:0]));
+    end
+  endgenerate
 
   // P1: read the head from flops, and check it against the tail
   wire [ENTRY_W-1:0] p1_entry = p1_back_q ? back_top_flat[p1_sched_q*ENTRY_W+:ENTRY_W] :
@@ -738,6 +872,7 @@ module mdo_dispatch (
       p3_last_q <= p2_last_q & !p2_catch;
       p3_forward_q <= p2_forward_q | p2_catch;
       p3_forward_entry_q <= p2_forward_q ? p2_forward_entry_q : r3_entry_q;
+      p3_current_q <= (p2_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[p2_sched_q]);
     end
     if (p3_valid_q) begin
       p4_back_q <= p3_back_q;
@@ -794,8 +929,12 @@ module mdo_dispatch (
       in_flight_q <= {QUEUE_COUNT{1'b0}};
     end else begin
       // mark the picked queue until its pop passes P3 or P4
-      if (commit) begin
-        in_flight_q[sel_queue] <= 1'b1;
+      for (k = 0; k < KIND_COUNT; k = k + 1) begin
+        for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+          if (pick_kind[k] & cand_flat[k*MDO_SCHED_COUNT+i]) begin
+            in_flight_q[k*MDO_SCHED_COUNT+i] <= 1'b1;
+          end
+        end
       end
       if (p3_release) begin
         in_flight_q[p3_queue] <= 1'b0;

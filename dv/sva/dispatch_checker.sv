@@ -38,6 +38,9 @@ module dispatch_checker (
     commit,
     sel_queue,
     sel_back,
+    sel_round,
+    queue_ready,
+    credit_any,
     in_flight_q,
     nonempty_q,
     aborting_q,
@@ -107,6 +110,9 @@ module dispatch_checker (
   input logic commit;
   input logic [MDO_SCHED_W+2:0] sel_queue;
   input logic sel_back;
+  input logic sel_round;
+  input logic [5*MDO_SCHED_COUNT-1:0] queue_ready;
+  input logic [5*MDO_SCHED_COUNT-1:0] credit_any;
   input logic [5*MDO_SCHED_COUNT-1:0] in_flight_q;
   input logic [5*MDO_SCHED_COUNT-1:0] nonempty_q;
   input logic [MDO_SCHED_COUNT-1:0] aborting_q;
@@ -251,6 +257,33 @@ module dispatch_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> (sel_back ? back_top_valid[sel_queue[5:0]] : nonempty_q[sel_queue]));
 
+  // Charge every pick. A pick may go to a schedule without credit only if
+  // no other schedule of its kind was ready, idle and with credit both in
+  // this cycle and the one before, the cycle in which the candidate formed.
+  logic [5*MDO_SCHED_COUNT-1:0] charged_ready;
+  logic [5*MDO_SCHED_COUNT-1:0] charged_ready_prev;
+
+  assign charged_ready = queue_ready & ~in_flight_q & credit_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) charged_ready_prev <= '0;
+    else charged_ready_prev <= charged_ready;
+  end
+
+  wire [MDO_SCHED_COUNT-1:0] charged_other = (charged_ready & charged_ready_prev)
+      >> (sel_queue[MDO_SCHED_W+2:MDO_SCHED_W] * MDO_SCHED_COUNT);
+
+  wire [MDO_SCHED_COUNT-1:0] busy_credit = (queue_ready & in_flight_q & credit_any)
+      >> (sel_queue[MDO_SCHED_W+2:MDO_SCHED_W] * MDO_SCHED_COUNT);
+
+  a_pick_charged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> credit_any[sel_queue] || (charged_other & ~(64'd1 << sel_queue[5:0])) == '0);
+
+  // a round opens only on a schedule that has spent its credit
+  a_round_spent :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && sel_round |-> !credit_any[sel_queue]);
+
   // one queue has one pop at a time past its pick
   a_one_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -322,6 +355,10 @@ module dispatch_checker (
   c_stale_drop :
   cover property (@(posedge clk) disable iff (!rst_n)
       p4_drop && !aborting_q[p4_queue[5:0]]);
+  c_round_pick :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && sel_round);
+  c_pick_past_busy_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && busy_credit != '0);
   c_all_kinds :
   cover property (@(posedge clk) disable iff (!rst_n)
       dsp_snd_valid && dsp_rcv_valid && dsp_rdma_valid && dsp_local_valid && dsp_cpl_valid);
@@ -366,6 +403,9 @@ bind mdo_dispatch dispatch_checker u_dispatch_checker (
     .commit(commit),
     .sel_queue(sel_queue),
     .sel_back(sel_back),
+    .sel_round(sel_round),
+    .queue_ready(queue_ready),
+    .credit_any(credit_any),
     .in_flight_q(in_flight_q),
     .nonempty_q(nonempty_q),
     .aborting_q(aborting_q),
