@@ -249,6 +249,10 @@ data registered before any logic uses it.
      - Write the new head, or mark the queue empty, and push the descriptor
        into the output buffer of its class.
 
+The operation RAM is split into five groups of 4,096 words (the last holds
+1,024), and each group has its own enable, write enable and address flops,
+because one flop cannot drive the pins of all 68 macros within a cycle.
+
 The heads and tails of the 320 queues (64 schedules, 5 kinds) sit in flops,
 so a pick reads them without a RAM cycle. The new head of a queue is known
 only in P4, so a queue is not picked again until its pop has passed P3. A
@@ -1074,11 +1078,11 @@ instance of the engine, 121 in all, which map to 669 macros.
      - 17,408 x 19
      - 1R1W
      - 136 ``fakeregfile_128x64``
-   * - ``u_dispatch.u_op_ram``
-     - 1
-     - 17,408 x 245
+   * - ``u_dispatch.g_op_group[*].u_op_ram``
+     - 5
+     - 4,096 x 245 (1,024 x 245 for the last)
      - 1RW
-     - 68 ``fakeram7_256x256``
+     - 16 ``fakeram7_256x256`` (4 for the last)
    * - ``u_matcher.u_bins.g_cell[*].u_way``
      - 8
      - 1,024 x 79

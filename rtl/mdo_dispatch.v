@@ -1006,41 +1006,83 @@ module mdo_dispatch (
   // Operation RAM and descriptor build
   // ---------------------------------------------------------------
 
-  // load the operation RAM port a cycle ahead
-  reg op_en_q;
-  reg op_we_q;
-  reg [MDO_VERTEX_W-1:0] op_addr_q;
-  reg [MDO_OPR_W-1:0] op_wdata_q;
+  // Split the operation RAM into groups of 4,096 words, each with its own
+  // enable, write enable and address flops, because one flop cannot drive
+  // the pins of all 68 macros in a cycle. The write data stays shared.
+  localparam OP_GROUP_W = 12;
+  localparam OP_GROUP_DEPTH = 1 << OP_GROUP_W;
+  localparam OP_GROUP_COUNT = (MDO_VERTEX_PHYS + OP_GROUP_DEPTH - 1) / OP_GROUP_DEPTH;
+  localparam OP_SELECT_W = MDO_VERTEX_W - OP_GROUP_W;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_en_q <= 1'b0;
-      op_we_q <= 1'b0;
-    end else begin
-      op_en_q <= ldr_second_q | p1_valid_q;
-      op_we_q <= ldr_second_q;
-    end
-  end
+  wire op_access = ldr_second_q | p1_valid_q;
+  wire [MDO_VERTEX_W-1:0] op_addr = ldr_second_q ? ldr_vertex_q : p1_entry[MDO_VERTEX_W-1:0];
+  wire [OP_SELECT_W-1:0] op_select = op_addr[OP_GROUP_W+:OP_SELECT_W];
+  reg [MDO_OPR_W-1:0] op_wdata_q;
+  reg op_read_q;
+  reg [OP_SELECT_W-1:0] op_group_q;
+  reg [OP_SELECT_W-1:0] op_read_group_q;
+  wire [MDO_OPR_W-1:0] op_group_rdata[0:OP_GROUP_COUNT-1];
 
   always @(posedge clk) begin
-    op_addr_q <= ldr_second_q ? ldr_vertex_q : p1_entry[MDO_VERTEX_W-1:0];
     if (ldr_second_q) begin
       op_wdata_q <= ldr_data_q;
     end
   end
 
-  mdo_ram_sp #(
-      .WIDTH (MDO_OPR_W),
-      .DEPTH (MDO_VERTEX_PHYS),
-      .ADDR_W(MDO_VERTEX_W)
-  ) u_op_ram (
-      .clk(clk),
-      .ram_en(op_en_q),
-      .ram_we(op_we_q),
-      .ram_addr(op_addr_q),
-      .ram_wdata(op_wdata_q),
-      .ram_rdata(op_rdata)
-  );
+  // remember the group of the last read as the RAM takes it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_read_q <= 1'b0;
+      op_group_q <= {OP_SELECT_W{1'b0}};
+      op_read_group_q <= {OP_SELECT_W{1'b0}};
+    end else begin
+      op_read_q  <= p1_valid_q;
+      op_group_q <= op_select;
+      if (op_read_q) begin
+        op_read_group_q <= op_group_q;
+      end
+    end
+  end
+
+  generate
+    for (gq = 0; gq < OP_GROUP_COUNT; gq = gq + 1) begin : g_op_group
+      localparam DEPTH = (gq == OP_GROUP_COUNT - 1) ? MDO_VERTEX_PHYS - gq * OP_GROUP_DEPTH : OP_GROUP_DEPTH;
+      localparam ADDR_W = (DEPTH > OP_GROUP_DEPTH / 2) ? OP_GROUP_W : (DEPTH > OP_GROUP_DEPTH / 4) ? OP_GROUP_W - 1 :
+          OP_GROUP_W - 2;
+      reg en_q;
+      reg we_q;
+      reg [ADDR_W-1:0] addr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          en_q <= 1'b0;
+          we_q <= 1'b0;
+        end else begin
+          en_q <= op_access & (op_select == gq[OP_SELECT_W-1:0]);
+          we_q <= ldr_second_q;
+        end
+      end
+
+      always @(posedge clk) begin
+        addr_q <= op_addr[ADDR_W-1:0];
+      end
+
+      mdo_ram_sp #(
+          .WIDTH (MDO_OPR_W),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_op_ram (
+          .clk(clk),
+          .ram_en(en_q),
+          .ram_we(we_q),
+          .ram_addr(addr_q),
+          .ram_wdata(op_wdata_q),
+          .ram_rdata(op_group_rdata[gq])
+      );
+    end
+  endgenerate
+
+  assign op_rdata = op_group_rdata[op_read_group_q];
 
   // build the descriptor
   wire [MDO_DSC_W-1:0] p4_desc;
