@@ -1210,6 +1210,7 @@ module mdo_dispatch (
       reg [HELD_W-1:0] held_count_q;
       reg room_one_q;
       reg room_two_q;
+      reg cpl_dec_q;
       reg [2:0] held_dec;
       integer kk;
 
@@ -1217,10 +1218,9 @@ module mdo_dispatch (
       // also leave room for the one in P1, which the count does not hold yet.
       // A dropped pick gives back the place it took under the limit.
       wire count_inc = p1_valid_q & (p1_kind_q != KIND_NOP) & (p1_sched_q == gs[MDO_SCHED_W-1:0]);
-      wire cpl_dec = rsv_cpl_taken_valid & (rsv_cpl_taken_sched == gs[MDO_SCHED_W-1:0]);
       wire back_dec = b1_valid_q & (b1_sched_q == gs[MDO_SCHED_W-1:0]);
       wire drop_dec = p4_drop_transfer & (p4_sched_q == gs[MDO_SCHED_W-1:0]);
-      wire [COUNT_W:0] count_dec = {{COUNT_W{1'b0}}, cpl_dec} + {{COUNT_W{1'b0}}, back_dec}
+      wire [COUNT_W:0] count_dec = {{COUNT_W{1'b0}}, cpl_dec_q} + {{COUNT_W{1'b0}}, back_dec}
           + {{COUNT_W{1'b0}}, drop_dec};
       wire [COUNT_W:0] count_now = {1'b0, transfer_count_q};
       wire [COUNT_W:0] count_base = (count_now > count_dec) ? count_now - count_dec : {(COUNT_W + 1) {1'b0}};
@@ -1228,6 +1228,7 @@ module mdo_dispatch (
       wire [COUNT_W:0] count_limit = (limit_q[gs] == {MDO_SQE_LIMIT_W{1'b0}}) ? DEFAULT_LIMIT :
           {1'b0, limit_q[gs]};
       wire abort_end = aborting_q[gs] & !abt_aborting[gs];
+      wire cpl_port = rsv_cpl_taken_valid & (rsv_cpl_taken_sched == gs[MDO_SCHED_W-1:0]);
       wire held_inc = p4_keep & (p4_sched_q == gs[MDO_SCHED_W-1:0]);
 
       // count descriptors leaving the output buffers
@@ -1242,14 +1243,19 @@ module mdo_dispatch (
       end
 
       // Count a transfer from its pick, so a descriptor still waiting in the
-      // output buffer already holds its place under the limit.
+      // output buffer already holds its place under the limit. A completion
+      // is counted a cycle after the port, which only delays the room it
+      // gives, and one that meets the end of an abort is dropped with the
+      // count it would have reduced.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           transfer_count_q <= {COUNT_W{1'b0}};
           room_one_q <= 1'b1;
           room_two_q <= 1'b1;
+          cpl_dec_q <= 1'b0;
           held_count_q <= {HELD_W{1'b0}};
         end else begin
+          cpl_dec_q <= cpl_port & !abort_end;
           if (abort_end) begin
             transfer_count_q <= {COUNT_W{1'b0}};
             room_one_q <= 1'b1;
