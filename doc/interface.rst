@@ -1389,7 +1389,8 @@ in every class:
    makes no pick, even when a ready schedule without credit is not busy.
 
 After reset every credit is empty and the last schedule picked is 63, so
-the first pick of a class starts a round at handle 0. A new WEIGHT takes
+the first pick of a class starts a round and takes the lowest ready handle.
+A new WEIGHT takes
 effect at the next round of each class. A pick counts against the LIMIT of
 its schedule from the pick on, and a pick that is dropped because its
 schedule aborts keeps the credit it took.
