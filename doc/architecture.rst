@@ -250,12 +250,11 @@ data registered before any logic uses it.
        into the output buffer of its class.
 
 The operation RAM is split into five groups of 4,096 words (the last holds
-1,024), and each group has its own enable, write enable, address and write
-data flops, because one flop cannot drive the pins of all 68 macros within a
-cycle. A pick is counted against its schedule's limit in P1. A completion
-from the resolver is counted a cycle after it arrives, so the port does not
-reach the limit compare, and the delay only holds the freed place back for a
-cycle.
+1,024), and each group has its own enable, write enable and address flops,
+because one flop cannot drive the pins of all 68 macros within a cycle. A
+pick is counted against its schedule's limit in P1. A completion from the
+resolver is counted a cycle after it arrives, so the port does not reach the
+limit compare, and the delay only holds the freed place back for a cycle.
 
 The heads and tails of the 320 queues (64 schedules, 5 kinds) sit in flops,
 so a pick reads them without a RAM cycle. The new head of a queue is known

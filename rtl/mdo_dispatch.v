@@ -1007,8 +1007,8 @@ module mdo_dispatch (
   // ---------------------------------------------------------------
 
   // Split the operation RAM into groups of 4,096 words, each with its own
-  // enable, write enable, address and write data flops, because one flop
-  // cannot drive the pins of all 68 macros in a cycle.
+  // enable, write enable and address flops, because one flop cannot drive
+  // the pins of all 68 macros in a cycle. The write data stays shared.
   localparam OP_GROUP_W = 12;
   localparam OP_GROUP_DEPTH = 1 << OP_GROUP_W;
   localparam OP_GROUP_COUNT = (MDO_VERTEX_PHYS + OP_GROUP_DEPTH - 1) / OP_GROUP_DEPTH;
@@ -1017,10 +1017,17 @@ module mdo_dispatch (
   wire op_access = ldr_second_q | p1_valid_q;
   wire [MDO_VERTEX_W-1:0] op_addr = ldr_second_q ? ldr_vertex_q : p1_entry[MDO_VERTEX_W-1:0];
   wire [OP_SELECT_W-1:0] op_select = op_addr[OP_GROUP_W+:OP_SELECT_W];
+  reg [MDO_OPR_W-1:0] op_wdata_q;
   reg op_read_q;
   reg [OP_SELECT_W-1:0] op_group_q;
   reg [OP_SELECT_W-1:0] op_read_group_q;
   wire [MDO_OPR_W-1:0] op_group_rdata[0:OP_GROUP_COUNT-1];
+
+  always @(posedge clk) begin
+    if (ldr_second_q) begin
+      op_wdata_q <= ldr_data_q;
+    end
+  end
 
   // remember the group of the last read as the RAM takes it
   always @(posedge clk or negedge rst_n) begin
@@ -1045,7 +1052,6 @@ module mdo_dispatch (
       reg en_q;
       reg we_q;
       reg [ADDR_W-1:0] addr_q;
-      reg [MDO_OPR_W-1:0] wdata_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -1059,9 +1065,6 @@ module mdo_dispatch (
 
       always @(posedge clk) begin
         addr_q <= op_addr[ADDR_W-1:0];
-        if (ldr_second_q) begin
-          wdata_q <= ldr_data_q;
-        end
       end
 
       mdo_ram_sp #(
@@ -1073,7 +1076,7 @@ module mdo_dispatch (
           .ram_en(en_q),
           .ram_we(we_q),
           .ram_addr(addr_q),
-          .ram_wdata(wdata_q),
+          .ram_wdata(op_wdata_q),
           .ram_rdata(op_group_rdata[gq])
       );
     end
