@@ -1007,8 +1007,9 @@ module mdo_dispatch (
   // ---------------------------------------------------------------
 
   // Split the operation RAM into groups of 4,096 words, each with its own
-  // enable, write enable and address flops, because one flop cannot drive
-  // the pins of all 68 macros in a cycle. The write data stays shared.
+  // enable, write enable and address flops that load only its own macros.
+  // Each copy takes only the accesses of its group, which keeps synthesis
+  // from merging the copies back into one flop. The write data stays shared.
   localparam OP_GROUP_W = 12;
   localparam OP_GROUP_DEPTH = 1 << OP_GROUP_W;
   localparam OP_GROUP_COUNT = (MDO_VERTEX_PHYS + OP_GROUP_DEPTH - 1) / OP_GROUP_DEPTH;
@@ -1059,12 +1060,14 @@ module mdo_dispatch (
           we_q <= 1'b0;
         end else begin
           en_q <= op_access & (op_select == gq[OP_SELECT_W-1:0]);
-          we_q <= ldr_second_q;
+          we_q <= ldr_second_q & (op_select == gq[OP_SELECT_W-1:0]);
         end
       end
 
       always @(posedge clk) begin
-        addr_q <= op_addr[ADDR_W-1:0];
+        if (op_access & (op_select == gq[OP_SELECT_W-1:0])) begin
+          addr_q <= op_addr[ADDR_W-1:0];
+        end
       end
 
       mdo_ram_sp #(
