@@ -193,6 +193,13 @@ Transport
        ``top/test_top_reset.py`` ``stale_after_reset``
      - ``top_cover.sv`` ``c_rxd_multi_beat``, ``c_rxd_held``;
        ``xport_cover.sv`` ``c_data_not_outstanding``
+   * - The completion of an RDMA read in the cycle after its last beat,
+       with every other bulk tag held by another schedule, so that the tag
+       goes at once to a read of that schedule. The one- and two-beat reduce
+       responses wait for their operands first, under W back-pressure.
+     - ``top/test_top_gate.py`` ``prompt_completion_one_beat``,
+       ``prompt_completion_two_beats`` (both variants)
+     - ``top_cover.sv`` ``c_bulk_tags_all_out``, ``c_rxd_held``
 
 Control messages and protocol rules
 -----------------------------------

@@ -131,6 +131,9 @@ class EngineTransport:
     peer's memory as one contiguous response of whole beats with TLAST, then
     one completion. RDMA writes go to the peer's memory. Every work request
     gets exactly one completion, after its latency and any fault of the plan.
+    With prompt_completions set, the model drives s_axis_cpl itself and
+    offers each completion in the cycle after it falls due, so a completion
+    due with the last beat of its response is offered in the next cycle.
     Scoreboards attached with watch() see every control message that the
     engine sends and accepts, and every read and completion.
     """
@@ -152,6 +155,7 @@ class EngineTransport:
         write_latency=(16, 64),
         completion_gap=(1, 8),
         faults=None,
+        prompt_completions=False,
     ):
         self.dut = dut
         self.peer = peer
@@ -174,6 +178,8 @@ class EngineTransport:
         self.completions = []
         self.sequence = 0
         self.beat_tag = None
+        self.prompt_completions = prompt_completions
+        self.offered_completion = None
         self.sent_messages = 0
         self.received_messages = 0
 
@@ -189,7 +195,8 @@ class EngineTransport:
         fabric.attach(peer, self)
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._respond())
-        cocotb.start_soon(self._complete())
+        if not prompt_completions:
+            cocotb.start_soon(self._complete())
 
     def _sink(self, name):
         return AxiStreamSink(AxiStreamBus.from_prefix(self.dut, name), self.clock, self.reset, reset_active_level=False)
@@ -216,7 +223,7 @@ class EngineTransport:
         return self.ledger.load(control, bulk)
 
     def idle(self):
-        return self.ledger.idle() and not self.responses and not self.completions
+        return self.ledger.idle() and not self.responses and not self.completions and self.offered_completion is None
 
     def flush(self):
         """Forget every work request of the engine, as the transport must at an engine reset.
@@ -232,6 +239,7 @@ class EngineTransport:
         self.ledger.outstanding.clear()
         self.ledger.limits = {"control": 0, "bulk": 0}
         self.beat_tag = None
+        self.offered_completion = None
         self.rxd_source.clear()
         self.cpl_source.clear()
 
@@ -254,6 +262,9 @@ class EngineTransport:
         while True:
             await RisingEdge(self.clock)
             if int(self.reset.value) == 0:
+                if self.prompt_completions:
+                    self.offered_completion = None
+                    self.ports["s_axis_cpl"]["tvalid"].value = 0
                 continue
             if self._fired("s_axis_cpl"):
                 self._completion_taken(Completion.decode(int(self.ports["s_axis_cpl"]["tdata"].value)))
@@ -270,8 +281,20 @@ class EngineTransport:
                 self.received_messages += 1
                 for board in self.scoreboards:
                     board.inbound(src, message)
+            if self.prompt_completions:
+                self._offer_completion()
             self.wr_sink.clear()
             self.ctl_sink.clear()
+
+    def _offer_completion(self):
+        """Drive s_axis_cpl for the next cycle: hold the offered completion until taken, then the next one due."""
+        port = self.ports["s_axis_cpl"]
+        if self.offered_completion is not None and self._fired("s_axis_cpl"):
+            self.offered_completion = None
+        if self.offered_completion is None and self.completions and self.completions[0][0] <= self.cycle:
+            _, _, self.offered_completion = heapq.heappop(self.completions)
+            port["tdata"].value = self.offered_completion.encode()
+        port["tvalid"].value = int(self.offered_completion is not None)
 
     def _completion_taken(self, cpl):
         wr = self.ledger.complete(cpl.tag)

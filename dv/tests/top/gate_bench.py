@@ -1,22 +1,28 @@
 """Receive data held for its operand, with another schedule queued behind it."""
 
+import random
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from errors_bench import outcome, xport_idle
 from mdo_defs import D, error_name
-from mdo_env import top_test
+from mdo_env import DATA_BASE, SCRATCH_BASE, top_test, variant
 from mdo_image import Buffer, ScheduleImage, Vertex
 from mdo_ring import abort, run
+from model.protocol import BULK_TAGS, Completion
 from rate_bench import MessageTimes
 from recv_data_bench import (
+    FORMAT_NAMES,
+    GUARD,
     OPERAND,
     PEERS,
     PLAIN,
     REMOTE,
     RESULT,
     check_reduction,
+    check_unchanged,
     guard_pattern,
     operands,
     post_raw,
@@ -230,3 +236,275 @@ async def held_wr_timeout(dut):
 @top_test(cycles=120_000)
 async def held_host_abort(dut):
     await held_response(dut, "abort")
+
+
+# T-06: a completion one cycle after the last beat, its tag reissued at once
+
+PROMPT_RECEIVES = 4
+PROMPT_TAG = 400
+PROMPT_OPERAND_LATENCY = 1200
+FILL_RECEIVES = 4
+FILL_LENGTH = 56 * PIECE
+FILL_TAG = 500
+FILL_DELAY = 2000
+REISSUE_WINDOW = 64
+
+
+class TagLog:
+    """RDMA reads issued and completions accepted, by cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = []
+        self.ends = []
+
+    def inbound(self, src, message):
+        pass
+
+    def outbound(self, peer, message, wr=None):
+        pass
+
+    def read_request(self, wr):
+        self.reads.append((self.env.cycle, wr))
+
+    def read_completed(self, tag, status):
+        self.ends.append((self.env.cycle, tag))
+
+    def reads_of(self, peer):
+        return [(cycle, wr) for cycle, wr in self.reads if wr.peer == peer]
+
+
+class ResponseLog:
+    """Every cycle in which s_axis_rxd is valid, (cycle, tag, last, taken), and likewise s_axis_cpl, (cycle, tag, taken)."""
+
+    def __init__(self, env):
+        self.env = env
+        self.offers = []
+        self.completions = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axis_rxd_tvalid.value):
+                self.offers.append(
+                    (self.env.cycle, int(dut.s_axis_rxd_tuser.value), int(dut.s_axis_rxd_tlast.value), int(dut.s_axis_rxd_tready.value))
+                )
+            if int(dut.s_axis_cpl_tvalid.value):
+                tag = Completion.decode(int(dut.s_axis_cpl_tdata.value)).tag
+                self.completions.append((self.env.cycle, tag, int(dut.s_axis_cpl_tready.value)))
+
+    def completion(self, tag, since):
+        """(first cycle offered, cycle taken) of the completion of `tag` after cycle `since`."""
+        offers = [(cycle, ready) for cycle, seen, ready in self.completions if seen == tag and cycle > since]
+        if not offers:
+            return None, None
+        return offers[0][0], next((cycle for cycle, ready in offers if ready), None)
+
+    def taken(self):
+        return [(cycle, tag, last) for cycle, tag, last, ready in self.offers if ready]
+
+    def responses(self):
+        """(tag, first offered, first taken, last taken, beats) of each response, in order."""
+        found = []
+        current = None
+        for cycle, tag, last, ready in self.offers:
+            if current is None:
+                current = [tag, cycle, None, None, 0]
+            if ready:
+                if current[2] is None:
+                    current[2] = cycle
+                current[4] += 1
+                if last:
+                    current[3] = cycle
+                    found.append(tuple(current))
+                    current = None
+        return found
+
+
+def stall_runs(rng, held, gate):
+    """W pauses in runs of up to `held` cycles with up to 8 open cycles between, while gate[0] is set."""
+    while True:
+        if gate[0]:
+            for _ in range(rng.randint(1, held)):
+                yield True
+            for _ in range(rng.randint(1, 8)):
+                yield False
+        else:
+            yield rng.random() < 0.2
+
+
+def prompt_format():
+    return D.FMT_BF16 if variant() == D.VARIANT_A else D.FMT_FP64
+
+
+async def prompt_completion(dut, beats):
+    """Reduce responses of `beats` beats held for their operands while another schedule holds every other bulk tag.
+
+    Each completion is offered in the cycle after the last beat of its
+    response, and its tag is the only free bulk tag, so it goes straight to a
+    read of the other schedule, whose response follows a few cycles later.
+    """
+    fmt = prompt_format()
+    length = beats * D.BEAT_BYTES
+    env, transport, (held_peer, fill_peer) = await setup(
+        dut, ranks=2, transport_latency=(4, 8), completion_gap=(0, 0), prompt_completions=True
+    )
+    transport.set_busy(0)
+    tags = TagLog(env)
+    transport.watch(tags)
+    responses = ResponseLog(env)
+    rng = np.random.default_rng(70 + beats)
+    fill_total = FILL_RECEIVES * FILL_LENGTH
+    dut._log.info("%s responses of %d beats, completions one cycle after the last beat", FORMAT_NAMES[fmt], beats)
+
+    # Load the held schedule, one-piece reduce receives from rank 1
+    image = ScheduleImage(buffers=[Buffer(OPERAND, PROMPT_RECEIVES * PIECE), Buffer(RESULT, PROMPT_RECEIVES * PIECE)])
+    held_data = []
+    for index in range(PROMPT_RECEIVES):
+        operand, received = operands(rng, fmt, length)
+        env.write_host(OPERAND + index * PIECE, operand)
+        env.write_host(RESULT + index * PIECE, guard_pattern(PIECE))
+        image.add(reduce_vertex(fmt, 1, PROMPT_TAG + index, length, off_a=index * PIECE, off_b=index * PIECE))
+        held_data.append((operand, received))
+    image.root = list(range(PROMPT_RECEIVES))
+    held = await env.load(image)
+
+    # Load the fill schedule, plain receives from rank 2 with more pieces than bulk tags
+    image = ScheduleImage(buffers=[Buffer(PLAIN, fill_total)])
+    fill_data = []
+    env.write_host(PLAIN, guard_pattern(fill_total + GUARD))
+    for index in range(FILL_RECEIVES):
+        payload = rng.integers(0, 256, FILL_LENGTH, dtype=np.uint8).tobytes()
+        image.add(Vertex(opcode=D.OPC_RECV, buf_b=0, off_b=index * FILL_LENGTH, length=FILL_LENGTH, comm=0, rank=2, tag=FILL_TAG + index))
+        fill_data.append(payload)
+    image.root = list(range(FILL_RECEIVES))
+    fill = await env.load(image)
+
+    # Hold back the responses of the fill reads that take the pool, so that a reissued tag's response comes first
+    pool_share = len(BULK_TAGS) - PROMPT_RECEIVES
+    transport.faults.add_completion(
+        "delay", match=lambda wr: wr.opcode == D.WR_RDMA_READ and wr.peer == fill_peer.rank.peer, count=pool_share, cycles=FILL_DELAY
+    )
+    env.mem.set_read_latency(OPERAND, OPERAND + PROMPT_RECEIVES * PIECE, PROMPT_OPERAND_LATENCY)
+    stalling = [True]
+    env.mem.write_if.w_channel.set_pause_generator(stall_runs(random.Random(beats), 24, stalling))
+
+    # Run the held schedule until its responses wait at the port
+    stash = {}
+    start = env.cycle
+    for index, (_, received) in enumerate(held_data):
+        post_send(held_peer, PROMPT_TAG + index, received, REMOTE + index * PIECE)
+    held_cookie = env.next_cookie()
+    await post_raw(env, run(held, held_cookie))
+    await wait_for(env, lambda: len(tags.reads_of(held_peer.rank.peer)) >= PROMPT_RECEIVES and responses.offers, 3000)
+    held_reads = tags.reads_of(held_peer.rank.peer)
+    env.soft(len(held_reads) == PROMPT_RECEIVES, f"{len(held_reads)} RDMA reads of the held schedule, expected {PROMPT_RECEIVES}")
+    held_tags = {wr.tag for _, wr in held_reads}
+
+    # Run the fill schedule until it holds every other bulk tag
+    for index, payload in enumerate(fill_data):
+        post_send(fill_peer, FILL_TAG + index, payload, REMOTE + 0x10_0000 + index * FILL_LENGTH)
+    fill_cookie = env.next_cookie()
+    await post_raw(env, run(fill, fill_cookie))
+    await wait_for(env, lambda: transport.ledger.in_use("bulk") >= len(BULK_TAGS) or tags.ends, 3000)
+    full_at = env.cycle
+    in_use = transport.ledger.in_use("bulk")
+    first_end = tags.ends[0][0] if tags.ends else None
+    env.soft(
+        in_use == len(BULK_TAGS) and first_end is None,
+        f"the case was not built: {in_use} bulk tags out when the first completion came ({first_end})",
+    )
+    taken_early = [entry for entry in responses.taken() if entry[1] in held_tags]
+    dut._log.info(
+        "every bulk tag out %d cycles after the held run started, %d beats of the held responses taken by then",
+        full_at - start,
+        len(taken_early),
+    )
+
+    # Let the held responses through, then drop the W stalls once their tags have been reissued
+    await wait_for(env, lambda: len([1 for _, tag in tags.ends if tag in held_tags]) >= PROMPT_RECEIVES, PROMPT_OPERAND_LATENCY + 3000)
+    await ClockCycles(dut.clk, 400)
+    stalling[0] = False
+    held_cqe = await wait_cookie(env, held_cookie, stash, 20_000)
+    fill_cqe = await wait_cookie(env, fill_cookie, stash, FILL_DELAY + 40_000)
+    if held_cqe is None or fill_cqe is None:
+        env.log.error("state: %s", transport_state(env, transport))
+    env.soft(held_cqe is not None and held_cqe.status == D.ST_OK, f"held schedule RUN {outcome(held_cqe)}, expected OK")
+    env.soft(fill_cqe is not None and fill_cqe.status == D.ST_OK, f"fill schedule RUN {outcome(fill_cqe)}, expected OK")
+    await settle(env, transport)
+
+    # Check each held response: its hold, its completion and the reissue of its tag
+    built = 0
+    by_tag = {}
+    for entry in responses.responses():
+        by_tag.setdefault(entry[0], []).append(entry)
+    for issue_cycle, wr in held_reads:
+        response = next((entry for entry in by_tag.get(wr.tag, []) if entry[1] >= issue_cycle), None)
+        if response is None:
+            env.soft(False, f"the response of held tag {wr.tag} was never taken whole")
+            continue
+        _, offered, first, last, count = response
+        end = next((cycle for cycle, tag in tags.ends if tag == wr.tag and cycle >= last), None)
+        reissue = next(((cycle, other) for cycle, other in tags.reads if other.tag == wr.tag and cycle > issue_cycle), None)
+        follower = next((entry for entry in by_tag.get(wr.tag, []) if reissue and entry[1] >= reissue[0]), None)
+        completion_offered, completion_taken = responses.completion(wr.tag, last)
+        env.soft(count == beats, f"held tag {wr.tag}: {count} beats taken, expected {beats}")
+        env.soft(
+            completion_offered is not None and completion_offered - last == 1,
+            f"the case was not built: the completion of held tag {wr.tag} was offered {None if completion_offered is None else completion_offered - last} cycles after its last beat",
+        )
+        env.soft(
+            completion_taken is not None and completion_taken == completion_offered,
+            f"held tag {wr.tag}: completion offered at +{completion_offered} and taken at +{completion_taken}, expected in the same cycle",
+        )
+        if end is not None and reissue is not None and reissue[1].peer == fill_peer.rank.peer and reissue[0] - end <= REISSUE_WINDOW:
+            built += 1
+        dut._log.info(
+            "held tag %d: offered at +%d, held %d cycles, last beat at +%d, completion taken +%s, reissued +%s later to peer %s, next response offered +%s",
+            wr.tag,
+            offered - start,
+            first - offered,
+            last - start,
+            None if completion_taken is None else completion_taken - last,
+            None if reissue is None or end is None else reissue[0] - end,
+            None if reissue is None else reissue[1].peer,
+            None if follower is None else follower[1] - last,
+        )
+    env.soft(built > 0, f"the case was not built: no held tag was reissued to the fill schedule within {REISSUE_WINDOW} cycles of its completion")
+
+    # Check the data against the model and every write against the destinations
+    for index, (operand, received) in enumerate(held_data):
+        check_reduction(env, fmt, operand, received, RESULT + index * PIECE, f"held receive {index}")
+        check_unchanged(env, RESULT + index * PIECE + length, guard_pattern(PIECE)[length:], f"bytes past held receive {index}")
+    for index, payload in enumerate(fill_data):
+        seen = env.mem.read(PLAIN + index * FILL_LENGTH, FILL_LENGTH)
+        if seen != payload:
+            first = next(i for i in range(FILL_LENGTH) if seen[i] != payload[i])
+            env.soft(False, f"fill receive {index}: byte {first} of {FILL_LENGTH} differs")
+    check_unchanged(env, PLAIN + fill_total, guard_pattern(fill_total + GUARD)[fill_total:], "bytes past the fill receives")
+    destinations = [(RESULT + index * PIECE, RESULT + index * PIECE + length) for index in range(PROMPT_RECEIVES)]
+    destinations.append((PLAIN, PLAIN + fill_total))
+    stray = [
+        (cycle, addr, count)
+        for cycle, _, addr, count in env.mem.write_log
+        if DATA_BASE <= addr < SCRATCH_BASE and not any(low <= addr and addr + count * D.BEAT_BYTES <= high for low, high in destinations)
+    ]
+    env.soft(not stray, f"{len(stray)} write bursts outside every destination, first {stray[:3]}")
+    taken = len(responses.taken())
+    want = PROMPT_RECEIVES * beats + fill_total // D.BEAT_BYTES
+    env.soft(taken == want, f"{taken} beats taken on s_axis_rxd, expected {want}")
+    dut._log.info("%d of %d held tags reissued to the fill schedule within %d cycles, %d beats taken", built, PROMPT_RECEIVES, REISSUE_WINDOW, taken)
+    env.finish(transport_idle=False)
+
+
+@top_test(cycles=80_000)
+async def prompt_completion_one_beat(dut):
+    await prompt_completion(dut, 1)
+
+
+@top_test(cycles=80_000)
+async def prompt_completion_two_beats(dut):
+    await prompt_completion(dut, 2)
