@@ -23,6 +23,7 @@ from recv_data_bench import (
     RESULT,
     check_reduction,
     check_unchanged,
+    expected_result,
     guard_pattern,
     operands,
     post_raw,
@@ -324,6 +325,28 @@ class ResponseLog:
         return found
 
 
+class WriteCheck:
+    """Every beat written into a destination must carry that destination's expected bytes."""
+
+    def __init__(self, env):
+        self.regions = []
+        self.wrong = []
+        self.beats = 0
+        env.mem.watch(DATA_BASE, SCRATCH_BASE, self._written)
+
+    def expect(self, base, data):
+        self.regions.append((base, base + len(data), data))
+
+    def _written(self, addr, data, strb):
+        for low, high, want in self.regions:
+            if low <= addr < high:
+                self.beats += 1
+                lanes = [lane for lane in range(D.BEAT_BYTES) if strb >> lane & 1 and addr + lane < high]
+                if any(data[lane] != want[addr + lane - low] for lane in lanes):
+                    self.wrong.append(addr)
+                return
+
+
 def stall_runs(rng, held, gate):
     """W pauses in runs of up to `held` cycles with up to 8 open cycles between, while gate[0] is set."""
     while True:
@@ -389,6 +412,10 @@ async def prompt_completion(dut, beats):
         "delay", match=lambda wr: wr.opcode == D.WR_RDMA_READ and wr.peer == fill_peer.rank.peer, count=pool_share, cycles=FILL_DELAY
     )
     env.mem.set_read_latency(OPERAND, OPERAND + PROMPT_RECEIVES * PIECE, PROMPT_OPERAND_LATENCY)
+    writes = WriteCheck(env)
+    for index, (operand, received) in enumerate(held_data):
+        writes.expect(RESULT + index * PIECE, expected_result(fmt, operand, received))
+    writes.expect(PLAIN, b"".join(fill_data))
     stalling = [True]
     env.mem.write_if.w_channel.set_pause_generator(stall_runs(random.Random(beats), 24, stalling))
 
@@ -493,10 +520,18 @@ async def prompt_completion(dut, beats):
         if DATA_BASE <= addr < SCRATCH_BASE and not any(low <= addr and addr + count * D.BEAT_BYTES <= high for low, high in destinations)
     ]
     env.soft(not stray, f"{len(stray)} write bursts outside every destination, first {stray[:3]}")
+    env.soft(not writes.wrong, f"{len(writes.wrong)} beats written with bytes that are not their destination's, first at {[hex(a) for a in writes.wrong[:3]]}")
     taken = len(responses.taken())
     want = PROMPT_RECEIVES * beats + fill_total // D.BEAT_BYTES
     env.soft(taken == want, f"{taken} beats taken on s_axis_rxd, expected {want}")
-    dut._log.info("%d of %d held tags reissued to the fill schedule within %d cycles, %d beats taken", built, PROMPT_RECEIVES, REISSUE_WINDOW, taken)
+    dut._log.info(
+        "%d of %d held tags reissued to the fill schedule within %d cycles, %d beats taken, %d beats written",
+        built,
+        PROMPT_RECEIVES,
+        REISSUE_WINDOW,
+        taken,
+        writes.beats,
+    )
     env.finish(transport_idle=False)
 
 
