@@ -354,6 +354,24 @@ Execution
    * - An abort that starts during a walk
      - ``unit/resolver/resolver_tb.py`` ``abort_during_wide_walk``
      - ``resolver_cover.sv`` ``c_abort_during_walk``
+   * - Dispatch order by credit rounds in every class, checked pick by pick
+       against the model, with the picks that a busy schedule may pass over
+     - ``unit/dispatch/dispatch_tb.py`` ``weighted_round_robin``,
+       ``transfer_limit``, ``equal_weights_one_pop_per_cycle``,
+       ``shares_over_10000_picks``, ``longest_wait_from_ready``
+     - None yet
+   * - One pick per cycle with four to eight schedules of weight 1 or 4 in one
+       class, and at most one pick in 4 cycles from one queue
+     - ``unit/dispatch/dispatch_tb.py`` ``equal_weights_one_pop_per_cycle``,
+       ``single_queue_pop_rate``
+     - None yet
+   * - Shares of 10,000 picks for weights 8, 1, 1, 1 and 8 and for a seeded
+       random set, within 5% of the weights and within 2 W picks, and the
+       longest wait of a ready schedule between picks and after it becomes
+       ready, in every phase of a round
+     - ``unit/dispatch/dispatch_tb.py`` ``shares_over_10000_picks``,
+       ``longest_wait_from_ready``
+     - None yet
 
 Errors and abort
 ----------------

@@ -1,4 +1,4 @@
-"""Transaction-level model of the dispatcher: ready queues, weighted round-robin, limit."""
+"""Transaction-level model of the dispatcher: ready queues, credit rounds, limit."""
 
 from collections import deque
 
@@ -93,24 +93,46 @@ def random_op(rng, opcode):
     }
 
 
-class Wrr:
-    """Weighted round-robin over schedules: up to `weight` picks in a row, then the next one."""
+class Rounds:
+    """Credit rounds of one class.
+
+    A pick cannot be predicted exactly from the ports, because a schedule
+    picked in the last 3 cycles (5 when the pick emptied its queue) is busy
+    and is passed over. Picks are at most one per cycle, so such a schedule
+    is among the last 3 (or 5) picks of the class, and only those may be
+    passed over while they are ready and have credit.
+    """
 
     def __init__(self):
-        self.ptr = SCHEDS - 1
-        self.used = 0
+        self.credit = [0] * SCHEDS
+        self.last = SCHEDS - 1
+        self.recent = deque(maxlen=5)
+        self.rounds = 0
 
-    def pick(self, eligible, weight):
-        if self.ptr in eligible and self.used < weight(self.ptr):
-            self.used += 1
-            return self.ptr
+    def _maybe_busy(self, sched):
+        for age, (picked, window) in enumerate(reversed(self.recent), 1):
+            if picked == sched and age <= window:
+                return True
+        return False
+
+    def allowed(self, ready, weight):
+        """Schedules the next pick may take, in pick order; starts a round when no ready schedule has credit."""
+        if not any(self.credit[s] > 0 for s in ready):
+            self.credit = [weight(s) for s in range(SCHEDS)]
+            self.rounds += 1
+        found = []
         for step in range(1, SCHEDS + 1):
-            sched = (self.ptr + step) % SCHEDS
-            if sched in eligible:
-                self.ptr = sched
-                self.used = 1
-                return sched
-        return None
+            sched = (self.last + step) % SCHEDS
+            if sched in ready and self.credit[sched] > 0:
+                found.append(sched)
+                if not self._maybe_busy(sched):
+                    break
+        return found
+
+    def take(self, sched, emptied):
+        self.credit[sched] -= 1
+        self.last = sched
+        self.recent.append((sched, 5 if emptied else 3))
 
 
 class DispatchModel:
@@ -122,7 +144,7 @@ class DispatchModel:
         self.limit = [0] * SCHEDS
         self.outstanding = [0] * SCHEDS
         self.aborting = set()
-        self.wrr = [Wrr() for _ in range(5)]
+        self.rounds = [Rounds() for _ in range(5)]
 
     def configure(self, sched, weight, limit):
         self.weight[sched] = weight
@@ -147,23 +169,41 @@ class DispatchModel:
             and (stream == NOP or self.outstanding[s] < self.limit_of(s))
         }
 
-    def next(self, stream):
-        """Pop the next (schedule, vertex) of a stream, or None."""
-        sched = self.wrr[stream].pick(self.eligible(stream), self.weight_of)
-        if sched is None:
-            return None
-        vertex = self.queues[(stream, sched)].popleft()
+    def _pop(self, stream, sched):
+        queue = self.queues[(stream, sched)]
+        vertex = queue.popleft()
+        self.rounds[stream].take(sched, not queue)
         if stream != NOP:
             self.outstanding[sched] += 1
-        return sched, vertex
+        return vertex
 
-    def take_exact(self, stream, sched, vertex):
-        """Remove a known head without a pick (descriptors picked ahead of a stable phase)."""
-        head = self.queues[(stream, sched)]
-        assert head and head[0] == vertex, f"{vertex} is not the head of {STREAM_NAMES[stream]} {sched}"
-        head.popleft()
-        if stream != NOP:
-            self.outstanding[sched] += 1
+    def next(self, stream):
+        """Pop the next (schedule, vertex) of a stream with no schedule busy, or None."""
+        ready = self.eligible(stream)
+        if not ready:
+            return None
+        sched = self.rounds[stream].allowed(ready, self.weight_of)[0]
+        return sched, self._pop(stream, sched)
+
+    def take(self, stream, sched, vertex):
+        """Check a pick seen at a port against the order and apply it; return a fault or None.
+
+        A pick out of order is still applied, so that the queues stay those of
+        the design and later picks can be checked.
+        """
+        ready = self.eligible(stream)
+        if not ready:
+            return f"{STREAM_NAMES[stream]}: picked {(sched, vertex)} with no schedule ready"
+        allowed = self.rounds[stream].allowed(ready, self.weight_of)
+        if sched not in ready:
+            return f"{STREAM_NAMES[stream]}: picked schedule {sched}, which is not ready"
+        head = self.queues[(stream, sched)][0]
+        self._pop(stream, sched)
+        if sched not in allowed:
+            return f"{STREAM_NAMES[stream]}: picked schedule {sched}, the order allows {allowed}"
+        if head != vertex:
+            return f"{STREAM_NAMES[stream]} {sched}: vertex {vertex}, the head of the queue is {head}"
+        return None
 
     def complete(self, sched):
         self.outstanding[sched] -= 1

@@ -40,6 +40,7 @@ STREAM_OPCODES = {
     NOP: ["nop"],
 }
 FILLER = 63
+CLASS_ROOM = 8
 
 
 class Env:
@@ -220,34 +221,64 @@ def make_ops(env, plan):
     return made, order
 
 
-async def check_order(env, model, streams, total, limit, filler_sync=False):
-    """Check that every stream hands out vertices in the model's pick order."""
+async def check_order(env, model, streams, total, limit, ahead=None, after=None, strict=True):
+    """Check every pick of `streams` against the order of the model.
+
+    `ahead` lists, per stream, the picks that the model made before the
+    check began, which must come out first and in that order. Unless
+    `strict` is set, the faults are returned rather than raised.
+    """
+    ahead = {st: deque(ahead.get(st, ())) for st in streams} if ahead else {st: deque() for st in streams}
     seen = {st: 0 for st in streams}
-    synced = {st: not filler_sync for st in streams}
     errors = []
 
     def on_take(stream, sched, vertex):
         if stream not in streams:
             return
         seen[stream] += 1
-        if not synced[stream]:
-            queue = model.queues[(stream, FILLER)]
-            if sched == FILLER and queue and queue[0] == vertex:
-                model.take_exact(stream, sched, vertex)
-                model.wrr[stream].ptr = FILLER
-                model.wrr[stream].used = model.weight_of(FILLER)
-                return
-            synced[stream] = True
-        want = model.next(stream)
-        if want != (sched, vertex):
-            errors.append(f"{STREAM_NAMES[stream]} #{seen[stream]}: got {(sched, vertex)}, model {want}")
+        if ahead[stream]:
+            want = ahead[stream].popleft()
+            if want != (sched, vertex):
+                errors.append(f"{STREAM_NAMES[stream]} #{seen[stream]}: got {(sched, vertex)}, picked ahead {want}")
+            if after:
+                after(stream, sched, vertex)
+            return
+        fault = model.take(stream, sched, vertex)
+        if fault:
+            errors.append(f"#{seen[stream]} {fault}")
+        if after:
+            after(stream, sched, vertex)
 
     env.on_take = on_take
-    await env.wait_for(lambda: sum(seen.values()) >= total or errors, limit, "all descriptors")
+    await env.wait_for(lambda: sum(seen.values()) >= total or (strict and errors), limit, "all descriptors")
     await env.cycles(20)
     env.on_take = None
-    assert not errors, "\n".join(errors[:10])
+    if strict:
+        assert not errors, "\n".join(errors[:10])
     assert sum(seen.values()) == total, f"{sum(seen.values())} handed out, expected {total}"
+    return errors
+
+
+async def prime(env, model, streams, weight=1):
+    """Fill every class of `streams` with filler picks while its engine is held.
+
+    A class holds 8 operations that its engine has not taken, so with the
+    engines held the dispatcher makes exactly 8 filler picks per class, and
+    work released afterwards is all ready at the first pick after the
+    engines open. Returns those picks per stream, in order.
+    """
+    env.cfgs.append((FILLER, weight, 0))
+    model.configure(FILLER, weight, 0)
+    _, filler_order = make_ops(env, [(FILLER, st, CLASS_ROOM) for st in streams])
+    await env.drain_writes()
+    env.ready = [0.0] * 5
+    for sched, vertex, stream in filler_order:
+        env.releases.append((sched, vertex))
+        model.release(sched, vertex, stream)
+    await env.wait_for(lambda: not env.releases, 200, "filler releases")
+    await env.cycles(80)
+    ahead = {st: [model.next(st) for _ in range(CLASS_ROOM)] for st in streams}
+    return ahead, len(filler_order)
 
 
 @cocotb.test()
@@ -302,45 +333,33 @@ async def class_does_not_block_class(dut):
 
 @cocotb.test()
 async def weighted_round_robin(dut):
-    """Every stream follows the weighted round-robin order of the model."""
+    """Every class follows the credit rounds of the model."""
     env = Env(dut, 13)
     await env.start()
     model = DispatchModel()
-    weights = {0: 1, 3: 3, 4: 0, 9: 15, 20: 2, 33: 5, FILLER: 1}
+    weights = {0: 1, 3: 3, 4: 0, 9: 15, 20: 2, 33: 5}
     for sched, weight in weights.items():
         env.cfgs.append((sched, weight, 0))
         model.configure(sched, weight, 0)
-    # Enough filler to keep every output buffer full past the pipeline
-    # while the real releases go in.
-    filler_plan = [(FILLER, st, 16) for st in range(5)]
-    _, filler_order = make_ops(env, filler_plan)
-    plan = []
+    ahead, primed = await prime(env, model, range(5))
+
+    # Release the real work behind the filler and a second filler share
+    plan = [(FILLER, st, 8) for st in range(5)]
     for sched in weights:
-        if sched == FILLER:
-            continue
         for stream in range(5):
             plan.append((sched, stream, env.rng.randrange(4, 24)))
     _, order = make_ops(env, plan)
     await env.drain_writes()
-
-    # Hold every engine so only filler work is picked ahead; the real
-    # order starts once every release is in.
-    env.ready = [0.0] * 5
-    for sched, vertex, stream in filler_order:
-        env.releases.append((sched, vertex))
-        model.release(sched, vertex, stream)
-    await env.wait_for(lambda: not env.releases, 200, "filler releases")
-    await env.cycles(60)
     env.rng.shuffle(order)
     for sched, vertex, stream in order:
         env.releases.append((sched, vertex))
         model.release(sched, vertex, stream)
     await env.wait_for(lambda: not env.releases, 2000, "releases")
     await env.cycles(10)
-    dut._log.info("released %d vertices, opening the engines", len(order) + len(filler_order))
+    dut._log.info("released %d vertices, opening the engines", len(order) + primed)
     env.ready = [0.7, 0.5, 1.0, 0.3, 0.8]
-    await check_order(env, model, range(5), len(order) + len(filler_order), 20000, filler_sync=True)
-    dut._log.info("weighted round-robin order matched for %d descriptors", len(env.taken))
+    await check_order(env, model, range(5), len(order) + primed, 20000, ahead)
+    dut._log.info("credit round order matched for %d descriptors over %s rounds", len(env.taken), [r.rounds for r in model.rounds])
 
 
 @cocotb.test()
@@ -349,18 +368,13 @@ async def transfer_limit(dut):
     env = Env(dut, 14)
     await env.start()
     model = DispatchModel()
-    config = {2: (4, 2), 7: (1, 3), 8: (2, 0), FILLER: (1, 0)}
+    config = {2: (4, 2), 7: (1, 3), 8: (2, 0)}
     for sched, (weight, limit) in config.items():
         env.cfgs.append((sched, weight, limit))
         model.configure(sched, weight, limit)
-    _, filler_order = make_ops(env, [(FILLER, SEND, 8)])
+    ahead, primed = await prime(env, model, [SEND])
     _, order = make_ops(env, [(2, SEND, 10), (7, SEND, 10), (8, SEND, 10)])
     await env.drain_writes()
-    env.ready = [0.0] * 5
-    for sched, vertex, stream in filler_order:
-        env.releases.append((sched, vertex))
-        model.release(sched, vertex, stream)
-    await env.cycles(40)
     for sched, vertex, stream in order:
         env.releases.append((sched, vertex))
         model.release(sched, vertex, stream)
@@ -369,8 +383,8 @@ async def transfer_limit(dut):
     env.ready = [0.8] * 5
 
     # phase 1: no completions, schedules 2 and 7 stop at their limits
-    stable = 8 + 2 + 3 + 10
-    await check_order(env, model, [SEND], stable, 3000, filler_sync=True)
+    stable = primed + 2 + 3 + 10
+    await check_order(env, model, [SEND], stable, 3000, ahead)
     count_before = len(env.taken)
     await env.cycles(100)
     assert len(env.taken) == count_before, "a schedule at its limit was served"
@@ -389,7 +403,7 @@ async def transfer_limit(dut):
     for sched in (2, 2, 7, 7, 7):
         env.cpls.append(sched)
     env.on_take = complete_all
-    await env.wait_for(lambda: len(env.taken) >= len(order) + 8, 4000, "every send")
+    await env.wait_for(lambda: len(env.taken) >= len(order) + primed, 4000, "every send")
     await env.cycles(50)
     assert env.busy == 0
 
@@ -729,6 +743,7 @@ async def pops_across_queues_every_cycle(dut):
     cycles = env.cycle - start
     rate = (env.events["pick"] - picks_before) / cycles
     dut._log.info("1,000 picks over 32 queues in %d cycles: %.3f per cycle", cycles, rate)
+    print(f"RATE picks across 32 queues: {rate:.3f} per cycle", flush=True)
     assert rate >= 0.95, f"pick rate {rate:.3f} across queues, expected one per cycle"
     await env.wait_for(lambda: len(env.taken) >= len(order), 3000, "every vertex")
     await env.cycles(20)
@@ -764,7 +779,9 @@ async def single_queue_pop_rate(dut):
         rate = (len(steady) - 1) / cycles
         dut._log.info("%s queue alone: %d pops in %d cycles, %.3f per cycle", STREAM_NAMES[stream], len(mine), cycles, rate)
         assert [t[3] for t in mine] == [v for _, v, _ in order]
+        print(f"RATE {STREAM_NAMES[stream]} queue alone: {rate:.3f} pops per cycle", flush=True)
         assert rate >= 0.25, f"{STREAM_NAMES[stream]} queue alone gives {rate:.3f} pops per cycle, below one per 4"
+        assert rate <= 0.255, f"{STREAM_NAMES[stream]} queue alone gives {rate:.3f} pops per cycle, more than one per 4"
         await env.cycles(10)
         assert env.busy == 0
 
@@ -826,3 +843,255 @@ async def stale_entry_dropped_at_pop(dut):
     got = [t[3] for t in env.taken if t[2] == 30]
     assert got == others, "the other schedule lost or reordered work"
     assert env.busy == 0
+
+
+
+def spread(first, count):
+    """`count` schedule handles spread over the 64, starting at `first`."""
+    return [(first + 11 * index) % 64 for index in range(count)]
+
+
+def class_takes(env, stream, since):
+    return [t for t in env.taken[since:] if t[1] == stream]
+
+
+def pops_per_cycle(takes):
+    return (len(takes) - 1) / (takes[-1][0] - takes[0][0])
+
+
+@cocotb.test()
+async def equal_weights_one_pop_per_cycle(dut):
+    """Four or more schedules of equal weight in one class give one operation per cycle."""
+    env = Env(dut, 25)
+    await env.start()
+    model = DispatchModel()
+
+    def complete(stream, sched, vertex):
+        if stream != NOP:
+            env.cpls.append(sched)
+            model.complete(sched)
+
+    # Every rate is measured before the order is judged, so that both are reported
+    configs = [(NOP, 8, 4, 0), (NOP, 8, 1, 1), (SEND, 4, 1, 2), (SEND, 4, 4, 3), (LOCAL, 6, 4, 4), (RDMA, 5, 1, 5)]
+    faults = []
+    for stream, count, weight, first in configs:
+        scheds = spread(first, count)
+        for sched in scheds:
+            env.cfgs.append((sched, weight, 0))
+            model.configure(sched, weight, 0)
+        ahead, primed = await prime(env, model, [stream])
+
+        # Queue 60 operations per schedule behind the filler, then open the engine
+        _, order = make_ops(env, [(sched, stream, 60) for sched in scheds])
+        await env.drain_writes()
+        for sched, vertex, _ in sorted(order, key=lambda item: item[1] % 7):
+            env.releases.append((sched, vertex))
+            model.release(sched, vertex, stream)
+        await env.wait_for(lambda: not env.releases, 2000, "releases")
+        await env.cycles(10)
+        before = len(env.taken)
+        env.ready[stream] = 1.0
+        errors = await check_order(env, model, [stream], len(order) + primed, 4000, ahead, complete, strict=False)
+        env.ready = [0.0] * 5
+
+        # Measure past the filler and before the queues run short
+        takes = class_takes(env, stream, before)[primed:]
+        window = takes[8 : len(takes) - 3 * count]
+        rate = pops_per_cycle(window)
+        what = f"{STREAM_NAMES[stream]}, {count} schedules of weight {weight}"
+        dut._log.info("%s: %d picks in %d cycles, %.3f per cycle", what, len(window), window[-1][0] - window[0][0], rate)
+        print(f"RATE {what}: {rate:.3f} picks per cycle", flush=True)
+        if rate < 0.95:
+            faults.append(f"{what}: {rate:.3f} picks per cycle, expected one per cycle")
+        faults += [f"{what}: {error}" for error in errors[:3]]
+        await env.cycles(20)
+        assert env.busy == 0, f"busy {env.busy:#x} after {what}"
+    assert not faults, "\n".join(faults)
+
+
+class NopSet:
+    """Schedules kept ready in the NOP class: every NOP is released again when it completes.
+
+    Each pick is checked against the model. The NOPs in `late` go out once.
+    They reach the model only after `late_after` further picks, because the
+    class held those picks before the late release reached the dispatcher.
+    """
+
+    def __init__(self, env, model, ahead):
+        self.env = env
+        self.model = model
+        self.ahead = deque(ahead)
+        self.errors = []
+        self.picks = []
+        self.refill = True
+        self.late = []
+        self.late_after = 0
+        self.once = set()
+
+    def on_take(self, stream, sched, vertex):
+        if stream != NOP:
+            return
+        if self.ahead:
+            want = self.ahead.popleft()
+            if want != (sched, vertex):
+                self.errors.append(f"got {(sched, vertex)}, picked ahead {want}")
+            return
+        fault = self.model.take(stream, sched, vertex)
+        if fault:
+            self.errors.append(f"#{len(self.picks) + 1} {fault}")
+        self.picks.append((self.env.cycle, sched))
+        if self.refill and (sched, vertex) not in self.once:
+            self.env.releases.append((sched, vertex))
+            self.model.release(sched, vertex, NOP)
+        if self.late_after:
+            self.late_after -= 1
+            if not self.late_after:
+                for late in self.late:
+                    self.model.release(*late, NOP)
+                    self.once.add(late)
+                self.late = []
+
+    async def start(self, scheds, depth):
+        env = self.env
+        _, order = make_ops(env, [(sched, NOP, depth) for sched in scheds])
+        await env.drain_writes()
+        for sched, vertex, _ in order:
+            env.releases.append((sched, vertex))
+            self.model.release(sched, vertex, NOP)
+        await env.wait_for(lambda: not env.releases, 2000, "releases")
+        await env.cycles(10)
+        env.on_take = self.on_take
+        env.ready[NOP] = 1.0
+
+    async def until(self, count, limit, strict=True):
+        await self.env.wait_for(lambda: len(self.picks) >= count or (strict and self.errors), limit, f"{count} picks")
+        if strict:
+            assert not self.errors, "\n".join(self.errors[:10])
+
+    async def drain(self, scheds):
+        self.refill = False
+        await self.env.wait_for(lambda: not self.env.releases, 500, "the last releases")
+        await self.env.wait_for(lambda: all(not self.model.queues[(NOP, s)] for s in scheds), 2000, "the drain")
+        await self.env.cycles(20)
+        self.env.on_take = None
+
+
+async def shares(dut, env, model, weights, picks, what):
+    """Keep every schedule of `weights` ready in the NOP class for `picks` picks; check shares and waits."""
+    scheds = sorted(weights)
+    for sched in scheds:
+        env.cfgs.append((sched, weights[sched], 0))
+        model.configure(sched, weights[sched], 0)
+    total_weight = sum(model.weight_of(s) for s in scheds)
+    ahead, _ = await prime(env, model, [NOP])
+    nops = NopSet(env, model, ahead[NOP])
+    await nops.start(scheds, 24)
+    await nops.until(picks, 4 * picks, strict=False)
+    window = nops.picks[:picks]
+    await nops.drain(scheds)
+
+    # Shares and longest waits over the window
+    counts = {s: 0 for s in scheds}
+    last_at = {}
+    longest = {s: 0 for s in scheds}
+    for index, (_, sched) in enumerate(window):
+        counts[sched] += 1
+        if sched in last_at:
+            longest[sched] = max(longest[sched], index - last_at[sched] - 1)
+        last_at[sched] = index
+    cycles = window[-1][0] - window[0][0]
+    rate = (len(window) - 1) / cycles
+    largest = max(model.weight_of(s) for s in scheds)
+    dut._log.info("%s: %d picks in %d cycles, %.3f per cycle", what, len(window), cycles, rate)
+    print(f"RATE NOP, {what}: {rate:.3f} picks per cycle, specification at most {total_weight / (4 * largest):.3f}", flush=True)
+    faults = []
+    for sched in scheds:
+        weight = model.weight_of(sched)
+        share = counts[sched] / picks
+        want = weight / total_weight
+        bound = 2 * (total_weight - weight)
+        dut._log.info(
+            "%s: schedule %d weight %d took %d picks, share %.4f against %.4f (%+.2f%%), longest wait %d picks of others, bound %d",
+            what, sched, weight, counts[sched], share, want, 100 * (share - want) / want, longest[sched], bound,
+        )
+        print(f"SHARE {what}: schedule {sched} weight {weight}: {share:.4f} against {want:.4f}, longest wait {longest[sched]} of bound {bound}", flush=True)
+        if abs(share - want) > 0.05 * want:
+            faults.append(f"schedule {sched} weight {weight}: share {share:.4f}, the weight gives {want:.4f}")
+        if abs(counts[sched] - picks * want) > 2 * weight:
+            faults.append(f"schedule {sched} weight {weight}: {counts[sched]} picks, expected {picks * want:.1f} within {2 * weight}")
+        if longest[sched] > bound:
+            faults.append(f"schedule {sched} weight {weight}: waited {longest[sched]} picks of others, bound {bound}")
+    if rate > 1.02 * total_weight / (4 * largest):
+        faults.append(f"{rate:.3f} picks per cycle, so a queue gave more than one in 4 cycles")
+    faults += nops.errors[:3]
+    return [f"{what}: {fault}" for fault in faults]
+
+
+@cocotb.test()
+async def shares_over_10000_picks(dut):
+    """Shares of 10,000 picks follow the weights, within 5%, and no ready schedule waits past its bound."""
+    env = Env(dut, 26)
+    await env.start()
+    model = DispatchModel()
+    weights = dict(zip(spread(3, 5), (8, 1, 1, 1, 8)))
+    faults = await shares(dut, env, model, weights, 10_000, "weights 8, 1, 1, 1, 8")
+
+    # A random set on other handles, WEIGHT 0 counting as 1
+    rng = random.Random(2612)
+    handles = rng.sample([s for s in range(FILLER) if s not in weights], 7)
+    weights = {sched: rng.randrange(16) for sched in handles}
+    faults += await shares(dut, env, model, weights, 10_000, f"random weights {[weights[s] for s in sorted(weights)]}")
+    assert not faults, "\n".join(faults)
+    assert env.busy == 0, f"busy {env.busy:#x} at the end"
+
+
+@cocotb.test()
+async def longest_wait_from_ready(dut):
+    """A schedule that becomes ready in any phase of a round is picked within its bound."""
+    env = Env(dut, 27)
+    await env.start()
+    model = DispatchModel()
+    weights = dict(zip(spread(5, 5), (8, 1, 1, 1, 8)))
+    late = {60: 1, 61: 8}
+    for sched, weight in list(weights.items()) + list(late.items()):
+        env.cfgs.append((sched, weight, 0))
+        model.configure(sched, weight, 0)
+    ahead, _ = await prime(env, model, [NOP])
+    nops = NopSet(env, model, ahead[NOP])
+    await nops.start(sorted(weights), 24)
+
+    # Hold the class full, release one NOP of the late schedule, then open
+    worst = {}
+    faults = []
+    for join in range(38):
+        sched = 60 if join < 19 else 61
+        total_weight = sum(weights.values()) + late[sched]
+        bound = 2 * (total_weight - late[sched])
+        await nops.until(len(nops.picks) + 7 + join % 19, 2000, strict=False)
+        env.ready[NOP] = 0.0
+        await env.cycles(30)
+        _, made = make_ops(env, [(sched, NOP, 1)])
+        await env.drain_writes()
+        vertex = made[0][1]
+        nops.late = [(sched, vertex)]
+        nops.late_after = CLASS_ROOM
+        env.releases.append((sched, vertex))
+        await env.cycles(20)
+        start = len(nops.picks)
+        env.ready[NOP] = 1.0
+        await env.wait_for(lambda: any(s == sched for _, s in nops.picks[start:]), 1000, "the late pick")
+        picks = [s for _, s in nops.picks[start:]]
+        if sched in picks[:CLASS_ROOM]:
+            faults.append(f"join {join}: schedule {sched} went out among the {CLASS_ROOM} picks held before its release")
+            continue
+        waited = picks[CLASS_ROOM:].index(sched)
+        worst[sched] = max(worst.get(sched, 0), waited)
+        if waited > bound:
+            faults.append(f"join {join}: schedule {sched} of weight {late[sched]} waited {waited} picks of others, bound {bound}")
+    for sched, waited in worst.items():
+        total_weight = sum(weights.values()) + late[sched]
+        print(f"WAIT NOP, weights 8, 1, 1, 1, 8 and a late schedule of weight {late[sched]}: longest {waited} picks of others, bound {2 * (total_weight - late[sched])}", flush=True)
+    await nops.drain(sorted(weights))
+    faults += nops.errors[:3]
+    assert not faults, "\n".join(faults)
+    assert env.busy == 0, f"busy {env.busy:#x} at the end"
