@@ -463,6 +463,13 @@ async def prompt_completion(dut, beats):
     env.soft(fill_cqe is not None and fill_cqe.status == D.ST_OK, f"fill schedule RUN {outcome(fill_cqe)}, expected OK")
     await settle(env, transport)
 
+    # Check that no held beat was taken before any operand of the held schedule could have arrived
+    operand_reads = [cycle for cycle, _, _, _ in env.mem.reads_in(OPERAND, OPERAND + PROMPT_RECEIVES * PIECE)]
+    operand_in = min(operand_reads) + PROMPT_OPERAND_LATENCY if operand_reads else None
+    env.soft(operand_in is not None, "the held schedule read no operand")
+    early = [entry for entry in responses.taken() if entry[1] in held_tags and operand_in is not None and entry[0] < operand_in]
+    env.soft(not early, f"{len(early)} beats of the held responses taken before their operands can have arrived, first {early[:2]}")
+
     # Check each held response: its hold, its completion and the reissue of its tag
     built = 0
     by_tag = {}
