@@ -255,6 +255,13 @@ Transport
      - ``top_cover.sv`` ``c_rxd_multi_beat``, ``c_rxd_held``;
        ``xport_cover.sv`` ``c_data_not_outstanding``; ``engine_cover.sv``
        ``c_rxd_not_outstanding``
+   * - The completion of an RDMA read in the cycle after its last beat,
+       with every other bulk tag held by another schedule, so that the tag
+       goes at once to a read of that schedule. The one- and two-beat reduce
+       responses wait for their operands first, under W back-pressure.
+     - ``top/test_top_gate.py`` ``prompt_completion_one_beat``,
+       ``prompt_completion_two_beats`` (both variants)
+     - ``top_cover.sv`` ``c_bulk_tags_all_out``, ``c_rxd_held``
 
 Control messages and protocol rules
 -----------------------------------
@@ -444,6 +451,24 @@ Execution
        back.
      - ``top/test_top_cover.py`` ``limit_held_receives``
      - ``engine_cover.sv`` ``c_schedule_at_limit``
+   * - Dispatch order by credit rounds in every class, checked pick by pick
+       against the model, with the picks that a busy schedule may pass over
+     - ``unit/dispatch/dispatch_tb.py`` ``weighted_round_robin``,
+       ``transfer_limit``, ``equal_weights_one_pop_per_cycle``,
+       ``shares_over_10000_picks``, ``longest_wait_from_ready``
+     - ``dispatch_checker.sv`` ``c_round_pick``, ``c_pick_past_busy_credit``
+   * - One pick per cycle with four to eight schedules of weight 1 or 4 in one
+       class, and at most one pick in 4 cycles from one queue
+     - ``unit/dispatch/dispatch_tb.py`` ``equal_weights_one_pop_per_cycle``,
+       ``single_queue_pop_rate``
+     - None yet
+   * - Shares of 10,000 picks for weights 8, 1, 1, 1 and 8 and for a seeded
+       random set, within 5% of the weights and within 2 W picks, and the
+       longest wait of a ready schedule between picks and after it becomes
+       ready, in every phase of a round
+     - ``unit/dispatch/dispatch_tb.py`` ``shares_over_10000_picks``,
+       ``longest_wait_from_ready``
+     - None yet
 
 Errors and abort
 ----------------
