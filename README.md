@@ -174,6 +174,14 @@ against NumPy, ml-dtypes and softfloatpy: all 65,536 input pairs of each FP8
 format, operator and saturation setting, directed special values and random
 beats of the wider formats, and back-to-back beats of mixed formats.
 
+The dispatcher bench checks every pick against the credit rounds of the
+specification and lets a pick pass over a schedule only if that schedule was
+among the last 3 picks of its class (5 if that pick emptied its queue), the
+picks that may still be busy. It measures one pick per cycle with four to
+eight schedules of weight 1 or 4, the shares of 10,000 picks for weights 8,
+1, 1, 1 and 8 and for a seeded random set, and the longest wait of a ready
+schedule, between picks and after it becomes ready.
+
 The transport interface bench (`test_run_tags`) checks that every TRANSPORT
 and WR_TIMEOUT report names the run that was current when its request was
 taken, across run changes in the cycle of the take and the wrap of the 8-bit
@@ -249,7 +257,11 @@ Through the top level (`dv/tests/top`, against the reference model in
   `s_axis_rxd`, with SLVERR on the operand read, a work request timeout of
   the held read, and a host ABORT of the held schedule. The other schedule
   must complete, the held one must abort with its own error, and both then
-  run again normally.
+  run again normally. Also one- and two-beat reduce responses held for
+  their operands under W back-pressure while a second schedule holds every
+  other bulk tag, with each read's completion offered in the cycle after its
+  last beat, so that the tag goes at once to the second schedule's read
+  (`prompt_completion_*`, both variants, T-06).
 - The completion ring (`test_top_ring.py`, checked by `dv/model/ring.py`):
   SLVERR and DECERR on the second of four completion writes in flight,
   completion write responses (one of them DECERR) that arrive after a
@@ -368,6 +380,9 @@ A tag freed exactly once per allocation rests on the table's contract
 | Send engine intake: posts, RCV_RDY and FIN, on 8 peers and on one peer | one every 4 cycles | one every 4.00 cycles in each stream | `make test`, `dv/tests/unit/send` (`sustained_rate_many_peers`, `sustained_rate_one_peer`) |
 | Dispatcher picks over 32 queues (8 schedules, 4 kinds), engines always ready | one per cycle | 0.999 per cycle | `make test`, `dv/tests/unit/dispatch` (`pops_across_queues_every_cycle`) |
 | Dispatcher pops from one queue alone, SEND, RECV and NOP | at least one per 4 cycles | 0.250 per cycle in each | `make test`, `dv/tests/unit/dispatch` (`single_queue_pop_rate`) |
+| Dispatcher picks per cycle, four to eight schedules of equal weight in one class (NOP 8 of weight 4 and 8 of weight 1, SEND 4 of weight 1 and 4 of weight 4, LOCAL 6 of weight 4, RDMA 5 of weight 1) | at least 0.95 | 1.000 in all six; 0.307 before the credit-round pick | `make test`, `dv/tests/unit/dispatch` (`equal_weights_one_pop_per_cycle`) |
+| Dispatcher shares of 10,000 picks, weights 8, 1, 1, 1, 8 and a seeded random set (7, 9, 11, 15, 5, 10, 12) | within 5% of the weights | 0.4210, 0.0527, 0.0527, 0.0527, 0.4209 against 0.4211 and 0.0526; the random set within 0.2%; 0.576 and 0.853 picks per cycle | `make test`, `dv/tests/unit/dispatch` (`shares_over_10000_picks`) |
+| Longest wait of a ready schedule, in picks of other schedules | at most 2 (S - W), as the specification gives | 18 of 36 (weight 1) and 4 of 22 (weight 8) for 8, 1, 1, 1, 8; at most 40 of 108 to 128 in the random set; 2 and 3 of 38 from becoming ready | `make test`, `dv/tests/unit/dispatch` (`shares_over_10000_picks`, `longest_wait_from_ready`) |
 | Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
 | Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.394 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
@@ -375,7 +390,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
 | Reduce-on-receive, the same four cases with the send posted 1,000 cycles after the receive | at least 0.9 beats per cycle | 1.000 with transport latency 16 to 32 (first beat accepted after 664 cycles) and 0.986 with 640 to 700 (after 29 cycles); write channel the same | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_early_*`) |
-| Allreduce step: two schedules of four 64 KiB reduce receives each, one per peer, run at once, 640-cycle memory latency, transport latency 16 to 32 cycles | (no target) | 0.979 beats per cycle on both variants (BF16, FP64), 89 cycles with `s_axis_rxd_tready` low in 4,185 | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_allreduce_step`) |
+| Allreduce step: two schedules of four 64 KiB reduce receives each, one per peer, run at once, 640-cycle memory latency, transport latency 16 to 32 cycles | (no target) | 0.990 beats per cycle on both variants (BF16, FP64), 43 cycles with `s_axis_rxd_tready` low in 4,139 | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_allreduce_step`) |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.986 in both cases, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same; first beat waited 29 and 76 cycles | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 in both cases on both variants; write channel 1.000; first beat waited 664 and 711 cycles, once its operand was in | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
 | Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.889 beats per cycle on `s_axis_rxd` and on the write channel, on both variants; first beat waited 987 cycles | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
@@ -405,7 +420,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +140.1 ps `mdo_send`; +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
-| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | -481.8 ps from `op_we_q` to the write enables of the 68 operation-RAM macros; -291.3 ps from `p1_valid_q` through the pick to `in_flight_q`; in2reg -176.4 ps from `rsv_cpl_taken_sched` to the transfer count's `room_two_q`; reg2out +688.4 ps; 248,430 cells, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 26 minutes, 952 MB. Before the count moved to P1: -716.7 ps through the count (missed, see Known issues) | `make synth BLOCK=mdo_dispatch VARIANT=0` |
+| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A, on the tree before the pipelining of the receive engine, dispatcher, abort unit and resolver | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H, on the same earlier tree | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, same earlier tree, nets not buffered | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -429,14 +444,14 @@ found by a test, a probe or by reading. None of them fails CI.
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | The whole engine misses 533 MHz before placement in the last completed `make synth` (-6,251.5 ps on COE-A, -6,251.8 ps on COE-H, nets not buffered), which predates the pipelining of the receive engine, dispatcher, abort unit and resolver. Its failing paths were the dispatcher's head RAM read data to 68 operation-RAM address pins, the loader's edge FIFO count to 34 edge-RAM addresses, `u_recv` from `free_set_slot_s1` to the slot RAM read row (86 cells), `u_abort` from `rsv_sched_v` to `abt_aborting` (67 cells) and `u_mover` from the write engine's free-tag search into the result FIFO. All but the last are now pipelined and their blocks time alone as listed in Measured results, except `mdo_dispatch` (-481.8 ps). A `make synth` of the whole engine on the current tree has not completed: one COE-A run was ended by the operating system after 80 minutes when the machine ran out of memory beside other builds | Third attempt at the whole-engine timing. `make synth` now buffers high-fan-out nets with `repair_design` before timing, which no completed whole-engine run has used yet |
+| Timing | The whole engine misses 533 MHz before placement in the last completed `make synth` (-6,251.5 ps on COE-A, -6,251.8 ps on COE-H, nets not buffered), which predates the pipelining of the receive engine, dispatcher, abort unit and resolver. Its failing paths were the dispatcher's head RAM read data to 68 operation-RAM address pins, the loader's edge FIFO count to 34 edge-RAM addresses, `u_recv` from `free_set_slot_s1` to the slot RAM read row (86 cells), `u_abort` from `rsv_sched_v` to `abt_aborting` (67 cells) and `u_mover` from the write engine's free-tag search into the result FIFO. All but the last are now pipelined and their blocks time alone as listed in Measured results. A `make synth` of the whole engine on the current tree has not completed: one COE-A run was ended by the operating system after 80 minutes when the machine ran out of memory beside other builds | Third attempt at the whole-engine timing. `make synth` now buffers high-fan-out nets with `repair_design` before timing, which no completed whole-engine run has used yet |
 | Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
 | Timing | `make synth` of the whole engine took 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module, on the tree before the last host queue fixes. `mdo_reduce`, `mdo_recv` and `mdo_mover` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The reorder buffer's banks take their read address and enable from the client arbitration in the same cycle, and their read data passes the 16-to-1 bank multiplexer before the clients register it, so the buffer does not yet follow the rule for arrays that span several macros | Registering both sides adds two cycles to every client's read, which the stream clients' three-beat FIFOs and the reduce feed do not absorb yet |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
-| Timing | `mdo_dispatch` misses 533 MHz before placement (-481.8 ps). The RAM paths of the whole-engine run are gone, but each operation-RAM enable flop drives all 68 macros unbuffered (-481.8 ps), the pick (weighted round-robin over 64 schedules, then the kind) still fills the cycle into `in_flight_q` (-291.3 ps), and the port decrements of the transfer count reach its room flags late (in2reg -176.4 ps) | The pick needs a stage of its own or a candidate per kind computed a cycle ahead, the RAM enables need a flop per group of macros, and the port decrements need a register |
+| Dispatcher | Before placement the shared operation-RAM write data flops drive 68 macro pins each (340 fF, 1.2 ns slew against the macros' 227 ps limit). `repair_design` reports 286 slew and 279 capacitance violations in `mdo_dispatch` and buffers none, while setup slack is met | The resizer at placement must buffer them, or the write data needs a flop per group. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
 | Timing | The send engine's descriptor RAM (`u_descriptor`) still takes its address from logic and feeds its read data into logic, against the rule for arrays that span more than one macro | Not reworked yet |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
