@@ -7,8 +7,9 @@ it and worked only from the requirements and the plan. Each finding below is
 a concrete case that broke the plan, with its severity, the fix that the
 design now carries and the test or run that covers it. Rows DR-01 to DR-17
 come from the first review and rows R2-01 to R2-06 from a second review of
-the fixed plan. Rows starting with T come from a review of the timing changes
-to the plan. A covering test marked planned is not written yet. Test files
+the fixed plan. Rows T-01 to T-05 come from a review of the timing changes
+to the plan, and rows T-06 to T-08 from a review of the receive data port
+and dispatcher pick changes. A covering test marked planned is not written yet. Test files
 are under ``dv/tests`` and run with ``make test``. The protocol model runs
 with ``make model``.
 
@@ -429,3 +430,22 @@ with ``make model``.
        ABORT in every cycle around the picks of a schedule's last ready
        vertex with a RUN behind it, checking that nothing of the aborted
        run is posted after its ABORTED completion.
+   * - T-08
+     - Passing over a busy schedule without charging the pick to anyone
+       makes shares follow index order. With five deep queues of weights
+       8, 1, 1, 1 and 8, the last weight-8 schedule gets 14% of the picks
+       where its weight gives 42%. Holding the class for a busy candidate
+       instead caps eight schedules of weight 4 at 0.25 picks per cycle.
+     - Medium
+     - Each schedule has a credit per class, loaded with its weight at the
+       start of a round. A pick takes the first schedule after the last one
+       picked that has ready work, is not busy with its previous pop and
+       has credit, and charges it one credit. A new round starts only when
+       no ready schedule has credit. Each class keeps its candidate in a
+       register a cycle ahead, worked out both as if the current candidate
+       is taken and as if not.
+     - ``dv/tests/unit/dispatch`` (``equal_weights_one_pop_per_cycle``:
+       1.000 picks per cycle; ``shares_over_10000_picks``: within 0.2% of
+       the weights; ``longest_wait_from_ready``; ``weighted_round_robin``
+       and ``transfer_limit`` pick by pick against the model's rounds), and
+       the dispatch checker's ``a_pick_charged`` and ``a_round_spent``.
