@@ -45,10 +45,10 @@ BUILD_ARGS = [
 # compiler's command line and would apply to both.
 MAKE_ARGS = ["OPT_SLOW=-O0", "OPT_FAST=-O1"]
 
-# The four-rank top and its engine library keep their per-cycle code
-# unoptimized as well. The engine compiles in about 160 processor-seconds at
-# -O0 against about 550 at -O1 (the single-engine top), more than its short
-# collectives then save.
+# The four-rank top around the engine library holds only the four instances
+# and keeps its per-cycle code unoptimized. The engine library itself is
+# compiled with MAKE_ARGS, because its unoptimized per-cycle code took three
+# quarters of the processor time of the collectives.
 UNOPTIMIZED_TOPLEVELS = {"mdo_quad_top"}
 UNOPTIMIZED_MAKE_ARGS = ["OPT_SLOW=-O0", "OPT_FAST=-O0"]
 

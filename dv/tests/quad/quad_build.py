@@ -2,7 +2,7 @@
 
 import time
 
-from mdo_build import ROOT, UNOPTIMIZED_MAKE_ARGS, build, build_library, file_list
+from mdo_build import MAKE_ARGS, ROOT, build, build_library, file_list
 
 TOPLEVEL = "mdo_quad_top"
 
@@ -24,7 +24,7 @@ def quad_build(variant):
         library=ENGINE,
         sources=file_list(letter) + [ROOT / "dv" / "sva" / "top_checker.sv"],
         parameters={"VARIANT": variant},
-        make_args=UNOPTIMIZED_MAKE_ARGS,
+        make_args=MAKE_ARGS,
     )
     archive = engine / f"lib{ENGINE}.a"
 
