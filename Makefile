@@ -71,7 +71,8 @@ test:
 	$(START)
 	@rm -rf $(BUILD)/coverage $(BUILD)/times.txt
 	$(if $(filter 1,$(COVERAGE)),MDO_COVERAGE_DIR=$(abspath $(BUILD))/coverage) MDO_BUILD_JOBS=$(JOBS) \
-	  $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=0 dv/tests
+	  $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=0 \
+	  --junitxml=$(BUILD)/test_report.xml dv/tests
 	@if [ -f $(BUILD)/times.txt ]; then echo "build times:"; sort -k6 -g -r $(BUILD)/times.txt; fi
 	$(ELAPSED)
 
@@ -96,7 +97,8 @@ elab-%:
 	@tail -1 $(BUILD)/elab/yosys_$*.txt
 
 # Deliberate one-line test bugs applied to copies of the RTL; the table is
-# dv/mutants/mutants.csv.
+# dv/mutants/mutants.csv. The runner starts the rows whose tests took longest
+# in the last make test (build/test_report.xml) first.
 MUTANT_UNITS ?= abort,csr,dispatch,hash_index,hostq,loader,matcher,mover,recv,reduce,resolver,send,xport
 # When make test runs first in the same call, every unit bench has just passed
 # on the unchanged RTL, so the runner skips its baseline runs and uses its

@@ -216,17 +216,37 @@ def mutant(row, timeout, keep, strict, waiver=None):
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
 
-    outcome, detail, seconds = run_pytest(row["test"], rtl_copy, directory / "build", directory / "log.txt", timeout)
-    if outcome == "pass" and has_proof(waiver):
+    # A row with a committed proof is proved first, because a proof that
+    # passes settles the row whatever its test does, and its test runs only
+    # when the proof does not pass.
+    started = time.monotonic()
+    proof_failed = ""
+    if has_proof(waiver):
         if prove(waiver, directory, rtl_copy, timeout):
-            outcome, detail = "equivalent", f"proved by {waiver['proof']}"
+            outcome, detail = "equivalent", f"proved by {waiver['proof']}, test not run"
         else:
-            detail = f"proof {waiver['proof']} failed, see {directory.relative_to(ROOT)}/proof/log.txt"
+            proof_failed = f"proof {waiver['proof']} failed, see {directory.relative_to(ROOT)}/proof/log.txt"
+    if not has_proof(waiver) or proof_failed:
+        outcome, detail, _ = run_pytest(row["test"], rtl_copy, directory / "build", directory / "log.txt", timeout)
+        if outcome == "pass":
+            detail = proof_failed
+    seconds = time.monotonic() - started
     if not keep:
         shutil.rmtree(rtl_copy, ignore_errors=True)
         shutil.rmtree(directory / "build", ignore_errors=True)
     result = {"pass": "survived", "fail": "killed"}.get(outcome, outcome)
     return result, "; ".join(part for part in (moved, detail) if part), seconds
+
+
+def test_times(baselines):
+    """Seconds of each test file: its baseline run, else the sum of its cases in the last make test."""
+    times = dict(baselines)
+    report = BUILD / "test_report.xml"
+    if not times and report.exists():
+        for case in ElementTree.parse(report).getroot().iter("testcase"):
+            test = case.get("classname", "").replace(".", "/") + ".py"
+            times[test] = times.get(test, 0.0) + float(case.get("time", 0.0))
+    return times
 
 
 def main():
@@ -265,6 +285,7 @@ def main():
 
     # baselines
     limits = {}
+    seconds_of = {}
     broken = {}
     tests = sorted({row["test"] for row in rows})
     if not args.no_baseline:
@@ -275,14 +296,20 @@ def main():
                 outcome, detail, seconds = future.result()
                 if outcome == "pass":
                     limits[test] = min(args.timeout, max(300.0, 5 * seconds))
+                    seconds_of[test] = seconds
                 else:
                     broken[test] = f"test fails on unchanged RTL ({outcome} {detail})".strip()
+
+    # Start the rows whose tests take longest first, so that no long run
+    # starts last and leaves the other jobs idle
+    expected = test_times(seconds_of)
+    order = sorted(rows, key=lambda row: -expected.get(row["test"], 0.0))
 
     # mutants
     results = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
-        for row in rows:
+        for row in order:
             if row["test"] in broken:
                 results[row["id"]] = ("error", broken[row["test"]], 0.0)
                 say(f"mutant {row['id']:>3} {row['unit']:<10} {row['operator']:<18} error: {broken[row['test']]}")
