@@ -216,20 +216,13 @@ def mutant(row, timeout, keep, strict, waiver=None):
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
 
-    # A row with a committed proof is proved first, because a proof that
-    # passes settles the row whatever its test does, and its test runs only
-    # when the proof does not pass.
     started = time.monotonic()
-    proof_failed = ""
-    if has_proof(waiver):
+    outcome, detail, _ = run_pytest(row["test"], rtl_copy, directory / "build", directory / "log.txt", timeout)
+    if outcome == "pass" and has_proof(waiver):
         if prove(waiver, directory, rtl_copy, timeout):
-            outcome, detail = "equivalent", f"proved by {waiver['proof']}, test not run"
+            outcome, detail = "equivalent", f"proved by {waiver['proof']}"
         else:
-            proof_failed = f"proof {waiver['proof']} failed, see {directory.relative_to(ROOT)}/proof/log.txt"
-    if not has_proof(waiver) or proof_failed:
-        outcome, detail, _ = run_pytest(row["test"], rtl_copy, directory / "build", directory / "log.txt", timeout)
-        if outcome == "pass":
-            detail = proof_failed
+            detail = f"proof {waiver['proof']} failed, see {directory.relative_to(ROOT)}/proof/log.txt"
     seconds = time.monotonic() - started
     if not keep:
         shutil.rmtree(rtl_copy, ignore_errors=True)
