@@ -80,12 +80,18 @@ parallel jobs. The long benches run one pytest item per cocotb case, so that
 `make test` spreads their cases over its workers and a mutant run stops at the
 first failing case.
 
+`make test` starts the four-rank cases first, then the top-level, unit and
+model cases (`dv/tests/conftest.py`), so that the cases left at the end of a
+run are short. It writes the time of every case to `build/test_report.xml`,
+and the mutant runner starts the rows whose benches took longest there first.
+
 The four-rank top is built in two steps (`dv/tests/quad/quad_build.py`).
 The engine, with its port checker bound, is verilated once per variant as a
 Verilator library (`--lib-create mdo_quad_engine`), and `dv/tb/mdo_quad_top.v`
 instantiates the library's wrapper module for each of the four ranks. The
-engine library is compiled at `-O0` throughout, because at `-O1` its build
-takes longer than the collectives then save. Through VPI you can see only the
+engine library is compiled like the single-engine top, its per-cycle code at
+`-O1` and the rest at `-O0`. Compiled at `-O0` throughout, its per-cycle code
+took about three quarters of the processor time of a collective. Through VPI you can see only the
 ports of the four ranks, never a signal inside an engine. The checker's
 assertions still stop the simulation from inside any rank.
 
@@ -403,6 +409,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
 | Processor time of the cold build of the four-rank top, engine verilated once as a library, at a load average of 15 to 28 | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | COE-A: engine verilation 141.0 s, compile at `-O0` 167.2 s, four-rank top around it 0.6 s and 14.2 s, 323 s in all against 1,073 s when the four ranks were verilated as one design; COE-H: 120.5 s, 150.3 s, 0.6 s and 5.8 s, 277 s in all | `make test JOBS=3` (`build/times.txt`) |
+| Four-rank `ring_allreduce_bf16`, COE-A, processor time, engine library per-cycle code at `-O0` and at `-O1` | (no target) | about 49 s and 26.5 s of simulation; the cold `-O1` engine build takes 139.8 s to verilate and 502.9 s to compile | `pytest "dv/tests/quad/test_quad.py::test_quad_a[ring_allreduce_bf16]"` under `/usr/bin/time` |
 | Processor time of all builds of `make test`, cold cache, same load | (no target) | 3,347 s: single-engine tops 1,467 s (COE-A verilation 115.2 s and compile 643.8 s, COE-H 119.9 s and 588.1 s, with coverage), four-rank tops 600 s, unit benches 1,280 s | `make test JOBS=3` (`build/times.txt`) |
 | `make test` with `JOBS=3`, cold cache, at a load average of 15 to 28 on the 8 cores, before the last changes to the mover, receive engine, reduce datapath and transport interface | (part of `.ci/run`: under 30 minutes on 8 cores, under 100 minutes on 2) | 3,587 s (60 minutes) wall and 145 processor-minutes (8,423 s user, 263 s system): 388 passed, 9 xfailed, 6 xpassed. Builds 3,347 s; the cases about 5,340 s, of which roughly 2,230 s single-engine top cases, 1,680 s four-rank cases and 1,430 s unit cases (split by their summed pytest durations); `make coverage` afterwards 6 s | `make test JOBS=3` under `/usr/bin/time` |
 | Single-engine top `copy_dag_latency`, COE-A, with coverage, and the cost of the DFG peephole pass | (no target) | simulation 18.3 and 15.8 s of processor time in two runs; verilation with coverage 128.5 s with the pass and 96.3 s without it, built side by side; the simulation without the pass was not measured | `dv/lib/mdo_build.py` called alone |
@@ -457,7 +464,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| CI | `.ci/run` restricted to two cores took 103.5 minutes against the 100-minute target (first attempt, on commit 0d33835, see Measured results), which is inside CI's 120-minute limit with 16.5 minutes to spare. make test took 80.6 minutes of it and the mutants 22.4 minutes | The run shared the machine's memory and caches with a whole-engine synthesis on the other six cores, so a quiet two-core machine may be faster, which was not measured. The four-rank cases and the builds dominate |
+| CI | `.ci/run` restricted to two cores took 103.5 minutes against the 100-minute target (first attempt, on commit 0d33835, see Measured results), which is inside CI's 120-minute limit with 16.5 minutes to spare. make test took 80.6 minutes of it and the mutants 22.4 minutes | The run shared the machine's memory and caches with a whole-engine synthesis on the other six cores, so a quiet two-core machine may be faster, which was not measured. The four-rank cases and the builds dominate The four-rank engine library now compiles its per-cycle code at `-O1` (about 46% less simulation time in `ring_allreduce_bf16` for about 350 more processor-seconds of build per variant), and the longest cases and mutant rows start first. The two-core run has not been repeated since |
 | Coverage | No cover point of its own for a pick held back at its schedule's LIMIT, the weighted share on the send, receive and RDMA ports, INCARNATION in SND_RDY and ACK, or the inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points) |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
