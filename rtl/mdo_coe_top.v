@@ -394,6 +394,7 @@ module mdo_coe_top #(
   wire [MDO_CHUNK_W-1:0] rcv_chunk_free_id;
 
   // received data beats with their work request context
+  wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open_next;
   wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
   wire [MDO_CHUNK_COUNT-1:0] rcv_chunk_hold;
   wire xp_rxd_valid;
@@ -982,7 +983,7 @@ module mdo_coe_top #(
       .s_axis_rxd_tdata(s_axis_rxd_tdata),
       .s_axis_rxd_tuser(s_axis_rxd_tuser),
       .s_axis_rxd_tlast(s_axis_rxd_tlast),
-      .mov_chunk_open(mov_chunk_open),
+      .mov_chunk_open_next(mov_chunk_open_next),
       .csr_ctl_credits(csr_ctl_credits),
       .csr_bulk_credits(csr_bulk_credits),
       .csr_credit_load(csr_credit_load),
@@ -1144,6 +1145,7 @@ module mdo_coe_top #(
       .rcv_chunk_free_valid(rcv_chunk_free_valid),
       .rcv_chunk_free_id(rcv_chunk_free_id),
       .rcv_chunk_hold(rcv_chunk_hold),
+      .mov_chunk_open_next(mov_chunk_open_next),
       .mov_chunk_open(mov_chunk_open),
       .xp_rxd_valid(xp_rxd_valid),
       .mov_rxd_ready(mov_rxd_ready),

@@ -84,6 +84,7 @@ module mdo_mover (
     rcv_chunk_free_valid,
     rcv_chunk_free_id,
     rcv_chunk_hold,
+    mov_chunk_open_next,
     mov_chunk_open,
     xp_rxd_valid,
     mov_rxd_ready,
@@ -207,6 +208,7 @@ module mdo_mover (
   input wire rcv_chunk_free_valid;
   input wire [MDO_CHUNK_W-1:0] rcv_chunk_free_id;
   input wire [MDO_CHUNK_COUNT-1:0] rcv_chunk_hold;
+  output wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open_next;
   output wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
   input wire xp_rxd_valid;
   output wire mov_rxd_ready;
@@ -566,6 +568,7 @@ module mdo_mover (
       .rxd_chunk_error(chunk_error),
       .rxd_chunk_sched(chunk_sched),
       .rcv_chunk_hold(rcv_chunk_hold),
+      .mov_chunk_open_next(mov_chunk_open_next),
       .mov_chunk_open(mov_chunk_open),
       .rxd_rob_valid(rob_rd_valid[CLIENT_RED]),
       .rxd_rob_chunk(rob_rd_chunk[CLIENT_RED*MDO_CHUNK_W+:MDO_CHUNK_W]),

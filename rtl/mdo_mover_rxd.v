@@ -22,6 +22,7 @@ module mdo_mover_rxd (
     rxd_chunk_error,
     rxd_chunk_sched,
     rcv_chunk_hold,
+    mov_chunk_open_next,
     mov_chunk_open,
     rxd_rob_valid,
     rxd_rob_chunk,
@@ -90,6 +91,7 @@ module mdo_mover_rxd (
   input wire [MDO_CHUNK_COUNT-1:0] rxd_chunk_error;
   input wire [MDO_CHUNK_COUNT*MDO_SCHED_W-1:0] rxd_chunk_sched;
   input wire [MDO_CHUNK_COUNT-1:0] rcv_chunk_hold;
+  output reg [MDO_CHUNK_COUNT-1:0] mov_chunk_open_next;
   output reg [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
   output wire rxd_rob_valid;
   output wire [MDO_CHUNK_W-1:0] rxd_rob_chunk;
@@ -169,16 +171,21 @@ module mdo_mover_rxd (
   // Open a chunk to the transport port once its operand is complete and the
   // receive engine no longer holds it, or at once when its read failed or its
   // schedule aborts. The port takes no beat of a reduce response before its
-  // chunk opens.
+  // chunk opens. The port's per-tag gate bits register the open flags
+  // themselves, so they take the next value, a cycle ahead of the flag.
   integer c;
+  always @(*) begin
+    for (c = 0; c < MDO_CHUNK_COUNT; c = c + 1) begin
+      mov_chunk_open_next[c] = (rxd_chunk_done[c] & !rcv_chunk_hold[c]) | rxd_chunk_error[c] |
+          abt_aborting[rxd_chunk_sched[c*MDO_SCHED_W+:MDO_SCHED_W]];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mov_chunk_open <= {MDO_CHUNK_COUNT{1'b0}};
     end else begin
-      for (c = 0; c < MDO_CHUNK_COUNT; c = c + 1) begin
-        mov_chunk_open[c] <= (rxd_chunk_done[c] & !rcv_chunk_hold[c]) | rxd_chunk_error[c] |
-            abt_aborting[rxd_chunk_sched[c*MDO_SCHED_W+:MDO_SCHED_W]];
-      end
+      mov_chunk_open <= mov_chunk_open_next;
     end
   end
 

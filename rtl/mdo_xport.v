@@ -91,7 +91,7 @@ module mdo_xport (
     mov_wdone_error,
     abt_aborting,
     hq_run_number,
-    mov_chunk_open,
+    mov_chunk_open_next,
     xp_busy,
     xp_abort_valid,
     xp_abort_sched,
@@ -194,7 +194,7 @@ module mdo_xport (
   input wire mov_wdone_error;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   input wire [MDO_SCHED_COUNT*MDO_RUN_W-1:0] hq_run_number;
-  input wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
+  input wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open_next;
   output wire [MDO_SCHED_COUNT-1:0] xp_busy;
   output wire xp_abort_valid;
   output wire [MDO_SCHED_W-1:0] xp_abort_sched;
@@ -226,6 +226,8 @@ module mdo_xport (
   wire issue_idle;
   wire [MDO_WR_COUNT-1:0] table_sent;
   wire [MDO_WR_COUNT-1:0] table_orphan;
+  wire [MDO_WR_COUNT-1:0] table_sent_next;
+  wire [MDO_WR_COUNT-1:0] table_orphan_next;
   wire [MDO_SCHED_COUNT-1:0] table_busy;
   wire [MDO_SCHED_COUNT-1:0] rdma_busy;
   wire rdma_event_valid;
@@ -346,6 +348,8 @@ module mdo_xport (
       .free_tag(free_tag),
       .table_sent(table_sent),
       .table_orphan(table_orphan),
+      .table_sent_next(table_sent_next),
+      .table_orphan_next(table_orphan_next),
       .table_busy(table_busy),
       .rdma_event_valid(rdma_event_valid),
       .rdma_event_context(rdma_event_context),
@@ -381,8 +385,10 @@ module mdo_xport (
       .alloc_context(alloc_context),
       .table_sent(table_sent),
       .table_orphan(table_orphan),
+      .table_sent_next(table_sent_next),
+      .table_orphan_next(table_orphan_next),
       .abt_aborting(abt_aborting),
-      .mov_chunk_open(mov_chunk_open),
+      .mov_chunk_open_next(mov_chunk_open_next),
       .forward_valid(forward_valid),
       .forward_context(forward_context),
       .response_kept(response_kept),

@@ -17,8 +17,10 @@ module mdo_xport_rxd (
     alloc_context,
     table_sent,
     table_orphan,
+    table_sent_next,
+    table_orphan_next,
     abt_aborting,
-    mov_chunk_open,
+    mov_chunk_open_next,
     forward_valid,
     forward_context,
     response_kept,
@@ -70,8 +72,10 @@ module mdo_xport_rxd (
   input wire [CONTEXT_W-1:0] alloc_context;
   input wire [MDO_WR_COUNT-1:0] table_sent;
   input wire [MDO_WR_COUNT-1:0] table_orphan;
+  input wire [MDO_WR_COUNT-1:0] table_sent_next;
+  input wire [MDO_WR_COUNT-1:0] table_orphan_next;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
-  input wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open;
+  input wire [MDO_CHUNK_COUNT-1:0] mov_chunk_open_next;
   output wire forward_valid;
   output wire [RDMA_CONTEXT_W-1:0] forward_context;
   output wire response_kept;
@@ -112,10 +116,15 @@ module mdo_xport_rxd (
 
   // Operand gate
 
-  // The chunk of every reduce read is kept in flops beside the context RAM,
-  // because the gate must decide on TUSER in the cycle that it is offered.
+  // Every tag keeps its reduce flag and chunk in flops beside the context RAM,
+  // and one open bit that the port reads in the cycle that a beat is offered.
+  // The bit is computed from the next sent and orphan marks of the table and
+  // the next open flags of the chunks, so in every cycle it reads what a
+  // lookup of the tag's chunk would give: closed only while the tag has a
+  // reduce read outstanding that has not timed out and whose chunk is closed.
   reg [MDO_WR_COUNT-1:0] gate_reduce_q;
   reg [MDO_CHUNK_W-1:0] gate_chunk_q[0:MDO_WR_COUNT-1];
+  reg [MDO_WR_COUNT-1:0] gate_open_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,12 +140,26 @@ module mdo_xport_rxd (
     end
   end
 
+  // The bit computed in the cycle of an allocation still sees the tag's last
+  // read. It is open all the same, because a tag is allocated only while it
+  // is not outstanding, and its work request is accepted a cycle later at
+  // the earliest.
+  integer t;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_open_q <= {MDO_WR_COUNT{1'b1}};
+    end else begin
+      for (t = 0; t < MDO_WR_COUNT; t = t + 1) begin
+        gate_open_q[t] <= !gate_reduce_q[t] | !table_sent_next[t] | table_orphan_next[t] |
+            mov_chunk_open_next[gate_chunk_q[t]];
+      end
+    end
+  end
+
   // Hold the first beat of a reduce response until its chunk opens. An orphan
   // or a tag with no read outstanding passes at once and is dropped below.
-  wire [MDO_WR_TAG_W-1:0] offer_tag = s_axis_rxd_tuser;
-  wire offer_open = !gate_reduce_q[offer_tag] | !table_sent[offer_tag] |
-      table_orphan[offer_tag] | mov_chunk_open[gate_chunk_q[offer_tag]];
-  wire gate_open = middle_q | offer_open;
+  // This is the only path from an input of the engine to an output.
+  wire gate_open = middle_q | gate_open_q[s_axis_rxd_tuser];
 
   // Intake
 

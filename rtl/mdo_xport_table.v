@@ -24,6 +24,8 @@ module mdo_xport_table (
     free_tag,
     table_sent,
     table_orphan,
+    table_sent_next,
+    table_orphan_next,
     table_busy,
     rdma_event_valid,
     rdma_event_context,
@@ -77,6 +79,8 @@ module mdo_xport_table (
   output reg [MDO_WR_TAG_W-1:0] free_tag;
   output reg [MDO_WR_COUNT-1:0] table_sent;
   output reg [MDO_WR_COUNT-1:0] table_orphan;
+  output wire [MDO_WR_COUNT-1:0] table_sent_next;
+  output wire [MDO_WR_COUNT-1:0] table_orphan_next;
   output wire [MDO_SCHED_COUNT-1:0] table_busy;
   output reg rdma_event_valid;
   output reg [RDMA_CONTEXT_W-1:0] rdma_event_context;
@@ -283,24 +287,27 @@ module mdo_xport_table (
   wire cpl_forwarded = table_forwarded[cpl_tag_q] | (response_kept & (response_tag == cpl_tag_q));
   wire s3_forwarded = table_forwarded[s3_tag_q] | (response_kept & (response_tag == s3_tag_q));
 
+  // The next sent and orphan marks also go to the receive data gate, which
+  // keeps its own registered view of every tag.
+  wire [MDO_WR_COUNT-1:0] accept_mark = {{(MDO_WR_COUNT - 1) {1'b0}}, accept_valid} << accept_tag;
+  wire [MDO_WR_COUNT-1:0] orphan_mark = {{(MDO_WR_COUNT - 1) {1'b0}}, sweep_fire} << s3_tag_q;
+  wire [MDO_WR_COUNT-1:0] cpl_clear = {{(MDO_WR_COUNT - 1) {1'b0}}, cpl_hit} << cpl_tag_q;
+
+  assign table_sent_next   = (table_sent | accept_mark) & ~cpl_clear;
+  assign table_orphan_next = (table_orphan | orphan_mark) & ~cpl_clear;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_sent <= {MDO_WR_COUNT{1'b0}};
       table_orphan <= {MDO_WR_COUNT{1'b0}};
       table_forwarded <= {MDO_WR_COUNT{1'b0}};
     end else begin
-      if (accept_valid) begin
-        table_sent[accept_tag] <= 1'b1;
-      end
-      if (sweep_fire) begin
-        table_orphan[s3_tag_q] <= 1'b1;
-      end
+      table_sent   <= table_sent_next;
+      table_orphan <= table_orphan_next;
       if (response_kept) begin
         table_forwarded[response_tag] <= 1'b1;
       end
       if (cpl_hit) begin
-        table_sent[cpl_tag_q] <= 1'b0;
-        table_orphan[cpl_tag_q] <= 1'b0;
         table_forwarded[cpl_tag_q] <= 1'b0;
       end
     end

@@ -47,7 +47,17 @@ module xport_checker (
     free_pending,
     beat_count,
     beat_push,
-    beat_pop
+    beat_pop,
+    alloc_valid,
+    alloc_tag,
+    alloc_reduce,
+    alloc_chunk,
+    accept_valid,
+    accept_tag,
+    mov_chunk_open_next,
+    rxd_ready,
+    rxd_middle,
+    gate_open
 );
 
   `include "mdo_limits.vh"
@@ -101,6 +111,16 @@ module xport_checker (
   input logic [2:0] beat_count;
   input logic beat_push;
   input logic beat_pop;
+  input logic alloc_valid;
+  input logic [MDO_WR_TAG_W-1:0] alloc_tag;
+  input logic alloc_reduce;
+  input logic [MDO_CHUNK_W-1:0] alloc_chunk;
+  input logic accept_valid;
+  input logic [MDO_WR_TAG_W-1:0] accept_tag;
+  input logic [MDO_CHUNK_COUNT-1:0] mov_chunk_open_next;
+  input logic rxd_ready;
+  input logic rxd_middle;
+  input logic [MDO_WR_COUNT-1:0] gate_open;
 
   // stream stability, outputs of the unit
   a_wr_hold :
@@ -173,6 +193,46 @@ module xport_checker (
   a_beat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) beat_count <= 3'd3);
 
+  // Receive data gate, against a lookup of each tag's chunk in the registered
+  // open flags, as the port decided before the per-tag bits. A bit never
+  // reads open where the lookup is closed, and opens in the same cycle.
+  logic [MDO_WR_COUNT-1:0] ref_reduce_q;
+  logic [MDO_CHUNK_W-1:0] ref_chunk_q[MDO_WR_COUNT];
+  logic [MDO_CHUNK_COUNT-1:0] ref_chunk_open_q;
+  logic [MDO_WR_COUNT-1:0] ref_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_reduce_q <= '0;
+      ref_chunk_open_q <= '0;
+    end else begin
+      if (alloc_valid) ref_reduce_q[alloc_tag] <= alloc_reduce;
+      ref_chunk_open_q <= mov_chunk_open_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) ref_chunk_q[alloc_tag] <= alloc_chunk;
+  end
+
+  always_comb begin
+    for (int t = 0; t < MDO_WR_COUNT; t++) begin
+      ref_open[t] = !ref_reduce_q[t] || !table_sent[t] || table_orphan[t] ||
+          ref_chunk_open_q[ref_chunk_q[t]];
+    end
+  end
+
+  a_gate_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_open == ref_open);
+  a_gate_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_rxd_tready == (rxd_ready && (rxd_middle || ref_open[s_axis_rxd_tuser])));
+
+  // a tag is allocated while it is not outstanding, and accepted later
+  a_alloc_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> !table_sent[alloc_tag] && !(accept_valid && accept_tag == alloc_tag));
+
   c_all_bulk :
   cover property (@(posedge clk) disable iff (!rst_n) bulk_load == 8'd192 && bulk_credit == 8'd0);
   c_orphan :
@@ -227,7 +287,17 @@ bind mdo_xport xport_checker u_xport_checker (
     .free_pending(free_valid),
     .beat_count(u_rxd.beat_count),
     .beat_push(u_rxd.entry_push),
-    .beat_pop(u_rxd.beat_pop)
+    .beat_pop(u_rxd.beat_pop),
+    .alloc_valid(alloc_valid),
+    .alloc_tag(alloc_tag),
+    .alloc_reduce(alloc_context[MDO_FMT_W+MDO_ROP_W+1+MDO_CHUNK_W]),
+    .alloc_chunk(alloc_chunk),
+    .accept_valid(accept_valid),
+    .accept_tag(accept_tag),
+    .mov_chunk_open_next(mov_chunk_open_next),
+    .rxd_ready(u_rxd.ready_q),
+    .rxd_middle(u_rxd.middle_q),
+    .gate_open(u_rxd.gate_open_q)
 );
 
 // Work request tag ownership

@@ -188,7 +188,7 @@ class Env:
         d.abt_aborting.value = 0
         d.hq_run_number.value = self.packed_runs()
         # every operand chunk counts as complete, so the port gate stays open
-        d.mov_chunk_open.value = (1 << 64) - 1
+        d.mov_chunk_open_next.value = (1 << 64) - 1
         d.mov_wdone_valid.value = 0
         d.mov_wdone_owner.value = 0
         d.mov_wdone_id.value = 0
