@@ -67,3 +67,9 @@ echo "syn: timing $block at the slow corner"
 MDO_BLOCK=$block MDO_NETLIST=$netlist MDO_LIBS=$libs MDO_LEFS=$lefs MDO_SDC=$root/syn/constraints.sdc \
   MDO_MAX_FANOUT=${MDO_MAX_FANOUT:-16} \
   openroad -no_splash -exit "$root/syn/sta.tcl" | tee "$work/${name}_sta.txt"
+
+# The whole engine passes only with a report that says so.
+if [ "$block" = mdo_coe_top ] && ! grep -qs '^sta: in2out check passed' "$work/${name}_sta.txt"; then
+  echo "syn: no passing in-to-out check in $work/${name}_sta.txt"
+  exit 1
+fi

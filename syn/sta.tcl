@@ -64,6 +64,61 @@ foreach group {reg2reg in2reg reg2out in2out} {
   }
 }
 
+# List the paths from an input port to an output port by start and end
+# port, bits of a bus together. The whole engine may have one, the operand
+# gate of s_axis_rxd, whose ready depends on the tag of the offered beat.
+# Any other fails the run. A single block only lists its paths.
+proc port_of {pin} {
+  regsub {\[[0-9]+\]$} [get_full_name $pin] {} name
+  return $name
+}
+set port_pairs [dict create]
+foreach path [find_timing_paths -path_group in2out -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1] {
+  set end [get_property $path endpoint]
+  foreach start [get_fanin -to $end -flat -startpoints_only] {
+    if {[string first "/" [get_full_name $start]] >= 0 || [get_property $start direction] != "input"} {
+      continue
+    }
+    set pair [find_timing_paths -from $start -to $end -path_delay max]
+    if {[llength $pair] == 0} {
+      continue
+    }
+    set slack [get_property [lindex $pair 0] slack]
+    set key [list [port_of $start] [port_of $end]]
+    if {![dict exists $port_pairs $key] || $slack < [dict get $port_pairs $key]} {
+      dict set port_pairs $key $slack
+    }
+  }
+}
+set gate_slack ""
+set stray 0
+foreach key [lsort [dict keys $port_pairs]] {
+  lassign $key start end
+  set slack [dict get $port_pairs $key]
+  if {$end == "s_axis_rxd_tready" && ($start == "s_axis_rxd_tuser" || $start == "s_axis_rxd_tvalid")} {
+    if {$gate_slack == "" || $slack < $gate_slack} {
+      set gate_slack $slack
+    }
+  } else {
+    incr stray
+  }
+  puts [format "sta: in2out %s -> %s worst slack %.1f ps" $start $end $slack]
+}
+if {$gate_slack == ""} {
+  puts "sta: gate path s_axis_rxd_tuser -> s_axis_rxd_tready not found"
+} else {
+  puts [format "sta: gate path s_axis_rxd_tuser -> s_axis_rxd_tready worst slack %.1f ps" $gate_slack]
+}
+set in2out_failed [expr {$block == "mdo_coe_top" && $stray > 0}]
+if {$block != "mdo_coe_top"} {
+  puts "sta: in2out $stray paths besides the gate, not checked for a single block"
+} elseif {$in2out_failed} {
+  puts "sta: in2out check failed, $stray paths besides the gate"
+} else {
+  puts "sta: in2out check passed, no path besides the gate"
+}
+
 # Name the unit of a pin by its first hierarchy level, which is the unit
 # instance in the whole engine.
 proc unit_of {name} {
@@ -166,3 +221,8 @@ report_checks -path_delay max -group_path_count $report_limit -endpoint_path_cou
 
 # slew and capacitance limits
 report_check_types -max_slew -max_capacitance -violators
+
+# fail the run on a stray in-to-out path, after the reports
+if {$in2out_failed} {
+  exit 1
+}
