@@ -21,3 +21,7 @@ SOURCES = rtl_files([
 
 def test_xport():
     run("xport", "mdo_xport", SOURCES, "xport_tests", HERE)
+
+
+def test_xport_gate():
+    run("xport", "mdo_xport", SOURCES, "xport_gate_tests", HERE)

@@ -19,6 +19,7 @@ WR_READ = D.WR_RDMA_READ
 WR_WRITE = D.WR_RDMA_WRITE
 BEAT_BYTES = 128
 PIECE = 2048
+CHUNK_COUNT = 64
 
 
 def field(value, lsb, width):
@@ -59,6 +60,26 @@ def rdma_desc(sched, vertex, opcode, peer, length, addr_a, addr_b):
     value |= addr_a << D.DSC_ADDR_A_LSB
     value |= addr_b << D.DSC_ADDR_B_LSB
     return value
+
+
+class Chunks:
+    """The mover's chunk open flags as the architecture defines them: a chunk is open when its
+    operand read is complete and the receive engine does not hold it, when that read failed, or
+    when the chunk's schedule is aborting. Chunks not named by a test are complete."""
+
+    def __init__(self):
+        self.waiting = set()
+        self.held = set()
+        self.failed = set()
+        self.sched = {}
+
+    def flags(self, aborting):
+        value = 0
+        for chunk in range(CHUNK_COUNT):
+            done = chunk not in self.waiting and chunk not in self.held
+            if done or chunk in self.failed or (aborting >> self.sched.get(chunk, 0)) & 1:
+                value |= 1 << chunk
+        return value
 
 
 class Port:
@@ -174,6 +195,8 @@ class Env:
         self.outstanding = {}
         self.violations = []
         self.credit_load_at = None
+        self.chunks = Chunks()
+        self.chunk_drive = {}
 
     # ---------------------------------------------------------------- setup
 
@@ -282,6 +305,9 @@ class Env:
             for sink in self.sinks:
                 sink.drive()
             d.abt_aborting.value = self.aborting
+            flags = self.chunks.flags(self.aborting)
+            d.mov_chunk_open_next.value = flags
+            self.chunk_drive[self.cycle] = flags
             d.hq_run_number.value = self.packed_runs()
             d.mov_wdone_valid.value = 0
             if self.wdone_plan and self.wdone_plan[0][0] <= self.cycle:
