@@ -748,10 +748,10 @@ The transport interface takes the first beat of a reduce response only once
 the mover marks the piece's chunk open, so a response never stops midway for
 its operand. The mover opens a chunk when its operand read is complete, when
 that read failed or when the chunk's schedule is aborting. The port decides
-on ``s_axis_rxd_tuser`` in the cycle that the beat is offered, through a copy
-of each tag's chunk number kept in flops beside the context table. A wait at
-the port is bounded by the memory latency, because the operand read of a piece
-is issued before its RDMA read.
+on ``s_axis_rxd_tuser`` in the cycle that the beat is offered, from one open
+bit per tag kept in flops (see Timing). A wait at the port is bounded by the
+memory latency, because the operand read of a piece is issued before its
+RDMA read.
 
 Prefetch lets the first 8 pieces of a receive start at once, while the
 operand read of the ninth starts only at the match. A stream that started on
@@ -1436,6 +1436,12 @@ schedule s until its abort completes, and falls in the cycle of
      - receive engine, mover
      - valid, ready. Free is valid-only.
      - Reserve a chunk and read an operand into it, release a chunk
+   * - ``mov_chunk_open``, ``mov_chunk_open_next``
+     - mover to receive engine, transport interface
+     - level, one bit per chunk
+     - Chunk open to the port. ``mov_chunk_open_next`` is the value that
+       ``mov_chunk_open`` takes at the next edge, for the transport
+       interface's per-tag gate bits.
    * - ``xp_rxd``, ``mov_wdone``
      - transport interface, mover
      - valid, ready. Done is valid-only.
@@ -1478,6 +1484,44 @@ with a very wide fan-out, so every unit follows these rules.
   where needed.
 * An abort completes only after every unit has seen its flag, as set out
   below.
+* No path runs through logic from an input port of the engine to an output
+  port, except the operand gate of ``s_axis_rxd`` described below.
+  ``make synth`` lists every such path of the whole engine by its ports and
+  fails on any other.
+
+Receive data gate
+-----------------
+
+``s_axis_rxd_tready`` is ``ready_q & (middle_q | gate_open_q[tuser])``, a
+256-to-1 lookup of one flop and one gate into the registered ready. It is
+the engine's only input-to-output path, and it has the 625 ps that the
+block constraints leave between an input and an output.
+
+Each tag keeps its reduce flag and chunk number in flops beside the context
+table, and an open bit ``gate_open_q``. In every cycle the bit of tag t
+takes the value
+
+``!reduce[t] | !sent_next[t] | orphan_next[t] | mov_chunk_open_next[chunk[t]]``
+
+where ``sent_next`` and ``orphan_next`` are the next state of the work
+request table's outstanding and timed-out marks, and
+``mov_chunk_open_next`` carries the chunk openings, read failures and
+aborting flags one cycle ahead of the mover's registered flags. A bit
+therefore reads in every cycle exactly what a lookup of the tag's chunk in
+``mov_chunk_open`` would give. It closes in the cycle in which a chunk
+closes or a new reduce read on the tag is accepted, and it opens in the
+cycle in which the chunk opens, the read times out or the completion
+arrives, never later. A tag is allocated only while it is not outstanding
+and is accepted a cycle later at the earliest, so the bit computed in the
+cycle of an allocation may still use the last read's flags. The checker of
+the transport interface compares every bit with the chunk lookup in every
+cycle.
+
+The gate is kept at the port. A register slice ahead of it would take a beat
+before it is judged, and a one-beat response held there can see its read
+completed and its tag reissued to another read before it is judged. A slice
+would also take beats ahead of a closed gate, which starts the measured rate
+window before the operand has arrived.
 
 Abort settle time
 -----------------

@@ -1482,6 +1482,16 @@ work request, of a tag that is not outstanding or of an aborting schedule are
 accepted and discarded. Beats whose operand read failed are accepted and no
 byte of them is written.
 
+The engine judges the first beat of a response before it raises
+``s_axis_rxd_tready`` for it, and it never takes a beat into a buffer ahead
+of that judgment. Whether the response is kept or discarded is decided from
+the state of its tag in the cycle after the handshake of its first beat, and
+the decision holds for every beat of the response. A timeout or an abort
+that takes effect by that cycle discards the response. A completion for the
+read accepted in that cycle, which you may send right after a one-beat
+response, does not change the decision, and the tag is not reused before
+the response has been judged.
+
 Control messages
 ================
 
