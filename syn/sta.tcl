@@ -72,23 +72,31 @@ proc port_of {pin} {
   regsub {\[[0-9]+\]$} [get_full_name $pin] {} name
   return $name
 }
-set port_pairs [dict create]
+set in2out_ends {}
 foreach path [find_timing_paths -path_group in2out -path_delay max -group_path_count 1000000 \
   -endpoint_path_count 1] {
-  set end [get_property $path endpoint]
+  lappend in2out_ends [get_property $path endpoint]
+}
+set port_starts [dict create]
+set port_ends [dict create]
+foreach end $in2out_ends {
   foreach start [get_fanin -to $end -flat -startpoints_only] {
     if {[string first "/" [get_full_name $start]] >= 0 || [get_property $start direction] != "input"} {
       continue
     }
-    set pair [find_timing_paths -from $start -to $end -path_delay max]
-    if {[llength $pair] == 0} {
-      continue
-    }
-    set slack [get_property [lindex $pair 0] slack]
     set key [list [port_of $start] [port_of $end]]
-    if {![dict exists $port_pairs $key] || $slack < [dict get $port_pairs $key]} {
-      dict set port_pairs $key $slack
-    }
+    dict lappend port_starts $key $start
+    dict lappend port_ends $key $end
+  }
+}
+set port_pairs [dict create]
+dict for {key starts} $port_starts {
+  set pair [find_timing_paths -from [lsort -unique $starts] \
+    -to [lsort -unique [dict get $port_ends $key]] -path_delay max]
+  if {[llength $pair] > 0} {
+    dict set port_pairs $key [get_property [lindex $pair 0] slack]
+  } else {
+    puts "sta: in2out [lindex $key 0] -> [lindex $key 1] has no timed path"
   }
 }
 set gate_slack ""
