@@ -1494,7 +1494,7 @@ Receive data gate
 
 ``s_axis_rxd_tready`` is ``ready_q & (middle_q | gate_open_q[tuser])``, a
 256-to-1 lookup of one flop and one gate into the registered ready. It is
-the engine's only input-to-output path, and it has the 625 ps that the
+the engine's only input-to-output path, and it has the 626 ps that the
 block constraints leave between an input and an output.
 
 Each tag keeps its reduce flag and chunk number in flops beside the context
@@ -1508,14 +1508,15 @@ request table's outstanding and timed-out marks, and
 ``mov_chunk_open_next`` carries the chunk openings, read failures and
 aborting flags one cycle ahead of the mover's registered flags. A bit
 therefore reads in every cycle exactly what a lookup of the tag's chunk in
-``mov_chunk_open`` would give. It closes in the cycle in which a chunk
-closes or a new reduce read on the tag is accepted, and it opens in the
-cycle in which the chunk opens, the read times out or the completion
-arrives, never later. A tag is allocated only while it is not outstanding
-and is accepted a cycle later at the earliest, so the bit computed in the
-cycle of an allocation may still use the last read's flags. The checker of
-the transport interface compares every bit with the chunk lookup in every
-cycle.
+``mov_chunk_open`` would give. It is closed from the first cycle in which
+the lookup is closed (a chunk that closes, a reduce read accepted on a tag
+whose last read left the bit open) and open from the first cycle in which
+the lookup is open (the chunk opens, its read fails, the schedule aborts,
+the read times out or completes). A tag is allocated only while it is not
+outstanding and is accepted a cycle later at the earliest, so the bit
+computed in the cycle of an allocation may still use the last read's flags.
+The checker of the transport interface compares every bit with the chunk
+lookup in every cycle.
 
 The gate is kept at the port. A register slice ahead of it would take a beat
 before it is judged, and a one-beat response held there can see its read
