@@ -187,6 +187,18 @@ Transport
        ``top/test_top_host.py`` ``counters_wr_timeouts``
      - ``xport_cover.sv`` ``c_timeout``; ``top_cover.sv``
        ``c_wr_timeout``, ``c_abort_wr_timeout``
+   * - The open bit of each tag at the receive data gate: a first beat
+       taken in exactly the cycle after its chunk opens and held in the
+       cycle after it closes, the gate opened by a failed operand read, an
+       aborting schedule and a timeout, the response of a timed-out read
+       taken at once, and a tag reissued to a reduce read on a closed chunk
+       right after its completion, its last read plain, reduce on an open
+       chunk or timed out. ``xport_checker.sv`` ``a_gate_bits`` compares
+       every bit with a lookup of the tag's chunk in every cycle.
+     - ``unit/xport/xport_gate_tests.py`` ``test_gate_chunk_open_close``,
+       ``test_gate_read_failure``, ``test_gate_aborting``,
+       ``test_gate_timeout_orphan``, ``test_gate_tag_reissue``
+     - ``xport_cover.sv`` ``c_bulk_tags_all_out``, ``c_timeout``
    * - Multi-beat read responses, ``s_axis_rxd_tready`` held low, and data
        beats of a tag that is not outstanding (discarded)
      - ``top/test_top_recv_data.py`` ``reduce_operand_slverr``;
