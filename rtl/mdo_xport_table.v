@@ -287,8 +287,8 @@ module mdo_xport_table (
   wire cpl_forwarded = table_forwarded[cpl_tag_q] | (response_kept & (response_tag == cpl_tag_q));
   wire s3_forwarded = table_forwarded[s3_tag_q] | (response_kept & (response_tag == s3_tag_q));
 
-  // The next sent and orphan marks also go to the receive data gate, which
-  // keeps its own registered view of every tag.
+  // The receive data gate registers its own view of every tag, so it takes
+  // the sent and orphan marks as they will be after this edge.
   wire [MDO_WR_COUNT-1:0] accept_mark = {{(MDO_WR_COUNT - 1) {1'b0}}, accept_valid} << accept_tag;
   wire [MDO_WR_COUNT-1:0] orphan_mark = {{(MDO_WR_COUNT - 1) {1'b0}}, sweep_fire} << s3_tag_q;
   wire [MDO_WR_COUNT-1:0] cpl_clear = {{(MDO_WR_COUNT - 1) {1'b0}}, cpl_hit} << cpl_tag_q;
@@ -302,12 +302,18 @@ module mdo_xport_table (
       table_orphan <= {MDO_WR_COUNT{1'b0}};
       table_forwarded <= {MDO_WR_COUNT{1'b0}};
     end else begin
-      table_sent   <= table_sent_next;
-      table_orphan <= table_orphan_next;
+      if (accept_valid) begin
+        table_sent[accept_tag] <= 1'b1;
+      end
+      if (sweep_fire) begin
+        table_orphan[s3_tag_q] <= 1'b1;
+      end
       if (response_kept) begin
         table_forwarded[response_tag] <= 1'b1;
       end
       if (cpl_hit) begin
+        table_sent[cpl_tag_q] <= 1'b0;
+        table_orphan[cpl_tag_q] <= 1'b0;
         table_forwarded[cpl_tag_q] <= 1'b0;
       end
     end
