@@ -202,10 +202,11 @@ module mdo_xport_rxd (
     end
   end
 
+  // Capture the data in every cycle and let entry_valid_q qualify it. An
+  // enable from take would hang 1,024 flops on the gate and slow the port's
+  // in-to-out path behind their buffer tree.
   always @(posedge clk) begin
-    if (take) begin
-      entry_data_q <= s_axis_rxd_tdata;
-    end
+    entry_data_q <= s_axis_rxd_tdata;
   end
 
   wire [1:0] word_owner = table_word[ENTRY_W-1-:2];
