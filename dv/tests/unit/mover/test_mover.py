@@ -41,6 +41,8 @@ CASES = mdo_build.ordered_cases(HERE / "mover_tests.py", [
     "writes_in_flight_64",
     "reads_in_flight_64",
     "reduce_rate",
+    "write_tags_reused",
+    "read_latency_backpressure",
     "read_rate_640",
     "chunk_leak_after_errors",
 ])
