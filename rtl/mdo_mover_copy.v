@@ -134,6 +134,9 @@ module mdo_mover_copy (
   wire [BURST_W-1:0] burst_word;
   wire [OUT_ADDR_W:0] out_count;
   wire out_push;
+  wire fifo_valid;
+  wire slice_ready;
+  wire [MDO_BEAT_W-1:0] fifo_word;
   wire [BYTES_W-1:0] room_src = 13'd2048 - {2'b00, src_q[10:0]};
   wire [BYTES_W-1:0] room_dst = 13'd2048 - {2'b00, dst_q[10:0]};
   wire [BYTES_W-1:0] room = (room_src < room_dst) ? room_src : room_dst;
@@ -292,10 +295,24 @@ module mdo_mover_copy (
       .fifo_in_valid(out_push),
       .fifo_in_ready(out_ready_unused),
       .fifo_in_data(copy_rob_data),
-      .fifo_out_valid(copy_beat_valid),
-      .fifo_out_ready(copy_beat_ready),
-      .fifo_out_data(copy_beat_data),
+      .fifo_out_valid(fifo_valid),
+      .fifo_out_ready(slice_ready),
+      .fifo_out_data(fifo_word),
       .fifo_count(out_count)
+  );
+
+  // A register slice keeps the write engine's ready off the RAM's read enable.
+  mdo_mover_slice #(
+      .WIDTH(MDO_BEAT_W)
+  ) u_out_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_in_valid(fifo_valid),
+      .slice_in_ready(slice_ready),
+      .slice_in_data(fifo_word),
+      .slice_out_valid(copy_beat_valid),
+      .slice_out_ready(copy_beat_ready),
+      .slice_out_data(copy_beat_data)
   );
 
   // write bursts

@@ -52,7 +52,7 @@ module mdo_mover_rob (
   input wire [CLIENTS*MDO_CHUNK_W-1:0] rob_rd_chunk;
   input wire [CLIENTS*MDO_CHUNK_BEAT_W-1:0] rob_rd_beat;
   output reg [CLIENTS-1:0] rob_rd_grant;
-  output wire [MDO_BEAT_W-1:0] rob_data;
+  output reg [MDO_BEAT_W-1:0] rob_data;
   output wire [MDO_CHUNK_COUNT-1:0] rob_chunk_busy;
   output wire [MDO_CHUNK_COUNT-1:0] rob_chunk_owned;
   output wire [MDO_CHUNK_COUNT*MDO_SCHED_W-1:0] rob_chunk_sched;
@@ -285,8 +285,9 @@ module mdo_mover_rob (
   end
 
   // Drive every bank from its own registers and take its read data into a
-  // register before the bank multiplexer. The banks span 64 macros, so a
-  // read reaches its client three cycles after the grant.
+  // register before the bank multiplexer. The multiplexer is registered
+  // again because two clients write it into RAM FIFOs, so a read reaches its
+  // client four cycles after the grant.
   always @(posedge clk) begin
     if (r2_valid_q) begin
       bank_wdata_q <= r2_data_q;
@@ -349,6 +350,10 @@ module mdo_mover_rob (
     end
   end
 
-  assign rob_data = out_data;
+  always @(posedge clk) begin
+    if (|out_select_q) begin
+      rob_data <= out_data;
+    end
+  end
 
 endmodule

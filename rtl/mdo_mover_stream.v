@@ -65,6 +65,9 @@ module mdo_mover_stream (
   wire [OUT_ADDR_W:0] out_count;
   wire [OUT_W-1:0] out_word;
   wire out_push;
+  wire fifo_valid;
+  wire slice_ready;
+  wire [OUT_W-1:0] fifo_word;
 
   reg [MDO_CHUNK_BEAT_W-1:0] beat_q;
   reg [FLIGHT-1:0] flight_q;
@@ -141,10 +144,24 @@ module mdo_mover_stream (
       .fifo_in_valid(out_push),
       .fifo_in_ready(out_ready_unused),
       .fifo_in_data({flight_error_q[FLIGHT-1], flight_last_q[FLIGHT-1], str_data}),
-      .fifo_out_valid(str_out_valid),
-      .fifo_out_ready(str_out_ready),
-      .fifo_out_data(out_word),
+      .fifo_out_valid(fifo_valid),
+      .fifo_out_ready(slice_ready),
+      .fifo_out_data(fifo_word),
       .fifo_count(out_count)
+  );
+
+  // A register slice keeps the client's ready off the RAM's read enable.
+  mdo_mover_slice #(
+      .WIDTH(OUT_W)
+  ) u_out_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_in_valid(fifo_valid),
+      .slice_in_ready(slice_ready),
+      .slice_in_data(fifo_word),
+      .slice_out_valid(str_out_valid),
+      .slice_out_ready(str_out_ready),
+      .slice_out_data(out_word)
   );
 
   assign str_out_data  = out_word[MDO_BEAT_W-1:0];
