@@ -141,7 +141,7 @@ Ports and registers
      - ``unit/mover/mover_tests.py`` ``writes_in_flight_64``,
        ``write_tags_reused``
      - ``mover_cover.sv`` ``c_tags_all_out``, ``c_tag_return_beside_take``,
-       ``c_tags_all_out_return_beside_take``, ``c_two_takes``
+       ``c_tags_all_out_return_then_take``, ``c_two_takes``
    * - Read data held back by its client (ring fetch, loader, reduce result
        writes) while the reorder buffer's reads are in flight
      - ``unit/mover/mover_tests.py`` ``read_latency_backpressure``

@@ -17,8 +17,9 @@ module mover_write_cover (
   cover property (@(posedge clk) disable iff (!rst_n) &busy_q);
   c_tag_return_beside_take :
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && take);
-  c_tags_all_out_return_beside_take :
-  cover property (@(posedge clk) disable iff (!rst_n) &busy_q && b_fire ##1 take);
+  // a tag freed by B is offered two cycles later
+  c_tags_all_out_return_then_take :
+  cover property (@(posedge clk) disable iff (!rst_n) &busy_q && b_fire ##2 take);
   c_two_takes :
   cover property (@(posedge clk) disable iff (!rst_n) rxd_tag_alloc && grant && grant_src != 2'd0);
 

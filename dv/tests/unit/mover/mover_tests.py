@@ -774,12 +774,24 @@ async def read_latency_backpressure(dut):
             a = int.from_bytes(mem.mem[src:src + BEAT], "little")
             b = int.from_bytes(data[j * BEAT:(j + 1) * BEAT], "little")
             expect[dst + j * BEAT] = ReduceStandIn.combine(a, b)
+    # host queue writes beside the reduce results, so both take write tags
+    writer = HqWriter(dut, gap_p=0.2, seed=176)
+    written = {}
+    for i in range(24):
+        addr = 0x90000 + i * 2048
+        beats = [(rng.getrandbits(8 * BEAT), FULL_STRB) for _ in range(rng.randint(1, 4))]
+        writer.write(addr, beats)
+        for j, (data, _) in enumerate(beats):
+            written[addr + j * BEAT] = data
     image = bytes(mem.mem[:1 << 19])
-    loop.start(hq.step, ldr.step, rxd.step)
-    await loop.wait(lambda: hq.done() and ldr.done() and len(rxd.wdone) == 8, 12000,
-                    "streams and reduce results")
+    loop.start(hq.step, ldr.step, rxd.step, writer.step)
+    await loop.wait(lambda: hq.done() and ldr.done() and len(rxd.wdone) == 8
+                    and len(writer.done) == 24, 12000, "streams, reduce results and writes")
     problems = mem.errors + hq.check(image) + ldr.check(image)
     assert not problems, problems[:5]
+    assert writer.done == [0] * 24
+    for addr, want in written.items():
+        assert int.from_bytes(mem.mem[addr:addr + BEAT], "little") == want, hex(addr)
     assert all(e == 0 for _, _, e in rxd.wdone)
     for addr, want in expect.items():
         assert int.from_bytes(mem.mem[addr:addr + BEAT], "little") == want, hex(addr)
