@@ -135,6 +135,7 @@ module mdo_mover_rxd (
   reg [MDO_CHUNK_BEAT_W-1:0] beat_q;
   reg poison_q;
   reg [5:0] pending_q;
+  reg [MDO_CHUNK_COUNT-1:0] chunk_arrived;
 
   // reduce operands waiting for the buffer's read
   reg [MDO_ROB_READ_LATENCY-2:0] flight_q;
@@ -142,10 +143,9 @@ module mdo_mover_rxd (
   reg [MDO_BEAT_W-1:0] flight_data_q[0:MDO_ROB_READ_LATENCY-2];
   integer k;
 
-  wire [4:0] chunk_count = rxd_chunk_count[xp_rxd_chunk*5+:5];
   wire chunk_done = rxd_chunk_done[xp_rxd_chunk];
   wire start_poison = abt_aborting[xp_rxd_sched] | rxd_chunk_error[xp_rxd_chunk];
-  wire beat_arrived = (chunk_count > {1'b0, beat_q});
+  wire beat_arrived = chunk_arrived[xp_rxd_chunk];
   wire beat_poison = (mid_q ? poison_q : start_poison) | rxd_chunk_error[xp_rxd_chunk] |
       !beat_arrived;
   wire desc_ready;
@@ -158,6 +158,16 @@ module mdo_mover_rxd (
   wire [RESULT_W-1:0] fifo_word;
   wire result_pop = red_beat_valid & red_beat_ready;
   wire unused_user = |red_out_user[15:2];
+
+  // Compare every chunk's beat count with the current beat ahead of the
+  // chunk lookup, which keeps the operand gate short from xp_rxd_chunk to
+  // the ready of the transport port.
+  integer a;
+  always @(*) begin
+    for (a = 0; a < MDO_CHUNK_COUNT; a = a + 1) begin
+      chunk_arrived[a] = rxd_chunk_count[a*5+:5] > {1'b0, beat_q};
+    end
+  end
 
   // response framing
   always @(posedge clk or negedge rst_n) begin
