@@ -430,6 +430,38 @@ with ``make model``.
        ABORT in every cycle around the picks of a schedule's last ready
        vertex with a RUN behind it, checking that nothing of the aborted
        run is posted after its ABORTED completion.
+   * - T-06
+     - With a register slice at ``s_axis_rxd``, a one-beat response held in
+       the slice for its operand sees its read completed, its credit
+       returned and its tag reissued to a read of another schedule before
+       it is judged. It is then written as that read's data, or dropped and
+       its receive never finishes.
+     - High
+     - No slice. A first beat is taken only when its tag's registered open
+       bit allows it, and keep or drop is decided from the tag's state in
+       the cycle after the handshake, before a completion can free the tag.
+     - ``dv/tests/top/test_top_gate.py`` (``prompt_completion_one_beat``,
+       ``prompt_completion_two_beats``, both variants): the completion is
+       offered one cycle after the last beat, the tag goes at once to a
+       read of a second schedule that holds every other bulk tag, m_axi W
+       is held back and the operand chunk is still closed.
+       ``dv/tests/unit/xport`` (``test_gate_tag_reissue``), and the
+       transport checker's ``a_gate_bits`` and ``a_alloc_not_sent``.
+   * - T-07
+     - Beats taken into a slice ahead of a closed gate start the measured
+       rate window before the operand has arrived, about 0.77 beats per
+       cycle with the receive posted early or a fast transport.
+     - Medium
+     - The gate stays at the port as a lookup of one registered open bit
+       per tag and one gate into the registered ready. Each bit is computed
+       from the next state of the chunk flags and the table's marks, so it
+       opens in the same cycle as the old chunk lookup. It is the engine's
+       only input-to-output path, and ``make synth`` fails on any other.
+     - The rate cases of ``dv/tests/top/test_top_rate.py`` and
+       ``dv/tests/top/test_top_recv_data.py`` on both variants (1.000 at a
+       transport latency of 16 to 32 cycles, 0.986 at 640 to 700).
+       ``make synth BLOCK=mdo_xport``: the gate path has +119.5 ps before
+       placement.
    * - T-08
      - Passing over a busy schedule without charging the pick to anyone
        makes shares follow index order. With five deep queues of weights
