@@ -21,10 +21,13 @@ RUN_BITS = 8
 class SendEnv:
     """Drives descriptors and inbox messages, takes control messages and completions, and checks the model."""
 
-    def __init__(self, dut, ready_chance=1.0, seed=1):
+    def __init__(self, dut, ready_chance=1.0, seed=1, ready_skip=0):
         self.dut = dut
         self.log = logging.getLogger("cocotb.send")
         self.rng = random.Random(seed)
+        # draws that shift the ready pattern of the control output
+        for _ in range(ready_skip):
+            self.rng.randrange(1 << RUN_BITS)
         self.model = SenderModel(INCARNATION, self.log)
         self.ready_chance = ready_chance
         self.descs = deque()
@@ -186,8 +189,8 @@ class SendEnv:
                       sum(self.completions.values()), self.stale, self.unmatched)
 
 
-async def make_env(dut, ready_chance=1.0, seed=1):
-    env = SendEnv(dut, ready_chance, seed)
+async def make_env(dut, ready_chance=1.0, seed=1, ready_skip=0):
+    env = SendEnv(dut, ready_chance, seed, ready_skip)
     await env.start()
     return env
 
@@ -455,15 +458,21 @@ async def random_traffic(dut):
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
+async def random_traffic_shifted(dut):
+    """The stimulus of random_traffic against a control ready pattern started 64 draws later."""
+    await random_run(dut, seed=11, steps=1500, gap=40, ready_skip=64)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
 async def random_traffic_dense(dut):
     """Stimulus in consecutive cycles, so most ops meet the previous op's slot or key."""
     await random_run(dut, seed=12, steps=3000, gap=3, mapped=True)
 
 
-async def random_run(dut, seed, steps, gap, mapped=False):
+async def random_run(dut, seed, steps, gap, mapped=False, ready_skip=0):
     """Random posts, requests, finishes and cancels. With `mapped`, every rank of a communicator is one
     peer, as the rank map makes it, and a RCV_RDY comes from the peer of the rank it names."""
-    env = await make_env(dut, ready_chance=0.5, seed=seed)
+    env = await make_env(dut, ready_chance=0.5, seed=seed, ready_skip=ready_skip)
     rng = random.Random(seed)
     addr = 0x100000
     rgen = {}
