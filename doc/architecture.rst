@@ -356,7 +356,13 @@ are in flight at once.
 
 Every access to a single-port RAM therefore falls in a phase of its own, and
 an operation reads the slot word and writes it in cycles 6 and 7, before the
-next operation reads it. Operations on one slot in consecutive windows need
+next operation reads it. An operation that may append its slot to a list
+(a post, a walk step, an answer or a take) learns only in cycle 7 whether
+it does, and until then the slot can still be linked in another list of the
+same kind (a take that finds its send already matched to another receive,
+for example). So the links of an appended slot are written in cycle 7 with the commit, never in cycle 6. The
+new tail's own next link is not written at all, and a next link read from a
+list's tail is ignored. Operations on one slot in consecutive windows need
 neither a stall nor forwarding. Operations on one list key do: the index
 answers 5 cycles after the lookup, after the next operation has already
 sent its own. Each list keeps the entry that the previous operation wrote,

@@ -279,8 +279,6 @@ module mdo_send (
   wire env_view_full;
   wire env_read_valid;
   wire [MDO_SLOT_W-1:0] env_read_slot;
-  wire env_append_valid;
-  wire [MDO_SLOT_W-1:0] env_append_slot;
   wire [1:0] env_commit_op;
   wire [MDO_SLOT_W-1:0] env_commit_slot;
   wire peer_view_live;
@@ -288,8 +286,6 @@ module mdo_send (
   wire peer_view_full;
   wire peer_read_valid;
   wire [MDO_SLOT_W-1:0] peer_read_slot;
-  wire peer_append_valid;
-  wire [MDO_SLOT_W-1:0] peer_append_slot;
   wire [1:0] peer_commit_op;
   wire [MDO_SLOT_W-1:0] peer_commit_slot;
   wire match_view_live;
@@ -300,16 +296,12 @@ module mdo_send (
   wire [MDO_SLOT_W-1:0] match_link_next;
   wire match_read_valid;
   wire [MDO_SLOT_W-1:0] match_read_slot;
-  wire match_append_valid;
-  wire [MDO_SLOT_W-1:0] match_append_slot;
   wire [1:0] match_commit_op;
   wire [MDO_SLOT_W-1:0] match_commit_slot;
   wire sched_view_live;
   wire [MDO_SLOT_W-1:0] sched_view_head;
   wire sched_read_valid;
   wire [MDO_SLOT_W-1:0] sched_read_slot;
-  wire sched_append_valid;
-  wire [MDO_SLOT_W-1:0] sched_append_slot;
   wire [1:0] sched_commit_op;
   wire [MDO_SLOT_W-1:0] sched_commit_slot;
 
@@ -367,8 +359,6 @@ module mdo_send (
       .lst_view_full(env_view_full),
       .lst_read_valid(env_read_valid),
       .lst_read_slot(env_read_slot),
-      .lst_append_valid(env_append_valid),
-      .lst_append_slot(env_append_slot),
       .lst_link_prev_live(env_link_prev_live),
       .lst_link_prev(env_link_prev),
       .lst_link_next_live(env_link_next_live),
@@ -401,8 +391,6 @@ module mdo_send (
       .lst_view_full(peer_view_full),
       .lst_read_valid(peer_read_valid),
       .lst_read_slot(peer_read_slot),
-      .lst_append_valid(peer_append_valid),
-      .lst_append_slot(peer_append_slot),
       .lst_link_prev_live(peer_link_prev_live),
       .lst_link_prev(peer_link_prev),
       .lst_link_next_live(peer_link_next_live),
@@ -435,8 +423,6 @@ module mdo_send (
       .lst_view_full(match_view_full),
       .lst_read_valid(match_read_valid),
       .lst_read_slot(match_read_slot),
-      .lst_append_valid(match_append_valid),
-      .lst_append_slot(match_append_slot),
       .lst_link_prev_live(match_link_prev_live),
       .lst_link_prev(match_link_prev),
       .lst_link_next_live(match_link_next_live),
@@ -469,8 +455,6 @@ module mdo_send (
       .lst_view_full(sched_view_full),
       .lst_read_valid(sched_read_valid),
       .lst_read_slot(sched_read_slot),
-      .lst_append_valid(sched_append_valid),
-      .lst_append_slot(sched_append_slot),
       .lst_link_prev_live(sched_link_prev_live),
       .lst_link_prev(sched_link_prev),
       .lst_link_next_live(sched_link_next_live),
@@ -525,8 +509,6 @@ module mdo_send (
       .env_view_full(env_view_full),
       .env_read_valid(env_read_valid),
       .env_read_slot(env_read_slot),
-      .env_append_valid(env_append_valid),
-      .env_append_slot(env_append_slot),
       .env_commit_op(env_commit_op),
       .env_commit_slot(env_commit_slot),
       .peer_view_live(peer_view_live),
@@ -534,8 +516,6 @@ module mdo_send (
       .peer_view_full(peer_view_full),
       .peer_read_valid(peer_read_valid),
       .peer_read_slot(peer_read_slot),
-      .peer_append_valid(peer_append_valid),
-      .peer_append_slot(peer_append_slot),
       .peer_commit_op(peer_commit_op),
       .peer_commit_slot(peer_commit_slot),
       .match_view_live(match_view_live),
@@ -546,16 +526,12 @@ module mdo_send (
       .match_link_next(match_link_next),
       .match_read_valid(match_read_valid),
       .match_read_slot(match_read_slot),
-      .match_append_valid(match_append_valid),
-      .match_append_slot(match_append_slot),
       .match_commit_op(match_commit_op),
       .match_commit_slot(match_commit_slot),
       .sched_view_live(sched_view_live),
       .sched_view_head(sched_view_head),
       .sched_read_valid(sched_read_valid),
       .sched_read_slot(sched_read_slot),
-      .sched_append_valid(sched_append_valid),
-      .sched_append_slot(sched_append_slot),
       .sched_commit_op(sched_commit_op),
       .sched_commit_slot(sched_commit_slot),
       .st_read_valid(st_read_valid),

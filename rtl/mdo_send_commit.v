@@ -14,8 +14,6 @@ module mdo_send_commit (
     env_view_full,
     env_read_valid,
     env_read_slot,
-    env_append_valid,
-    env_append_slot,
     env_commit_op,
     env_commit_slot,
     peer_view_live,
@@ -23,8 +21,6 @@ module mdo_send_commit (
     peer_view_full,
     peer_read_valid,
     peer_read_slot,
-    peer_append_valid,
-    peer_append_slot,
     peer_commit_op,
     peer_commit_slot,
     match_view_live,
@@ -35,16 +31,12 @@ module mdo_send_commit (
     match_link_next,
     match_read_valid,
     match_read_slot,
-    match_append_valid,
-    match_append_slot,
     match_commit_op,
     match_commit_slot,
     sched_view_live,
     sched_view_head,
     sched_read_valid,
     sched_read_slot,
-    sched_append_valid,
-    sched_append_slot,
     sched_commit_op,
     sched_commit_slot,
     st_read_valid,
@@ -110,8 +102,6 @@ module mdo_send_commit (
   input wire env_view_full;
   output reg env_read_valid;
   output reg [MDO_SLOT_W-1:0] env_read_slot;
-  output reg env_append_valid;
-  output wire [MDO_SLOT_W-1:0] env_append_slot;
   output reg [1:0] env_commit_op;
   output wire [MDO_SLOT_W-1:0] env_commit_slot;
   input wire peer_view_live;
@@ -119,8 +109,6 @@ module mdo_send_commit (
   input wire peer_view_full;
   output reg peer_read_valid;
   output reg [MDO_SLOT_W-1:0] peer_read_slot;
-  output reg peer_append_valid;
-  output wire [MDO_SLOT_W-1:0] peer_append_slot;
   output reg [1:0] peer_commit_op;
   output wire [MDO_SLOT_W-1:0] peer_commit_slot;
   input wire match_view_live;
@@ -131,16 +119,12 @@ module mdo_send_commit (
   input wire [MDO_SLOT_W-1:0] match_link_next;
   output reg match_read_valid;
   output reg [MDO_SLOT_W-1:0] match_read_slot;
-  output reg match_append_valid;
-  output reg [MDO_SLOT_W-1:0] match_append_slot;
   output reg [1:0] match_commit_op;
   output wire [MDO_SLOT_W-1:0] match_commit_slot;
   input wire sched_view_live;
   input wire [MDO_SLOT_W-1:0] sched_view_head;
   output reg sched_read_valid;
   output reg [MDO_SLOT_W-1:0] sched_read_slot;
-  output reg sched_append_valid;
-  output wire [MDO_SLOT_W-1:0] sched_append_slot;
   output reg [1:0] sched_commit_op;
   output wire [MDO_SLOT_W-1:0] sched_commit_slot;
   output reg st_read_valid;
@@ -227,37 +211,24 @@ module mdo_send_commit (
     st_read_slot = subject;
     env_read_valid = 1'b0;
     env_read_slot = subject;
-    env_append_valid = 1'b0;
     peer_read_valid = 1'b0;
     peer_read_slot = subject;
-    peer_append_valid = 1'b0;
     match_read_valid = 1'b0;
     match_read_slot = subject;
-    match_append_valid = 1'b0;
-    match_append_slot = subject;
     sched_read_valid = 1'b0;
     sched_read_slot = subject;
-    sched_append_valid = 1'b0;
     if (phase_view && op_b_valid) begin
       st_read_valid = is_post | (is_answer & env_view_live) | is_take | is_fin | is_step
           | is_reanswer | (is_abort_find & sched_view_live) | is_abort_slot;
       env_read_valid = is_answer | is_take | is_fin | is_abort_slot;
-      env_append_valid = is_post | is_step;
       peer_read_valid = is_answer | is_take | is_fin | is_abort_slot;
-      peer_append_valid = is_post | is_step;
       match_read_valid = is_fin | is_step | is_reanswer | is_abort_slot;
-      match_append_valid = (is_answer & env_view_live) | is_take;
       sched_read_valid = is_fin | is_abort_find;
-      sched_append_valid = is_post;
       if (is_fin) begin
         match_read_slot = match_view_head;
       end
     end
   end
-
-  assign env_append_slot   = op_slot;
-  assign peer_append_slot  = op_slot;
-  assign sched_append_slot = op_slot;
 
   // hold what the commit phase needs
   reg [MDO_SLOT_W-1:0] subject_q;

@@ -19,8 +19,6 @@ module mdo_send_list #(
     lst_view_full,
     lst_read_valid,
     lst_read_slot,
-    lst_append_valid,
-    lst_append_slot,
     lst_link_prev_live,
     lst_link_prev,
     lst_link_next_live,
@@ -72,8 +70,6 @@ module mdo_send_list #(
   output wire lst_view_full;
   input wire lst_read_valid;
   input wire [MDO_SLOT_W-1:0] lst_read_slot;
-  input wire lst_append_valid;
-  input wire [MDO_SLOT_W-1:0] lst_append_slot;
   output wire lst_link_prev_live;
   output wire [MDO_SLOT_W-1:0] lst_link_prev;
   output wire lst_link_next_live;
@@ -264,12 +260,14 @@ module mdo_send_list #(
   reg live_q;
   reg [MDO_SLOT_W-1:0] head_q;
   reg [MDO_SLOT_W-1:0] tail_q;
+  reg [MDO_SLOT_W-1:0] read_slot_q;
   always @(posedge clk) begin
     if (phase_view) begin
       present_q <= lst_valid_b & (dir_hit | dir_inserted | (DIRECT != 0));
       live_q <= view_live;
       head_q <= view_head;
       tail_q <= view_tail;
+      read_slot_q <= lst_read_slot;
     end
   end
 
@@ -314,8 +312,10 @@ module mdo_send_list #(
       .ram_rdata(next_rdata)
   );
 
+  // An append writes no next link for its own slot, so the tail's next link
+  // is stale and counts only when the slot read is not the tail.
   wire link_prev_live = prev_rdata[MDO_SLOT_W];
-  wire link_next_live = next_rdata[MDO_SLOT_W];
+  wire link_next_live = next_rdata[MDO_SLOT_W] & (read_slot_q != tail_q);
   wire [MDO_SLOT_W-1:0] link_prev = prev_rdata[MDO_SLOT_W-1:0];
   wire [MDO_SLOT_W-1:0] link_next = next_rdata[MDO_SLOT_W-1:0];
 
@@ -323,42 +323,37 @@ module mdo_send_list #(
   assign lst_link_prev = link_prev;
   assign lst_link_next_live = link_next_live;
   assign lst_link_next = link_next;
-  assign lst_walk_next_live = link_next_live;
+  assign lst_walk_next_live = next_rdata[MDO_SLOT_W];
   assign lst_walk_next = link_next;
 
   wire commit_append = phase_commit & lst_valid_b & (lst_commit_op == CM_APPEND);
   wire commit_unlink = phase_commit & lst_valid_b & (lst_commit_op == CM_UNLINK);
 
-  // View phase: read the links of a leaving slot or write those of a new
-  // tail. Commit phase: patch the neighbours. The walker reads in the two
-  // phases between.
+  // View phase: read the links of a leaving slot. Commit phase: write the
+  // links of an appended slot and patch the neighbours of a leaving one. An
+  // op that may append learns only at commit whether it does, and its slot
+  // can still be linked in another list of this kind until then, so nothing
+  // is written before the commit. The walker reads in the two phases between.
   always @(*) begin
     prev_en = 1'b0;
     prev_we = 1'b0;
     prev_addr = lst_read_slot;
-    prev_wdata = {view_live, view_tail};
+    prev_wdata = {live_q, tail_q};
     next_en = 1'b0;
     next_we = 1'b0;
     next_addr = lst_read_slot;
-    next_wdata = {LINK_W{1'b0}};
-    if (phase_view && lst_valid_b) begin
-      if (lst_append_valid) begin
-        prev_en   = 1'b1;
-        prev_we   = 1'b1;
-        prev_addr = lst_append_slot;
-        next_en   = 1'b1;
-        next_we   = 1'b1;
-        next_addr = lst_append_slot;
-      end else if (lst_read_valid) begin
-        prev_en = 1'b1;
-        next_en = 1'b1;
-      end
-    end
-    if (commit_append && live_q) begin
+    next_wdata = {1'b1, lst_commit_slot};
+    if (phase_view && lst_valid_b && lst_read_valid) begin
+      prev_en = 1'b1;
       next_en = 1'b1;
-      next_we = 1'b1;
+    end
+    if (commit_append) begin
+      prev_en   = 1'b1;
+      prev_we   = 1'b1;
+      prev_addr = lst_commit_slot;
+      next_en   = live_q;
+      next_we   = 1'b1;
       next_addr = tail_q;
-      next_wdata = {1'b1, lst_commit_slot};
     end
     if (commit_unlink) begin
       prev_en = link_next_live;
@@ -368,7 +363,7 @@ module mdo_send_list #(
       next_en = link_prev_live;
       next_we = 1'b1;
       next_addr = link_prev;
-      next_wdata = next_rdata;
+      next_wdata = {link_next_live, link_next};
     end
     if (lst_walk_valid) begin
       next_en   = 1'b1;

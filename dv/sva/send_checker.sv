@@ -209,12 +209,58 @@ module send_list_checker (
     input logic clk,
     input logic rst_n,
     input logic lst_init_done,
-    input logic lst_index_stall
+    input logic lst_index_stall,
+    input logic [1:0] lst_phase,
+    input logic commit_append,
+    input logic commit_unlink,
+    input logic [11:0] lst_commit_slot,
+    input logic prev_en,
+    input logic prev_we,
+    input logic [11:0] prev_addr,
+    input logic next_en,
+    input logic next_we,
+    input logic [11:0] next_addr
 );
 
   // the fixed phases never meet a blocked index
   a_index_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !lst_init_done) !lst_index_stall);
+
+  // Track which slots are linked in a list of this kind. Every list is empty
+  // after reset, and a slot joins by an append commit and leaves by an unlink.
+  logic [4095:0] linked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linked_q <= '0;
+    end else if (commit_append) begin
+      linked_q[lst_commit_slot] <= 1'b1;
+    end else if (commit_unlink) begin
+      linked_q[lst_commit_slot] <= 1'b0;
+    end
+  end
+
+  // a slot is appended only while unlinked, and unlinked only while linked
+  a_append_unlinked :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_append |-> !linked_q[lst_commit_slot]);
+
+  a_unlink_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_unlink |-> linked_q[lst_commit_slot]);
+
+  // The links of a linked slot change only as a commit of this list patches
+  // them. An op that appends nothing must leave them alone.
+  a_linked_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prev_en && prev_we && linked_q[prev_addr]) || (next_en && next_we && linked_q[next_addr])
+      |-> lst_phase == 2'd3 && (commit_append || commit_unlink));
+
+  // an unlinked slot gets its prev link as it is appended, and no next link
+  a_unlinked_prev :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prev_en && prev_we && !linked_q[prev_addr] |-> commit_append && prev_addr == lst_commit_slot);
+
+  a_unlinked_next :
+  assert property (@(posedge clk) disable iff (!rst_n) next_en && next_we |-> linked_q[next_addr]);
 
 endmodule
 
@@ -354,5 +400,15 @@ bind mdo_send_list send_list_checker u_send_list_checker (
     .clk(clk),
     .rst_n(rst_n),
     .lst_init_done(lst_init_done),
-    .lst_index_stall(lst_index_stall)
+    .lst_index_stall(lst_index_stall),
+    .lst_phase(lst_phase),
+    .commit_append(commit_append),
+    .commit_unlink(commit_unlink),
+    .lst_commit_slot(lst_commit_slot),
+    .prev_en(prev_en),
+    .prev_we(prev_we),
+    .prev_addr(prev_addr),
+    .next_en(next_en),
+    .next_we(next_we),
+    .next_addr(next_addr)
 );
