@@ -238,6 +238,14 @@ Control messages and protocol rules
    * - Truncated receive
      - ``top/test_top_protocol.py`` ``truncated_receive``
      - ``top_cover.sv`` ``c_abort_truncated``
+   * - A RCV_RDY from another peer than the one the rank map gives for the
+       rank it names, answered by a send that a wildcard request of the
+       send's own peer takes first, with list links checked after every
+       commit
+     - ``unit/send/test_send.py`` ``random_traffic``,
+       ``random_traffic_shifted``, ``random_traffic_shifted_twice``
+       (expected to fail, see the README's known issues)
+     - ``send_checker.sv`` ``c_take_matched``
 
 Tag matcher
 -----------

@@ -169,6 +169,10 @@ module send_commit_checker (
   a_take_result :
   assert property (@(posedge clk) disable iff (!rst_n) commit && is_take |-> answer_ok == take_ok);
 
+  // a take that finds its send already matched by another request
+  c_take_matched :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && is_take && word_state == 2'd2);
+
   // follow-up work always opens or continues a chain
   a_walk_confirms :
   assert property (@(posedge clk) disable iff (!rst_n) cm_walk_valid |-> cm_confirm);

@@ -463,6 +463,18 @@ async def random_traffic_shifted(dut):
     await random_run(dut, seed=11, steps=1500, gap=40, ready_skip=64)
 
 
+# Expected to fail. The unmapped stimulus gives the sends of one envelope
+# different peers. The engine lets a post or RCV_RDY of one peer go between a
+# FIN of another peer and the answer that the FIN leaves, or between a
+# RCV_CANCEL and its restarts, while the model applies those at once, so the
+# two pick different sends. The specification frees that order only for a
+# RCV_RDY whose rank the rank map gives to another peer.
+@cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
+async def random_traffic_shifted_twice(dut):
+    """The stimulus of random_traffic against a control ready pattern started 128 draws later."""
+    await random_run(dut, seed=11, steps=1500, gap=40, ready_skip=128)
+
+
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def random_traffic_dense(dut):
     """Stimulus in consecutive cycles, so most ops meet the previous op's slot or key."""
