@@ -443,7 +443,9 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, operand mover | at least 0 | `mdo_mover` -39.8 ps input to output (`xp_rxd_chunk` to `mov_rxd_ready`, depth 15; `xp_rxd_valid` to `mov_hq_wr_ready` -10.9 ps), +799.4 ps register to register, 262,045 cells, 64 `fakeram7_64x256`, 67 `fakeregfile_64x64`, 837 s (missed, see Known issues). Parts alone: `mdo_mover_rob` +344.1 ps, `mdo_mover_write` +93.9 ps, `mdo_mover_rxd` +141.8 ps, `mdo_mover_stream` +307.5 ps, `mdo_mover_copy` +199.1 ps | `NUM_CORES=2 make synth BLOCK=<module> VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
-| Whole-engine synthesis, COE-A, on the tree before the pipelining of the receive engine, dispatcher, abort unit and resolver | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
+| Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 0d33835 | at least 0 | -1,298.7 ps (missed), total -2,506,031 ps: `u_recv` 1,760 failing end points (worst -1,298.7 ps, depth 83, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next`), `u_dispatch` 389 (-1,030.7 ps, the pick into `in_flight_q`, since replaced), `u_abort` 200 (-76.6 ps, `done_ptr_q` to `finish_ready_q`), `u_mover` 48 (-107.1 ps, the copy engine's read pointer to a reorder-buffer bank enable, since registered); in2reg +321.7 ps, reg2out +651.6 ps, in2out +33.8 ps (the gate path before the per-tag bits); `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
+| Whole-engine synthesis, COE-A, on an earlier tree, before the pipelining of the receive engine, dispatcher, abort unit and resolver | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H, on the same earlier tree | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, same earlier tree, nets not buffered | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-H, same earlier tree, nets not buffered | at least 0 | -6,251.8 ps on the same dispatcher path; 29,555 failing end points: `u_recv` 24,123 (worst -2,026.1 ps), `u_dispatch` 4,832, `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 78 (-343.0 ps); no failing end point in `u_reduce` (missed, see Known issues) | `make synth` |
@@ -469,9 +471,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | The whole engine misses 533 MHz before placement in the last completed `make synth` (-6,251.5 ps on COE-A, -6,251.8 ps on COE-H, nets not buffered), which predates the pipelining of the receive engine, dispatcher, abort unit and resolver. Its failing paths were the dispatcher's head RAM read data to 68 operation-RAM address pins, the loader's edge FIFO count to 34 edge-RAM addresses, `u_recv` from `free_set_slot_s1` to the slot RAM read row (86 cells), `u_abort` from `rsv_sched_v` to `abt_aborting` (67 cells) and `u_mover` from the write engine's free-tag search into the result FIFO. All but the last are now pipelined and their blocks time alone as listed in Measured results. A `make synth` of the whole engine on the current tree has not completed: one COE-A run was ended by the operating system after 80 minutes when the machine ran out of memory beside other builds | Third attempt at the whole-engine timing. `make synth` now buffers high-fan-out nets with `repair_design` before timing, which no completed whole-engine run has used yet |
+| Timing | The whole engine misses 533 MHz before placement: -1,298.7 ps on COE-A in the last completed `make synth`, on commit 0d33835 (see Measured results), the best figure so far against -6,251.5 ps on the earlier tree. The worst paths are in the receive engine (1,760 end points, 83 cells from the slot table's read address flop through the slot word to the next-link RAM's address flops), the dispatcher's pick (-1,030.7 ps, replaced since by the credit-round pick, +243.5 ps alone), the abort unit (-76.6 ps in the engine against +295.3 ps alone) and the mover (-107.1 ps, since registered). COE-H was not synthesized on that tree, and no whole-engine synthesis of the current tree has been run | This is past the second attempt at the whole-engine clock. The receive engine's list update reads the slot word and addresses the next-link RAM in one cycle and needs a stage between the two, with forwarding; the abort unit's finish pick needs a register in the engine |
 | Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
-| Timing | `make synth` of the whole engine took 82 minutes for COE-A and 104 minutes for COE-H, mapped module by module, on the tree before the last host queue fixes. `mdo_reduce`, `mdo_recv` and `mdo_mover` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.75-million-cell engine module by module and still takes 47 minutes; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
+| Timing | `make synth` of the whole engine took 157 minutes for COE-A on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Dispatcher | Before placement the shared operation-RAM write data flops drive 68 macro pins each (340 fF, 1.2 ns slew against the macros' 227 ps limit). `repair_design` reports 286 slew and 279 capacitance violations in `mdo_dispatch` and buffers none, while setup slack is met | The resizer at placement must buffer them, or the write data needs a flop per group. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
