@@ -3,6 +3,7 @@
 import heapq
 import random
 
+import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
@@ -415,7 +416,7 @@ async def receive_errors(dut, kind, side):
         env.write_host(other_plain, guard_pattern(plain_length))
         post_send(victim_peer, 90, victim_data, REMOTE + remote_run * RUN_STRIDE)
         post_send(other_peer, 91, other_data, REMOTE + remote_run * RUN_STRIDE + 0x4_0000)
-        post_send(other_peer, 92, plain_data, REMOTE + remote_run * RUN_STRIDE + 0x8_0000)
+        plain_remote = REMOTE + remote_run * RUN_STRIDE + 0x8_0000
         remote_run += 1
         sends += 1
 
@@ -425,6 +426,23 @@ async def receive_errors(dut, kind, side):
         errors_before = len(log.read_errors)
         responses_before = len(log.responses)
         failed_before = len(work.failed)
+
+        def error_cycles():
+            if side == "read":
+                return [cycle for cycle, _ in log.read_errors[errors_before:]]
+            if side == "transport":
+                return [cycle for cycle, _, _ in work.failed[failed_before:]]
+            return [cycle for cycle, addr, code in log.responses[responses_before:] if code and addr is not None and addr <= bad < addr + PIECE]
+
+        # Post the other schedule's plain send once the error is in. Its
+        # reads then show that schedule still running after the victim's
+        # error, whatever order the dispatcher served the two in.
+        async def post_plain_after_error():
+            while not error_cycles():
+                await ClockCycles(dut.clk, 1)
+            post_send(other_peer, 92, plain_data, plain_remote)
+
+        plain_task = cocotb.start_soon(post_plain_after_error())
         victim_cookie = env.next_cookie()
         other_cookie = env.next_cookie()
         await post_raw(env, run(victim, victim_cookie))
@@ -436,18 +454,15 @@ async def receive_errors(dut, kind, side):
             f"{what}: victim RUN {outcome(first)}, expected ABORTED {error_name(ERROR_CODE[side])}",
         )
         env.soft(second is not None and second.status == D.ST_OK, f"{what}: other RUN {outcome(second)}, expected OK")
+        if not plain_task.done():
+            plain_task.cancel()
         if first is None or second is None:
             env.log.error("state: %s", transport_state(env, transport))
             break
         dut._log.info("%s: victim %s, other %s", what, outcome(first), outcome(second))
 
         # Check that the error came while the other schedule was still moving data
-        if side == "read":
-            hits = [cycle for cycle, _ in log.read_errors[errors_before:]]
-        elif side == "transport":
-            hits = [cycle for cycle, _, _ in work.failed[failed_before:]]
-        else:
-            hits = [cycle for cycle, addr, code in log.responses[responses_before:] if code and addr is not None and addr <= bad < addr + PIECE]
+        hits = error_cycles()
         env.soft(bool(hits), f"{what}: the error was never delivered to the engine")
         later = [cycle for cycle, wr in work.reads if wr.peer == PEERS[1] and hits and cycle > hits[0]]
         env.soft(bool(later), f"{what}: the other schedule issued no RDMA read after the error, so it was not running alongside")
