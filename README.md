@@ -131,7 +131,7 @@ and per variant:
 The cover points of the test plan (`doc/verification.rst`) are in
 `dv/sva/<unit>_cover.sv`, built into the unit benches of the registers, the
 matcher, the reduce datapath, the resolver, the hashed index (also the send
-engine bench), the transport interface and the operand mover, and in `dv/sva/top_cover.sv` and
+engine bench) and the transport interface, and in `dv/sva/top_cover.sv` and
 `dv/sva/engine_cover.sv`, bound to `mdo_coe_top` in both single-engine top
 builds. `test_top_cover_h.py` runs 20 of the COE-A protocol, host queue,
 ring and error cases on COE-H in 7 simulations, each kept because it reaches
@@ -368,7 +368,7 @@ with the properties.
 | `resolver_release` | A vertex is released only in a run, after exactly as many decrements of that run as its in-degree, and at most once per run. Once its last decrement has left the pipeline it has been released. Updates of one counter may arrive in consecutive cycles, so each of the three forwarding paths is taken | `mdo_resolver_count`, 16 vertices in 4 counter banks, 3-bit in-degree, 2-bit epochs (wrap and rewrite), 2 schedules | prove (k-induction), 8 | Updates of the watched vertex start with a SET, INC only before its first run, SET, INC and REWRITE only while no decrement of its schedule is in flight. A decrement carries its run's epoch, and a run sends at most one per in-degree. A new run starts only with no decrement of its schedule in flight and not past the last epoch. Updates of every other vertex are free | `resolver_count_checker`: `a_release_after_all`, `a_release_at_last`, `a_release_once` | PASS | 17.8 s |
 | `matcher_order` | A match decision finds a receive whenever an eligible one is posted, the receive found is posted and eligible, and of two eligible receives the one posted later never wins, over the exact bins and the ordered store, with ANY_SOURCE, ANY_TAG and specific receives of the same tag and with posts handed back | `mdo_matcher`, 4 sets per bank, 8 slots, 2 communicators, 2-bit ranks and tags, 4-bit sequence numbers, ordered store of 4 entries | bmc, 24 cycles | A slot is posted only while it is neither posted nor on its way. Matches and unposts are free | `matcher_checker`: `a_decision_earliest_found`, `a_decision_earliest_slot` | PASS | 137.4 s |
 | `matcher_latency` | A match request presented after initialization is decided within 24 cycles, and its decision carries its ID | `mdo_matcher`, ordered store of 4 entries, full widths | prove (k-induction), 16 | A match request holds its valid and ID until it is taken. Posts and unposts are free | `matcher_checker`: `a_decision_latency`, `a_decision_pending_age`, `a_match_waiting_age` (bound of 24 cycles) | PASS | 2.4 s |
-| `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk. The buffer's registered free-chunk offer is assumed | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt`, `a_offer_free`, `a_alloc_offered` | PASS | 3.4 s |
+| `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk. | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.8 s |
 | `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.1 s |
 
 The proofs took 186.5 s of processor time in all, with `matcher_order` the
@@ -404,7 +404,6 @@ A tag freed exactly once per allocation rests on the table's contract
 | Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
 | Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.394 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
-| Mover unit bench: reduce results with R beats interleaved at full rate; a held load stream once released | (no target) | 0.938 beats per cycle (1.000 before the reorder buffer's bank ports were registered, because a read of the bank that an R beat writes now waits a cycle); 1.000 | `make test`, `dv/tests/unit/mover` (`reduce_rate`, `read_latency_backpressure`) |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
@@ -440,11 +439,10 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +109.7 ps `mdo_send` (input to output, `dsp_snd_desc` to `snd_msg_ready`; +834.7 ps register to register; 54,669 cells, after the send list fix); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
-| Worst setup slack before placement, slow corner, 1,876 ps, operand mover | at least 0 | `mdo_mover` -39.8 ps input to output (`xp_rxd_chunk` to `mov_rxd_ready`, depth 15; `xp_rxd_valid` to `mov_hq_wr_ready` -10.9 ps), +799.4 ps register to register, 262,045 cells, 64 `fakeram7_64x256`, 67 `fakeregfile_64x64`, 837 s (missed, see Known issues). Parts alone: `mdo_mover_rob` +344.1 ps, `mdo_mover_write` +93.9 ps, `mdo_mover_rxd` +141.8 ps, `mdo_mover_stream` +307.5 ps, `mdo_mover_copy` +199.1 ps | `NUM_CORES=2 make synth BLOCK=<module> VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
-| Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 0d33835 | at least 0 | -1,298.7 ps (missed), total -2,506,031 ps: `u_recv` 1,760 failing end points (worst -1,298.7 ps, depth 83, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next`), `u_dispatch` 389 (-1,030.7 ps, the pick into `in_flight_q`, since replaced), `u_abort` 200 (-76.6 ps, `done_ptr_q` to `finish_ready_q`), `u_mover` 48 (-107.1 ps, the copy engine's read pointer to a reorder-buffer bank enable, since registered); in2reg +321.7 ps, reg2out +651.6 ps, in2out +33.8 ps (the gate path before the per-tag bits); `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 0d33835 | at least 0 | -1,298.7 ps (missed), total -2,506,031 ps: `u_recv` 1,760 failing end points (worst -1,298.7 ps, depth 83, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next`), `u_dispatch` 389 (-1,030.7 ps, the pick into `in_flight_q`, since replaced), `u_abort` 200 (-76.6 ps, `done_ptr_q` to `finish_ready_q`), `u_mover` 48 (-107.1 ps, the copy engine's read pointer to a reorder-buffer bank enable); in2reg +321.7 ps, reg2out +651.6 ps, in2out +33.8 ps (the gate path before the per-tag bits); `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, on an earlier tree, before the pipelining of the receive engine, dispatcher, abort unit and resolver | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
 | Whole-engine synthesis, COE-H, on the same earlier tree | (no target) | 2,468,628 cells, 1,906,703 um2 with the same 681 RAM macros; 104 minutes, 7.7 GB | `make synth` |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, same earlier tree, nets not buffered | at least 0 | -6,251.5 ps, from the dispatcher's head RAM to its operation RAM address through unbuffered nets of 139 and 68 loads; 29,571 failing end points: `u_recv` 24,119 (worst -2,050.7 ps), `u_dispatch` 4,832 (-6,251.5 ps), `u_resolver` 374 (-354.8 ps), `u_abort` 148 (-738.5 ps), `u_mover` 98 (-318.2 ps); in2reg +732.8 ps, reg2out +777.1 ps (missed, see Known issues) | `make synth` |
@@ -471,16 +469,15 @@ found by a test, a probe or by reading. None of them fails CI.
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Timing | The whole engine misses 533 MHz before placement: -1,298.7 ps on COE-A in the last completed `make synth`, on commit 0d33835 (see Measured results), the best figure so far against -6,251.5 ps on the earlier tree. The worst paths are in the receive engine (1,760 end points, 83 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the dispatcher's pick (-1,030.7 ps, replaced since by the credit-round pick, +243.5 ps alone), the abort unit (-76.6 ps in the engine against +295.3 ps alone) and the mover (-107.1 ps, since registered). COE-H was not synthesized on that tree, and no whole-engine synthesis of the current tree has been run | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's address flops to another's within one cycle, against the array rule, and needs a stage between the two with forwarding. The abort unit's path was not analysed further |
+| Timing | The whole engine misses 533 MHz before placement: -1,298.7 ps on COE-A in the last completed `make synth`, on commit 0d33835 (see Measured results), the best figure so far against -6,251.5 ps on the earlier tree. The worst paths are in the receive engine (1,760 end points, 83 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the dispatcher's pick (-1,030.7 ps, replaced since by the credit-round pick, +243.5 ps alone), the abort unit (-76.6 ps in the engine against +295.3 ps alone) and the mover (-107.1 ps, from the copy engine's read pointer to a reorder-buffer bank enable, the array rule's case listed below). COE-H was not synthesized on that tree, and no whole-engine synthesis of the current tree has been run | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's address flops to another's within one cycle, against the array rule, and needs a stage between the two with forwarding. The abort unit's path was not analysed further |
 | Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
 | Timing | `make synth` of the whole engine took 157 minutes for COE-A on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Dispatcher | Before placement the shared operation-RAM write data flops drive 68 macro pins each (340 fF, 1.2 ns slew against the macros' 227 ps limit). `repair_design` reports 286 slew and 279 capacitance violations in `mdo_dispatch` and buffers none, while setup slack is met | The resizer at placement must buffer them, or the write data needs a flop per group. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
 | Timing | The send engine's descriptor RAM (`u_descriptor`) still takes its address from logic and feeds its read data into logic, against the rule for arrays that span more than one macro | Not reworked yet |
-| Timing | `make synth BLOCK=mdo_mover` misses on two input-to-output paths against the standard port budget, -39.8 ps from `xp_rxd_chunk` to `mov_rxd_ready` and -10.9 ps from `xp_rxd_valid` to `mov_hq_wr_ready`. Every other group is positive | The operand check at the start of a response is combinational from the transport interface's outputs. The second path runs through the write engine's burst pick, and taking the first host queue beat one cycle after its burst's grant would cut it |
-| Mover | A read of the bank that an R beat is writing waits one cycle, so the unit bench's `reduce_rate` with R interleaved at full rate falls from 1.000 to 0.938 beats per cycle. The top-level rates are unchanged | Two writes in one cycle would need a second write data source per bank, which the array rule does not allow |
-| RAM macros | The mover's client FIFOs add 50 `fakeregfile_64x64` (17 for each stream, 16 for copies), and the banks' read registers add 16,384 flops | A 4-cycle buffer read needs at least 6 beats per client, past the flow's 4,096-bit limit for flops |
+| Timing | The reorder buffer's banks take their read address and enable from the client arbitration in the same cycle, and their read data passes the 16-to-1 bank multiplexer before the clients register it, so the buffer does not yet follow the rule for arrays that span several macros | Registering both sides adds two cycles to every client's read, which the stream clients' three-beat FIFOs and the reduce feed do not absorb yet |
+| Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Mutants | The eqy proof of row 7 (`mdo_xport_table`) runs close to its 300 s limit and timed out twice on a loaded machine | It proves the row equivalent when run alone |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
