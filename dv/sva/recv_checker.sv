@@ -78,6 +78,8 @@ module recv_checker (
     input logic do_withdraw,
     input logic grant_post,
     input logic grant_drain,
+    input logic free_init_done,
+    input logic free_top_valid,
     input logic [11:0] free_top_slot,
     input logic [11:0] owe_head_slot,
     input logic free_push_s5,
@@ -279,6 +281,23 @@ module recv_checker (
   assert property (@(posedge clk) disable iff (!rst_n) free_push_s5 |-> !in_free_q[slot_s5]);
   a_post_from_free :
   assert property (@(posedge clk) disable iff (!rst_n) grant_post |-> in_free_q[free_top_slot]);
+  a_post_top_valid : assert property (@(posedge clk) disable iff (!rst_n) grant_post |-> free_top_valid);
+
+  // Once the stack is filled, every slot is either held by a receive or
+  // counted in the stack.
+  logic [12:0] slots_held_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slots_held_q <= '0;
+    else slots_held_q <= slots_held_q + 13'(grant_post) - 13'(free_push_s5);
+  end
+
+  a_free_held_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_init_done |-> free_count + slots_held_q == 13'(SLOT_COUNT));
+  a_free_push_held :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push_s5 |-> slots_held_q != '0);
+  a_free_top_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) free_top_valid |-> free_count != '0);
 
   // A slot has at most one entry in the owe queue and in the issue queue
   logic [4095:0] in_owe_q;
