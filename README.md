@@ -349,7 +349,9 @@ passes only when SymbiYosys reports PASS. A counterexample, an undecided
 induction, an error or the 600-second limit of one proof fails the target.
 
 Every proof but one is unbounded. It runs k-induction in smtbmc with yices
-at the depth given, with its base case from reset. `matcher_order` is a
+at the depth given, with its base case from reset, except `recv_slot_owner`,
+which runs it with bitwuzla at depth 28, so that its base case reaches past
+the stack's 16-cycle initial pass. `matcher_order` is a
 bounded check of 24 cycles in smtbmc with bitwuzla, which takes the
 matcher from reset through its table clear and three operations (two
 posts and a match, for example). Each harness instantiates the module,
@@ -370,6 +372,7 @@ with the properties.
 | `matcher_latency` | A match request presented after initialization is decided within 24 cycles, and its decision carries its ID | `mdo_matcher`, ordered store of 4 entries, full widths | prove (k-induction), 16 | A match request holds its valid and ID until it is taken. Posts and unposts are free | `matcher_checker`: `a_decision_latency`, `a_decision_pending_age`, `a_match_waiting_age` (bound of 24 cycles) | PASS | 2.4 s |
 | `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk. | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.8 s |
 | `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.1 s |
+| `recv_slot_owner` | A free slot is given to a receive only while it is in the stack and not held, the stack never holds a slot twice, and after the initial pass every slot is at all times exactly one of held by a receive or in the stack once (flop ring, RAM, or a fill in flight) | `mdo_recv_stack`, 16 slots, 8-entry flop ring | prove (k-induction, bitwuzla), 28 | A pop only while the top is valid. A push only of a slot that is held, never the slot popped in the same cycle, and never more slots than are held | `recv_checker`: `a_post_from_free`, `a_post_top_valid`, `a_free_once`, `a_free_push_held`, `a_free_held_total`, `a_free_top_counted` (membership and count, not the stack's contents) | PASS | 14.5 s |
 
 The proofs took 186.5 s of processor time in all, with `matcher_order` the
 longest at 137.4 s (`python dv/formal/run.py`, on a loaded machine). With
@@ -380,8 +383,7 @@ The proofs do not cover the following. The walk that turns a completion
 into one decrement per successor edge is not proved, only the counters.
 The choice between the FIFO head of the exact bins and the ordered store
 in `mdo_matcher` is checked only to the depth of `matcher_order`. No proof
-covers the send or receive engines' slot stacks, which sit inside
-`mdo_send` and `mdo_recv`.
+covers the send engine's slot stack, which sits inside `mdo_send`.
 A tag freed exactly once per allocation rests on the table's contract
 (`a_free_tag_out` checks it in simulation), not on a proof of the table.
 
@@ -489,6 +491,6 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | Not yet built: place and route (`make pnr`) | Later work |
-| Formal | No proof covers a protocol slot. The send engine's free slot stack is part of `mdo_send` (in `mdo_send.v`, not `mdo_send_list.v`) and the receive engine's of `mdo_recv`, so a proof needs a whole engine | Not written yet. A harness of `mdo_send` at reduced sizes is the next step |
+| Formal | No proof covers a send protocol slot. The send engine's free slot stack is part of `mdo_send` (in `mdo_send.v`, not `mdo_send_list.v`), so a proof needs a whole engine. The receive engine's stack (`mdo_recv_stack`) is proved by `recv_slot_owner`, but a free slot pushed back while it is not held is ruled out there by assumption, and checked in the engine only by the receive checker's `a_free_once` in simulation | Not written yet. A harness of `mdo_send` at reduced sizes is the next step |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 8-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
