@@ -471,6 +471,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
+| Host queue | With the operand mover's latencies changed (a copy of the tree with the reorder buffer's bank ports and read data registered and the write tags offered from registers), `test_top_reset.py` `abort_lost_then_rerun_a` saw a RUN taken right behind an ABORT that lost against its run's end complete BUSY, where the specification allows only OK, and `test_top_host.py` `irq_by_timer` saw interrupt writes about six cycles later than the coalescing model allows, with one message fewer. The current tree passes both | Found by that changed design and not analysed. The cause may be in the host queue's run-end bookkeeping, in the bench's coalescing model or in the changed mover, which was therefore not taken into the tree |
 | Timing | The whole engine misses 533 MHz before placement: -1,298.7 ps on COE-A in the last completed `make synth`, on commit 0d33835 (see Measured results), the best figure so far against -6,251.5 ps on the earlier tree. The worst paths are in the receive engine (1,760 end points, 83 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the dispatcher's pick (-1,030.7 ps, replaced since by the credit-round pick, +243.5 ps alone), the abort unit (-76.6 ps in the engine against +295.3 ps alone) and the mover (-107.1 ps, from the copy engine's read pointer to a reorder-buffer bank enable, the array rule's case listed below). COE-H was not synthesized on that tree, and no whole-engine synthesis of the current tree has been run | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's address flops to another's within one cycle, against the array rule, and needs a stage between the two with forwarding. The abort unit's path was not analysed further |
 | Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
 | Timing | `make synth` of the whole engine took 157 minutes for COE-A on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
