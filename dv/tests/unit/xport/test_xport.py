@@ -2,7 +2,8 @@
 
 from pathlib import Path
 
-from mdo_build import ROOT, rtl_files, run
+import mdo_build
+from mdo_build import ROOT, rtl_files
 
 HERE = Path(__file__).resolve().parent
 
@@ -19,9 +20,15 @@ SOURCES = rtl_files([
 ]) + [ROOT / "dv" / "sva" / "xport_checker.sv", ROOT / "dv" / "sva" / "xport_cover.sv"]
 
 
+# Both benches share one build, and each names its own results and coverage files
+def run_bench(module, label):
+    build_dir = mdo_build.build("xport", "mdo_xport", SOURCES)
+    mdo_build.test(build_dir, "mdo_xport", module, HERE, label=label)
+
+
 def test_xport():
-    run("xport", "mdo_xport", SOURCES, "xport_tests", HERE)
+    run_bench("xport_tests", "xport")
 
 
 def test_xport_gate():
-    run("xport", "mdo_xport", SOURCES, "xport_gate_tests", HERE)
+    run_bench("xport_gate_tests", "xport_gate")
