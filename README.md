@@ -418,7 +418,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1 tag, 1-bit generations | no error, within five minutes | no error, 366,616 states, 7 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 1 tag, 1-bit generations | no error, within five minutes | no error, 3,561,665 states, 100 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 2 tags, 1-bit generations | no error, within five minutes | no error, 14,457,685 states, 426 s with 4 threads (past five minutes, so not in `make model`) | `dv/protocol/run.sh build/protocol three` |
-| `.ci/run` on 8 cores, empty HOME, fresh clone, commit 6039368, no other build on the machine | under 30 minutes | 1,975 s (32.9 minutes, missed): `make ci` 1,948 s, of it lint 114 s, elab 141 s and formal 190 s beside test 1,416 s (445 passed), coverage 10 s, then mutants 522 s; 230 processor-minutes (220 user, 10 system) | `.ci/run` |
+| `.ci/run` on 8 cores, empty HOME, fresh clone, commit e66e195, no other build on the machine | under 30 minutes | 1,889 s (31.5 minutes, missed): `make ci` 1,863 s, of it lint 119 s, elab 155 s and formal 196 s beside test 1,279 s (445 passed), coverage 10 s, then mutants 574 s; 221 processor-minutes (211 user, 10 system) | `.ci/run` |
+| `.ci/run` on 8 cores, empty HOME, fresh clone, commit 6039368, no other build on the machine | under 30 minutes | 1,975 s (32.9 minutes, missed), the run before it: `make ci` 1,948 s, of it lint 114 s, elab 141 s and formal 190 s beside test 1,416 s (445 passed), coverage 10 s, then mutants 522 s; 230 processor-minutes (220 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, no other load on the machine, an earlier tree | under 30 minutes | 1,772 s (29.5 minutes): `make ci` 1,740 s, of it formal 106 s, lint 140 s and elab 169 s beside test 1,128 s (402 passed, 11 xpassed that are now unmarked), coverage 8 s, then mutants 603 s; 187 processor-minutes (178 user, 9 system) | `.ci/run` |
 | `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit 0d33835, with a whole-engine synthesis and unit builds running on the other six cores | under 100 minutes | 6,211 s (103.5 minutes, missed): `make ci` 6,190 s, of it test 4,836 s (413 passed) with lint 149 s, elab 175 s and formal 92 s beside it, coverage 10 s, then mutants 1,344 s; 167 processor-minutes (159 user, 8 system). The largest items were the four-rank cases, with the cold build of each variant's engine library inside the first case, and the single-engine top builds (388 and 362 processor-seconds of compile) | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
@@ -436,9 +437,9 @@ A tag freed exactly once per allocation rests on the table's contract
 | Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
-| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (5,705 of 5,734) and 98.9% of branches (5,518 of 5,582); COE-H 99.1% (5,722 of 5,772) and 97.7% (6,406 of 6,557); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit 6039368 |
-| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 179 of 179, COE-H 170 of 170: the data of the `.ci/run` on commit 6039368 with the transport interface bench run again after its two benches were given data files of their own. That `.ci/run` itself counted 170 of 179 and 161 of 170, because the two benches wrote one data file and the second overwrote the first, so the nine points that only the first reaches were lost | `make coverage` (`dv/coverage/report.py`) |
-| Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 522 s on 8 jobs | `make mutants`, in the `.ci/run` on commit 6039368 |
+| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (5,706 of 5,734) and 98.9% of branches (5,521 of 5,582); COE-H 99.2% (5,726 of 5,772) and 97.8% (6,412 of 6,557); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit e66e195 |
+| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 179 of 179, COE-H 170 of 170. The run before it, on commit 6039368, counted 170 of 179 and 161 of 170, because the two transport interface benches wrote one data file and the second overwrote the first | `make coverage`, in the `.ci/run` on commit e66e195 |
+| Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 574 s on 8 jobs | `make mutants`, in the `.ci/run` on commit e66e195 |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +109.7 ps `mdo_send` (input to output, `dsp_snd_desc` to `snd_msg_ready`; +834.7 ps register to register; 54,669 cells, after the send list fix); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
@@ -487,7 +488,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| CI | `.ci/run` on 8 cores took 32.9 minutes on commit 6039368 against the 30-minute target, after 40 and 29.5 minutes on earlier trees (see Measured results). `make test` took 1,416 s of it, against 1,128 s in the 29.5-minute run | The tree now runs 445 cases instead of 413, and the four-rank engine library compiles its per-cycle code at `-O1`, which adds about 350 processor-seconds of build per variant at the start of the run in exchange for shorter four-rank cases |
+| CI | `.ci/run` on 8 cores took 31.5 minutes on commit e66e195 and 32.9 minutes on 6039368 against the 30-minute target, after 40 and 29.5 minutes on earlier trees (see Measured results). `make test` took 1,279 s of it, against 1,128 s in the 29.5-minute run | The tree now runs 445 cases instead of 413, and the four-rank engine library compiles its per-cycle code at `-O1`, which adds about 350 processor-seconds of build per variant at the start of the run in exchange for shorter four-rank cases |
 | CI | `.ci/run` restricted to two cores took 103.5 minutes against the 100-minute target (first attempt, on commit 0d33835, see Measured results), which is inside CI's 120-minute limit with 16.5 minutes to spare. make test took 80.6 minutes of it and the mutants 22.4 minutes | The run shared the machine's memory and caches with a whole-engine synthesis on the other six cores, so a quiet two-core machine may be faster, which was not measured. The four-rank cases and the builds dominate The four-rank engine library now compiles its per-cycle code at `-O1` (about 46% less simulation time in `ring_allreduce_bf16` for about 350 more processor-seconds of build per variant), and the longest cases and mutant rows start first. The two-core run has not been repeated since |
 | Coverage | No cover point of its own for a pick held back at its schedule's LIMIT, the weighted share on the send, receive and RDMA ports, INCARNATION in SND_RDY and ACK, or the inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points) |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
