@@ -428,6 +428,8 @@ by forwarding, and on one slot by the fixed windows.
      - Cycles 6 and 7: the sender rules, slot words and list commits
    * - ``mdo_send_drain``
      - Pending work queue, message choice and the control message register
+   * - ``mdo_send_stack``
+     - Free slot stack
 
 A send found by a specific RCV_RDY is taken in one operation, which removes
 it from its envelope and peer lists and appends it to the matched list of
@@ -1212,7 +1214,7 @@ instance of the engine, 121 in all, which map to 669 macros.
      - 4,096 x 13
      - 1RW
      - 2 ``fakeram7_2048x39``
-   * - ``u_send.u_free_stack``
+   * - ``u_send.u_free_stack.u_ram``
      - 1
      - 4,096 x 12
      - 1RW

@@ -32,6 +32,7 @@ mdo_send_list.v
 mdo_send_issue.v
 mdo_send_commit.v
 mdo_send_drain.v
+mdo_send_stack.v
 mdo_send.v
 mdo_recv_table.v
 mdo_recv_queue.v

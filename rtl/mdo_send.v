@@ -120,7 +120,7 @@ module mdo_send (
   // ---------------------------------------------------------------
 
   wire [MDO_SCHED_COUNT-1:0] sched_occupied;
-  reg [MDO_SLOT_W:0] stack_count_q;
+  wire [MDO_SLOT_W:0] stack_count_q;
   wire [3:0] cpl_count;
   wire iss_read_valid;
   wire [MDO_SLOT_W-1:0] iss_read_slot;
@@ -749,36 +749,18 @@ module mdo_send (
   // free slot stack: pop in phase 0, drain frees in phase 1, aborts in phase 3
   wire stack_push = dr_free_valid | cm_free_valid;
   wire [MDO_SLOT_W-1:0] stack_push_slot = dr_free_valid ? dr_slot : cm_free_slot;
-  wire stack_en = init_active_q | iss_pop | stack_push;
-  wire stack_we = init_active_q | stack_push;
-  wire [MDO_SLOT_W-1:0] stack_addr = init_active_q ? init_index_q :
-      stack_push ? stack_count_q[MDO_SLOT_W-1:0] : stack_count_q[MDO_SLOT_W-1:0] - 1'b1;
-  wire [MDO_SLOT_W-1:0] stack_wdata = init_active_q ? init_index_q : stack_push_slot;
 
-  mdo_ram_sp #(
-      .WIDTH (MDO_SLOT_W),
-      .DEPTH (MDO_SLOT_COUNT),
-      .ADDR_W(MDO_SLOT_W)
-  ) u_free_stack (
+  mdo_send_stack u_free_stack (
       .clk(clk),
-      .ram_en(stack_en),
-      .ram_we(stack_we),
-      .ram_addr(stack_addr),
-      .ram_wdata(stack_wdata),
-      .ram_rdata(stack_rdata)
+      .rst_n(rst_n),
+      .stk_init_active(init_active_q),
+      .stk_init_index(init_index_q),
+      .stk_pop(iss_pop),
+      .stk_pop_slot(stack_rdata),
+      .stk_push(stack_push),
+      .stk_push_slot(stack_push_slot),
+      .stk_count(stack_count_q)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stack_count_q <= {(MDO_SLOT_W + 1) {1'b0}};
-    end else if (init_active_q) begin
-      stack_count_q <= MDO_SLOT_COUNT[MDO_SLOT_W:0];
-    end else if (iss_pop) begin
-      stack_count_q <= stack_count_q - 1'b1;
-    end else if (stack_push) begin
-      stack_count_q <= stack_count_q + 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------
   // Per-schedule slot counts
