@@ -26,6 +26,11 @@ module send_checker (
     input logic [12:0] dr_queue_count,
     input logic iss_pop,
     input logic stack_push,
+    input logic [11:0] stack_push_slot,
+    input logic [11:0] stack_rdata,
+    input logic dr_free_valid,
+    input logic cm_free_valid,
+    input logic [11:0] init_index_q,
     input logic cm_cpl_valid,
     input logic cpl_in_ready,
     input logic st_write_valid,
@@ -108,6 +113,68 @@ module send_checker (
   a_stack_push :
   assert property (@(posedge clk) disable iff (!rst_n || init_active_q)
       stack_push |-> stack_count_q < SLOTS && !iss_pop);
+
+  // The proof of mdo_send_stack takes these rules of the engine as given: a
+  // sweep of every slot in order, no pop or push during it, one free at a
+  // time, and a pop only in the phase before the issue stage takes the slot.
+  a_sweep_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_active_q |=> init_index_q == $past(init_index_q) + 1'b1);
+  a_sweep_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_active_q |=> init_active_q == ($past(init_index_q) != 12'(SLOTS - 1)));
+  a_stack_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) init_active_q |-> !iss_pop && !stack_push);
+  a_free_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dr_free_valid && cm_free_valid));
+  a_pop_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_pop |-> snd_phase_q == 2'd0);
+
+  // Track the slots in the stack and the slots held by sends. The sweep puts
+  // every slot in the stack, a taken slot leaves it and a free returns it.
+  logic [SLOTS-1:0] in_stack_q;
+  logic [SLOTS-1:0] held_q;
+  logic [12:0] held_count_q;
+  logic taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_stack_q <= '0;
+      held_q <= '0;
+      held_count_q <= '0;
+      taken_q <= 1'b0;
+    end else begin
+      taken_q <= iss_pop;
+      held_count_q <= held_count_q + 13'(iss_pop) - 13'(stack_push);
+      if (init_active_q) in_stack_q[init_index_q] <= 1'b1;
+      if (taken_q) begin
+        in_stack_q[stack_rdata] <= 1'b0;
+        held_q[stack_rdata] <= 1'b1;
+      end
+      if (stack_push) begin
+        in_stack_q[stack_push_slot] <= 1'b1;
+        held_q[stack_push_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // a slot is given out only from the stack, never while it is held
+  a_pop_from_stack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_q |-> in_stack_q[stack_rdata] && !held_q[stack_rdata]);
+
+  // a free returns a held slot that is not in the stack
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stack_push |-> held_q[stack_push_slot]);
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) stack_push |-> !in_stack_q[stack_push_slot]);
+  a_free_push_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stack_push |-> held_count_q != '0);
+
+  // after the sweep every slot is held or counted in the stack
+  a_stack_held_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_active_q |-> stack_count_q + held_count_q == 13'(SLOTS));
 
   // pending queue holds each slot at most once
   a_queue_bound :
@@ -294,6 +361,11 @@ bind mdo_send send_checker u_send_checker (
     .dr_queue_count(dr_queue_count),
     .iss_pop(iss_pop),
     .stack_push(stack_push),
+    .stack_push_slot(stack_push_slot),
+    .stack_rdata(stack_rdata),
+    .dr_free_valid(dr_free_valid),
+    .cm_free_valid(cm_free_valid),
+    .init_index_q(init_index_q),
     .cm_cpl_valid(cm_cpl_valid),
     .cpl_in_ready(cpl_in_ready),
     .st_write_valid(st_write_valid),
