@@ -1,0 +1,134 @@
+// Send slot ownership harness of the whole engine
+
+`include "mdo_limits.vh"
+`include "mdo_formats.vh"
+`include "mdo_msg.vh"
+
+module mdo_send_formal (
+    input logic clk,
+    input logic [MDO_INCARNATION_W-1:0] incarnation,
+    input logic dsp_valid,
+    input logic [MDO_DSC_W-1:0] dsp_desc,
+    input logic msg_valid,
+    input logic [MDO_CTL_DATA_W-1:0] msg_data,
+    input logic [MDO_PEER_W-1:0] msg_peer,
+    input logic ctl_ready,
+    input logic cpl_ready,
+    input logic [MDO_SCHED_COUNT-1:0] aborting,
+    input logic [MDO_SCHED_COUNT*MDO_RUN_W-1:0] run_number
+);
+
+  // reset in the first cycle only
+  logic rst_n = 1'b0;
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  logic init_done;
+  logic dsp_ready;
+  logic msg_ready;
+  logic ctl_valid;
+  logic [MDO_PEER_W-1:0] ctl_peer;
+  logic [MDO_SCHED_W-1:0] ctl_sched;
+  logic [MDO_CTL_DATA_W-1:0] ctl_data;
+  logic [MDO_RUN_W-1:0] ctl_run;
+  logic cpl_valid;
+  logic [MDO_SCHED_W-1:0] cpl_sched;
+  logic [MDO_VERTEX_W-1:0] cpl_vertex;
+  logic [MDO_SCHED_COUNT-1:0] busy;
+  logic abort_valid;
+  logic [MDO_SCHED_W-1:0] abort_sched;
+  logic [MDO_ERR_W-1:0] abort_error;
+  logic count_stale;
+  logic count_unmatched;
+
+  mdo_send u_send (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_incarnation(incarnation),
+      .snd_init_done(init_done),
+      .dsp_snd_valid(dsp_valid),
+      .snd_dsp_ready(dsp_ready),
+      .dsp_snd_desc(dsp_desc),
+      .xp_snd_msg_valid(msg_valid),
+      .snd_msg_ready(msg_ready),
+      .xp_snd_msg_data(msg_data),
+      .xp_snd_msg_peer(msg_peer),
+      .snd_ctl_valid(ctl_valid),
+      .xp_snd_ctl_ready(ctl_ready),
+      .snd_ctl_peer(ctl_peer),
+      .snd_ctl_sched(ctl_sched),
+      .snd_ctl_data(ctl_data),
+      .snd_ctl_run(ctl_run),
+      .snd_cpl_valid(cpl_valid),
+      .rsv_snd_cpl_ready(cpl_ready),
+      .snd_cpl_sched(cpl_sched),
+      .snd_cpl_vertex(cpl_vertex),
+      .abt_aborting(aborting),
+      .hq_run_number(run_number),
+      .snd_busy(busy),
+      .snd_abort_valid(abort_valid),
+      .snd_abort_sched(abort_sched),
+      .snd_abort_error(abort_error),
+      .snd_cnt_stale(count_stale),
+      .snd_cnt_unmatched(count_unmatched)
+  );
+
+  // Requests and messages are free once reset has ended.
+  always_comb assume (rst_n || !(dsp_valid || msg_valid));
+
+  // free slot stack as the engine drives it
+  wire pop = u_send.iss_pop;
+  wire push = u_send.stack_push;
+  wire [MDO_SLOT_W-1:0] push_slot = u_send.stack_push_slot;
+  wire [MDO_SLOT_W-1:0] pop_slot = u_send.stack_rdata;
+  wire [MDO_SLOT_W:0] count = u_send.stack_count_q;
+  wire sweep = u_send.init_active_q;
+
+  // The issue stage takes the popped slot in the next cycle, and it is held
+  // until the engine frees it.
+  logic taken;
+  logic [MDO_SLOT_COUNT-1:0] held;
+  logic [MDO_SLOT_W:0] owned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= 1'b0;
+      held  <= '0;
+      owned <= '0;
+    end else begin
+      taken <= pop;
+      if (taken) held[pop_slot] <= 1'b1;
+      if (push) held[push_slot] <= 1'b0;
+      owned <= owned + pop - push;
+    end
+  end
+
+  // copies of one slot in the stack RAM below the count
+  function automatic int copies(input int slot);
+    int found = 0;
+    for (int i = 0; i < MDO_SLOT_COUNT; i++) begin
+      if (i < count && u_send.u_free_stack.u_ram.mem[i] == slot) found++;
+    end
+    return found;
+  endfunction
+
+  // check the ownership
+  always_comb begin
+    if (rst_n) begin
+      // a slot is given out only from the stack, never while it is held
+      if (taken) assert (!held[pop_slot] && copies(pop_slot) == 0);
+
+      // a free returns a held slot, alone and never in the cycle of a pop
+      if (push) assert (held[push_slot] && copies(push_slot) == 0);
+      if (push) assert (!pop);
+      assert (!(u_send.dr_free_valid && u_send.cm_free_valid));
+      if (sweep) assert (!pop && !push);
+
+      // every slot is held, on its way out or in the stack, exactly once
+      if (!sweep) assert (count + owned == MDO_SLOT_COUNT);
+      for (int s = 0; s < MDO_SLOT_COUNT; s++) begin
+        if (!sweep) assert (held[s] + (taken && pop_slot == s) + copies(s) == 1);
+      end
+    end
+  end
+
+endmodule
