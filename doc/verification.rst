@@ -678,3 +678,58 @@ point of their own.
   loader, the host queue and the abort unit, which have no cover module of
   their own. Their unit benches check them against their models, and
   ``top_cover.sv`` and ``engine_cover.sv`` cover what reaches their ports.
+
+Formal proofs
+=============
+
+``make formal`` proves the harnesses of ``dv/formal`` with SymbiYosys at
+reduced sizes, which the ``# size`` lines of each ``.sby`` file set in a copy
+of the RTL. Every proved property is also written as concurrent SVA in the
+bound checker of its unit, so each simulation of that unit checks it at full
+size.
+
+Send slot ownership
+-------------------
+
+A send slot belongs to the post that took it from the free slot stack
+(``mdo_send_stack``) until the engine frees it. Two proofs check that a slot
+is handed out only while it is in the stack and not held, that a free names
+a held slot that is not in the stack, and that after the clearing sweep
+every slot is held, on its way to the issue stage, or in the stack exactly
+once.
+
+* ``send_slot_owner`` runs the whole send engine for 32 cycles from reset,
+  with every input free. It uses 4 slots, 2 schedules, 1-bit communicators,
+  ranks, peers and tags, and 2 sets in each hashed index. Within the bound
+  a cover run reaches a free by the drain after a post and a FIN in cycle
+  18, a freed slot handed out again in cycle 22 and a free by the commit
+  stage in cycle 28.
+* ``send_stack_owner`` proves the stack alone with 16 slots by k-induction,
+  with no bound. It takes the engine's use of the stack as given, as listed
+  below.
+
+.. list-table:: Rules of the engine that ``send_stack_owner`` assumes
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Assertions in ``send_checker``
+   * - The clearing sweep writes every slot once, in order, after reset,
+       and then stops
+     - ``a_sweep_step``, ``a_sweep_end``, ``a_init_stays``
+   * - No pop or free during the sweep
+     - ``a_stack_quiet``
+   * - A pop only while the stack is not empty
+     - ``a_stack_pop``
+   * - Never a pop and a free in one cycle, and one free at a time
+     - ``a_stack_push``, ``a_free_single``
+   * - A free only of a held slot, and never more frees than slots held
+     - ``a_free_held``, ``a_free_once``, ``a_free_push_held``
+   * - The issue stage takes the popped slot in the next cycle
+     - ``a_pop_phase``
+
+The ownership itself is checked in simulation by ``a_pop_from_stack`` and
+``a_stack_held_total``, from the checker's own record of the slots in the
+stack and held, not from the stack's RAM. Note that none of these checks
+finds a slot that the engine keeps after its send has ended, because such a
+slot still counts as held.
