@@ -28,7 +28,7 @@ module mdo_send_stack_formal (
   end
 
   logic [MDO_SLOT_W-1:0] pop_slot;
-  logic [MDO_SLOT_W:0] count;
+  logic [  MDO_SLOT_W:0] count;
 
   mdo_send_stack u_stack (
       .clk(clk),

@@ -118,11 +118,13 @@ module send_checker (
   // sweep of every slot in order, no pop or push during it, one free at a
   // time, and a pop only in the phase before the issue stage takes the slot.
   a_sweep_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_active_q |=> init_index_q == $past(init_index_q) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) init_active_q |=> init_index_q == $past(
+      init_index_q
+  ) + 1'b1);
   a_sweep_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_active_q |=> init_active_q == ($past(init_index_q) != 12'(SLOTS - 1)));
+  assert property (@(posedge clk) disable iff (!rst_n) init_active_q |=> init_active_q == ($past(
+      init_index_q
+  ) != 12'(SLOTS - 1)));
   a_stack_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) init_active_q |-> !iss_pop && !stack_push);
   a_free_single :
