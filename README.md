@@ -348,13 +348,18 @@ by the `# size` lines at the head of the `.sby` file in that copy. A proof
 passes only when SymbiYosys reports PASS. A counterexample, an undecided
 induction, an error or the 600-second limit of one proof fails the target.
 
-Every proof but one is unbounded. It runs k-induction in smtbmc with yices
+Every proof but two is unbounded. It runs k-induction in smtbmc with yices
 at the depth given, with its base case from reset, except `recv_slot_owner`,
-which runs it with bitwuzla at depth 28, so that its base case reaches past
-the stack's 16-cycle initial pass. `matcher_order` is a
+which runs it with bitwuzla at depth 28, and `send_stack_owner`, with yices
+at depth 28, so that their base cases reach past the stacks' 16-cycle
+initial pass. `matcher_order` is a
 bounded check of 24 cycles in smtbmc with bitwuzla, which takes the
 matcher from reset through its table clear and three operations (two
-posts and a match, for example). Each harness instantiates the module,
+posts and a match, for example). `send_slot_owner` is a bounded check of
+32 cycles over the whole send engine, with its RAMs mapped to flops
+(`memory_map`). Within that bound a cover run of its harness reached a free
+by the drain at cycle 18, a freed slot handed out again at cycle 22 and a
+free by the commit stage at cycle 28. It watches every slot. Each other harness instantiates the module,
 leaves its inputs free apart from the assumptions in the table, and
 watches one slot, vertex, chunk or tag of any value (a free constant,
 `dv/formal/mdo_formal_const.v`). Each property is written as immediate
@@ -373,17 +378,23 @@ with the properties.
 | `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk. | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.8 s |
 | `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.1 s |
 | `recv_slot_owner` | A free slot is given to a receive only while it is in the stack and not held, the stack never holds a slot twice, and after the initial pass every slot is at all times exactly one of held by a receive or in the stack once (flop ring, RAM, or a fill in flight) | `mdo_recv_stack`, 16 slots, 8-entry flop ring | prove (k-induction, bitwuzla), 28 | A pop only while the top is valid. A push only of a slot that is held, never the slot popped in the same cycle, and never more slots than are held | `recv_checker`: `a_post_from_free`, `a_post_top_valid`, `a_free_once`, `a_free_push_held`, `a_free_held_total`, `a_free_top_counted` (membership and count, not the stack's contents) | PASS | 14.5 s |
+| `send_slot_owner` | A free slot is handed out only while it is in the stack and not held, a free returns a held slot that is not in the stack, a pop never meets a free and two frees never meet, and after the clearing sweep every slot is at all times exactly one of held, on its way to the issue stage, or in the stack once | `mdo_send`, whole engine, 4 slots, 2 schedules, 1-bit communicators, ranks, peers and tags, 2 sets per hashed index | bmc, 32 cycles | None. Every input is free after reset | `send_checker`: `a_pop_from_stack`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_stack_push`, `a_free_single`, `a_stack_quiet`, `a_stack_held_total` | PASS | 46.4 s |
+| `send_stack_owner` | The same ownership for the free slot stack alone, held against its RAM contents below the count | `mdo_send_stack`, 16 slots | prove (k-induction), 28 | The sweep writes every slot once in order. No pop or push during it. A pop only while the stack is not empty, never with a push. A push only of a held slot, and never more pushes than slots held. The popped slot is taken in the next cycle | `send_checker`: `a_sweep_step`, `a_sweep_end`, `a_stack_quiet`, `a_stack_pop`, `a_stack_push`, `a_free_single`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_pop_phase` | PASS | 9.7 s |
 
-The proofs took 186.5 s of processor time in all, with `matcher_order` the
-longest at 137.4 s (`python dv/formal/run.py`, on a loaded machine). With
+The proofs took 288.6 s of processor time in all, with `matcher_order` the
+longest at 160.0 s (`make formal`, on a machine at a load of about 25; the
+times in the table for the two send proofs are from that run, the others
+from an earlier run on a loaded machine). With
 the bound set to 19 cycles the `matcher_latency` harness also passes, and
 with 18 its induction fails, so the matcher's worst case is 19 cycles.
 
 The proofs do not cover the following. The walk that turns a completion
 into one decrement per successor edge is not proved, only the counters.
 The choice between the FIFO head of the exact bins and the ordered store
-in `mdo_matcher` is checked only to the depth of `matcher_order`. No proof
-covers the send engine's slot stack, which sits inside `mdo_send`.
+in `mdo_matcher` is checked only to the depth of `matcher_order`. Send slot
+ownership is proved without a bound only for `mdo_send_stack`, under engine
+rules that the send checker checks in the send unit bench. Over the whole
+engine it is checked to 32 cycles.
 A tag freed exactly once per allocation rests on the table's contract
 (`a_free_tag_out` checks it in simulation), not on a proof of the table.
 
@@ -480,7 +491,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Dispatcher | Before placement the shared operation-RAM write data flops drive 68 macro pins each (340 fF, 1.2 ns slew against the macros' 227 ps limit). `repair_design` reports 286 slew and 279 capacitance violations in `mdo_dispatch` and buffers none, while setup slack is met | The resizer at placement must buffer them, or the write data needs a flop per group. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
-| Timing | The send engine's descriptor RAM (`u_descriptor`) still takes its address from logic and feeds its read data into logic, against the rule for arrays that span more than one macro | Not reworked yet |
+| Timing | The send engine's descriptor RAM (`u_descriptor`) still takes its address from logic and feeds its read data into logic, and its free slot stack (`u_free_stack`, two `fakeram7_2048x39` macros) takes its address, write data and enable from logic, against the rule for arrays that span more than one macro | Not reworked yet. The stack was moved into `mdo_send_stack` for its proof with no change of behaviour |
 | Timing | The reorder buffer's banks take their read address and enable from the client arbitration in the same cycle, and their read data passes the 16-to-1 bank multiplexer before the clients register it, so the buffer does not yet follow the rule for arrays that span several macros | Registering both sides adds two cycles to every client's read, which the stream clients' three-beat FIFOs and the reduce feed do not absorb yet |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
 | Mutants | The eqy proof of row 7 (`mdo_xport_table`) runs close to its 300 s limit and timed out twice on a loaded machine | It proves the row equivalent when run alone |
@@ -495,6 +506,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | Not yet built: place and route (`make pnr`) | Later work |
-| Formal | No proof covers a send protocol slot. The send engine's free slot stack is part of `mdo_send` (in `mdo_send.v`, not `mdo_send_list.v`), so a proof needs a whole engine. The receive engine's stack (`mdo_recv_stack`) is proved by `recv_slot_owner`, but a free slot pushed back while it is not held is ruled out there by assumption, and checked in the engine only by the receive checker's `a_free_once` in simulation | Not written yet. A harness of `mdo_send` at reduced sizes is the next step |
+| Formal | Send slot ownership is proved without a bound only for the stack alone (`send_stack_owner`). Over the whole engine, `send_slot_owner` checks 32 cycles at 4 slots. A slot that the engine keeps after its send has ended still counts as held, so no proof or check finds such a leak | An induction over the whole engine needs invariants on every list, queue and pipeline register that can name a slot |
+| Verification | The send checker, with its slot ownership checks, is bound only in the send unit bench. The top-level builds bind the port checker and cover modules only | Unit checkers are not part of the shared top-level builds. `test_top_protocol.py` passed with `send_checker.sv` added to a private build |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 8-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
 | Mutants | The first table was run during its construction, before it was committed | Procedure; no row was changed by a run |
