@@ -432,6 +432,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit e66e195, no other build on the machine | under 30 minutes | 1,889 s (31.5 minutes, missed): `make ci` 1,863 s, of it lint 119 s, elab 155 s and formal 196 s beside test 1,279 s (445 passed), coverage 10 s, then mutants 574 s; 221 processor-minutes (211 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit 6039368, no other build on the machine | under 30 minutes | 1,975 s (32.9 minutes, missed), the run before it: `make ci` 1,948 s, of it lint 114 s, elab 141 s and formal 190 s beside test 1,416 s (445 passed), coverage 10 s, then mutants 522 s; 230 processor-minutes (220 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, no other load on the machine, an earlier tree | under 30 minutes | 1,772 s (29.5 minutes): `make ci` 1,740 s, of it formal 106 s, lint 140 s and elab 169 s beside test 1,128 s (402 passed, 11 xpassed that are now unmarked), coverage 8 s, then mutants 603 s; 187 processor-minutes (178 user, 9 system) | `.ci/run` |
+| `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit b754c19, with a whole-engine synthesis and eight sets of unit and top-level builds and tests on the other six cores (load average 25 to 35) | under 100 minutes | 7,191 s (119.9 minutes, missed, second attempt): `make ci` 7,163 s, of it test 5,351 s (445 passed) with lint 310 s, elab 356 s and formal 252 s beside it, coverage 11 s, then mutants 1,801 s; 226 processor-minutes (217 user, 10 system) against 167 in the first attempt. The first case of each build carries the build: `read_timeout_late_completion` (COE-A top) 1,083 s, `ring_allreduce_bf16` (COE-A engine library) 1,022 s, `register_reset_values` (COE-H top) 664 s, `ring_allreduce_fp64` 640 s | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit 0d33835, with a whole-engine synthesis and unit builds running on the other six cores | under 100 minutes | 6,211 s (103.5 minutes, missed): `make ci` 6,190 s, of it test 4,836 s (413 passed) with lint 149 s, elab 175 s and formal 92 s beside it, coverage 10 s, then mutants 1,344 s; 167 processor-minutes (159 user, 8 system). The largest items were the four-rank cases, with the cold build of each variant's engine library inside the first case, and the single-engine top builds (388 and 362 processor-seconds of compile) | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
 | Processor time of the cold builds of COE-A, at a load average of 20 to 37 on the 8 cores | (part of the aim of about 120 processor-minutes for all of `.ci/run`) | four-rank top: verilation 673 s, compile at `-O0` 400 s; single-engine top: verilation 144 s, compile 466 s, and with coverage 129 s and 519 s with the runtime taken from the cache (64 MB of C++ instead of 46 MB); `mdo_csr` unit: 45 s, most of it the Verilator runtime and cocotb's main program | `make test` (`build/times.txt`) |
@@ -500,7 +501,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` on 8 cores took 31.5 minutes on commit e66e195 and 32.9 minutes on 6039368 against the 30-minute target, after 40 and 29.5 minutes on earlier trees (see Measured results). `make test` took 1,279 s of it, against 1,128 s in the 29.5-minute run | The tree now runs 445 cases instead of 413, and the four-rank engine library compiles its per-cycle code at `-O1`, which adds about 350 processor-seconds of build per variant at the start of the run in exchange for shorter four-rank cases |
-| CI | `.ci/run` restricted to two cores took 103.5 minutes against the 100-minute target (first attempt, on commit 0d33835, see Measured results), which is inside CI's 120-minute limit with 16.5 minutes to spare. make test took 80.6 minutes of it and the mutants 22.4 minutes | The run shared the machine's memory and caches with a whole-engine synthesis on the other six cores, so a quiet two-core machine may be faster, which was not measured. The four-rank cases and the builds dominate The four-rank engine library now compiles its per-cycle code at `-O1` (about 46% less simulation time in `ring_allreduce_bf16` for about 350 more processor-seconds of build per variant), and the longest cases and mutant rows start first. The two-core run has not been repeated since |
+| CI | `.ci/run` restricted to two cores missed the 100-minute target in both attempts: 103.5 minutes on commit 0d33835 (the best figure) and 119.9 minutes on commit b754c19, a minute inside CI's 120-minute limit (see Measured results). In the second, make test took 89.2 minutes and the mutants 30.0 minutes, with 226 processor-minutes against 167 in the first | Both runs shared the machine's memory and caches with a whole-engine synthesis and other builds on the other six cores, at a load average of 20 and of 25 to 35, and the processor time rose with the load, so a quiet two-core machine may be faster, which was not measured. The builds of the two single-engine tops and the two four-rank engine libraries and the four-rank cases dominate, and the tree now runs 445 cases against 413 in the first attempt. A two-core machine has no margin to CI's limit until the processor time comes down |
 | Coverage | No cover point of its own for a pick held back at its schedule's LIMIT, the weighted share on the send, receive and RDMA ports, INCARNATION in SND_RDY and ACK, or the inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points) |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
