@@ -608,7 +608,11 @@ class ProtocolEngine:
         """Earliest unmatched send that the request accepts."""
         best = None
         for entry in self.sends.values():
-            if entry.state != "unmatched" or entry.aborting or entry.slot in exclude or entry.peer != request.peer:
+            if entry.state != "unmatched" or entry.aborting or entry.slot in exclude:
+                continue
+            # An ANY_TAG request finds the sends to its own peer, any other request the sends to the rank it names,
+            # which may belong to another peer when the rank maps disagree
+            if (entry.peer != request.peer) if request.any_tag else (entry.op.rank != request.dst_rank):
                 continue
             if not request.accepts(entry.op.comm, entry.src_rank, entry.op.tag):
                 continue
