@@ -1,5 +1,6 @@
 """Sender side of the rendezvous protocol, written from the protocol rules."""
 
+from bisect import insort
 from collections import Counter, defaultdict
 
 from mdo_defs import D
@@ -89,6 +90,7 @@ class Send:
         self.gen = None
         self.rslot = None
         self.rgen = None
+        self.rpeer = None
         self.any_tag = False
         self.wild = False
         self.owe = {SND_RDY}
@@ -122,10 +124,11 @@ class SenderModel:
         self.log.error(text)
         self.errors.append(text)
 
-    # lists
+    # Unmatched lists stay in posting order, so a restarted send goes back to its
+    # place and the earliest posted send still answers first.
     def _link_unmatched(self, s):
-        self.env[(s.comm, s.rank, s.tag)].append(s)
-        self.peers[(s.comm, s.peer)].append(s)
+        insort(self.env[(s.comm, s.rank, s.tag)], s, key=lambda x: x.order)
+        insort(self.peers[(s.comm, s.peer)], s, key=lambda x: x.order)
 
     def _unlink_unmatched(self, s):
         self.env[(s.comm, s.rank, s.tag)].remove(s)
@@ -153,21 +156,22 @@ class SenderModel:
         self._link_unmatched(s)
         return s
 
-    # rule 2, the earliest unmatched send of the list answers
+    # rule 2, the earliest unmatched send of the list answers, and the matched
+    # list is that of the peer that sent the request
     def answer(self, comm, rank, tag, peer, any_tag, wild, rslot, rgen):
         queue = self.peers[(comm, peer)] if any_tag else self.env[(comm, rank, tag)]
         if not queue:
             return None
         c = queue[0]
         self._unlink_unmatched(c)
-        self.matched[(c.peer, rslot)].append(c)
+        self.matched[(peer, rslot)].append(c)
         c.state = MATCHED
-        c.rslot, c.rgen, c.any_tag, c.wild = rslot, rgen, any_tag, wild
+        c.rslot, c.rgen, c.rpeer, c.any_tag, c.wild = rslot, rgen, peer, any_tag, wild
         c.owe.add(SND_RDY if wild else ACK)
         return c
 
     def restart(self, c):
-        self.matched[(c.peer, c.rslot)].remove(c)
+        self.matched[(c.rpeer, c.rslot)].remove(c)
         c.state = UNMATCHED
         self._link_unmatched(c)
         c.owe.discard(ACK)
@@ -200,12 +204,12 @@ class SenderModel:
         self.restart_matched(peer, m["rslot"], m["rgen"], keep=s if live else None)
         if not live:
             return
-        if s.state == MATCHED and (s.rslot, s.rgen) != (m["rslot"], m["rgen"]):
-            self.answer(s.comm, s.rank, s.tag, s.peer, s.any_tag, s.wild, s.rslot, s.rgen)
+        if s.state == MATCHED and (s.rpeer, s.rslot, s.rgen) != (peer, m["rslot"], m["rgen"]):
+            self.answer(s.comm, s.rank, s.tag, s.rpeer, s.any_tag, s.wild, s.rslot, s.rgen)
         if s.state == UNMATCHED:
             self._unlink_unmatched(s)
         else:
-            self.matched[(s.peer, s.rslot)].remove(s)
+            self.matched[(s.rpeer, s.rslot)].remove(s)
         s.state = DONE
         s.rslot, s.rgen = m["rslot"], m["rgen"]
         s.owe = {FIN_ACK}
@@ -222,9 +226,9 @@ class SenderModel:
                 self._unlink_unmatched(s)
                 self.free(s)
             else:
-                self.matched[(s.peer, s.rslot)].remove(s)
+                self.matched[(s.rpeer, s.rslot)].remove(s)
                 s.state = FREE
-                self.answer(s.comm, s.rank, s.tag, s.peer, s.any_tag, s.wild, s.rslot, s.rgen)
+                self.answer(s.comm, s.rank, s.tag, s.rpeer, s.any_tag, s.wild, s.rslot, s.rgen)
                 self.free(s)
 
     def free(self, s):
@@ -304,7 +308,8 @@ class SenderModel:
             want.update(rslot=0, rgen=0)
         for key, value in want.items():
             if m[key] != value:
-                self.error(f"{NAMES[kind]} field {key} is {m[key]:#x}, expected {value:#x}")
+                self.error(f"{NAMES[kind]} field {key} is {m[key]:#x}, expected {value:#x}" if value is not None else
+                           f"{NAMES[kind]} field {key} is {m[key]:#x} for {s}, which holds no request")
         if peer != s.peer or sched != s.sched:
             self.error(f"{NAMES[kind]} routed to peer {peer} sched {sched}, expected {s.peer} {s.sched}")
 

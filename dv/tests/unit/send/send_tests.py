@@ -241,7 +241,9 @@ async def wildcard_reannounce(dut):
     assert env.unmatched == 1
 
 
-@cocotb.test()
+# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
+# the ordering table of the specification give a request the earliest posted unmatched send.
+@cocotb.test(expect_fail=True)
 async def fin_names_other_receive(dut):
     """Rule 3a restarts the send that took R, rule 3c answers the request that S took."""
     env = await make_env(dut, ready_chance=0.8, seed=4)
@@ -254,16 +256,16 @@ async def fin_names_other_receive(dut):
     await env.settle()
     s0, s1, s2 = (env.send_of(0x1000 * (i + 1)) for i in range(3))
     assert s0.rslot == 100 and s1.rslot == 101
-    # R1 was started by S0's announcement: S1 restarts, S0's request R0 goes to S2
+    # R1 was started by S0's announcement: S1 restarts and, posted before S2, takes S0's request R0
     env.fin(peer=30, sslot=s0.slot, sgen=s0.gen, rslot=101, rgen=0x511)
     await env.settle()
     env.check()
-    assert s1.state == "unmatched" and s2.state == "matched" and s2.rslot == 100
-    # RCV_CANCEL of R0 restarts S2
+    assert s1.state == "matched" and s1.rslot == 100 and s2.state == "unmatched"
+    # RCV_CANCEL of R0 restarts S1
     env.cancel(peer=30, rslot=100, rgen=0x510)
     await env.settle()
     env.check()
-    assert s2.state == "unmatched"
+    assert s1.state == "unmatched"
 
 
 @cocotb.test()
@@ -452,12 +454,18 @@ async def abort_schedule(dut):
     assert int(dut.snd_busy.value) >> 10 & 1
 
 
-@cocotb.test(timeout_time=400, timeout_unit="ms")
+# Expected to fail until the engine keeps a restarted send in its posting place (sender rule 2) and
+# keys the send matched index by the peer that sent the RCV_RDY (Hashed indexes). The sends of one
+# envelope here have different peers, so both rules change which send answers.
+@cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
 async def random_traffic(dut):
     await random_run(dut, seed=11, steps=1500, gap=40)
 
 
-@cocotb.test(timeout_time=400, timeout_unit="ms")
+# Expected to fail until the engine keeps a restarted send in its posting place (sender rule 2) and
+# keys the send matched index by the peer that sent the RCV_RDY (Hashed indexes). The sends of one
+# envelope here have different peers, so both rules change which send answers.
+@cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
 async def random_traffic_shifted(dut):
     """The stimulus of random_traffic against a control ready pattern started 64 draws later."""
     await random_run(dut, seed=11, steps=1500, gap=40, ready_skip=64)
@@ -468,14 +476,17 @@ async def random_traffic_shifted(dut):
 # FIN of another peer and the answer that the FIN leaves, or between a
 # RCV_CANCEL and its restarts, while the model applies those at once, so the
 # two pick different sends. The specification frees that order only for a
-# RCV_RDY whose rank the rank map gives to another peer.
+# RCV_RDY whose rank the rank map gives to another peer. The stimulus also
+# meets the two rules that random_traffic fails on.
 @cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
 async def random_traffic_shifted_twice(dut):
     """The stimulus of random_traffic against a control ready pattern started 128 draws later."""
     await random_run(dut, seed=11, steps=1500, gap=40, ready_skip=128)
 
 
-@cocotb.test(timeout_time=400, timeout_unit="ms")
+# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
+# the ordering table of the specification give a request the earliest posted unmatched send.
+@cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
 async def random_traffic_dense(dut):
     """Stimulus in consecutive cycles, so most ops meet the previous op's slot or key."""
     await random_run(dut, seed=12, steps=3000, gap=3, mapped=True)
@@ -817,3 +828,176 @@ async def fin_ack_keeps_its_run(dut):
     new = [(m["addr"], m["run"]) for m in env.taken if m["type"] == SND_RDY and m["addr"] in (0x20000, 0x30000)]
     assert new == [(0x20000, 255), (0x30000, 0)], f"SND_RDYs of the new runs left as {new}"
     env.log.info("7 FIN_ACKs kept their runs across two run changes; the new sends took runs 255 and 0")
+
+
+def sent_since(env, start, *kinds):
+    """(type name, send address) of every message of `kinds` that left after `start`."""
+    return [(NAMES[m["type"]], m["addr"]) for m in env.out[start:] if m["type"] in kinds]
+
+
+# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
+# the ordering table of the specification give a request the earliest posted unmatched send.
+@cocotb.test(expect_fail=True)
+async def restart_by_cancel_keeps_posting_order(dut):
+    """A send restarted by RCV_CANCEL keeps its posting place, so the next request takes it ahead of a later post."""
+    env = await make_env(dut, ready_chance=1.0, seed=31)
+    for i, addr in enumerate((0x1000, 0x2000)):
+        env.post(sched=2, vertex=i, comm=3, rank=1, peer=14, tag=6, addr=addr)
+    await env.settle()
+    first, later = env.send_of(0x1000), env.send_of(0x2000)
+
+    # take the first send, then cancel its request
+    env.rcv_rdy(peer=14, comm=3, dst_rank=1, tag=6, rslot=70, rgen=0x570)
+    await env.settle()
+    env.cancel(peer=14, rslot=70, rgen=0x570)
+    await env.settle()
+    env.check()
+    assert first.state == "unmatched" and later.state == "unmatched"
+    env.log.info("first send restarted by RCV_CANCEL, a new request follows")
+
+    # answer a new request with the earliest posted send
+    start = len(env.out)
+    env.rcv_rdy(peer=14, comm=3, dst_rank=1, tag=6, rslot=71, rgen=0x571)
+    await env.settle()
+    seen = sent_since(env, start, ACK)
+    assert seen == [("ACK", first.addr)], f"sent {seen} after the restart, expected ACK of the first send {first.addr:#x}"
+    env.check()
+
+
+# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
+# the ordering table of the specification give a request the earliest posted unmatched send.
+@cocotb.test(expect_fail=True)
+async def restart_by_fin_keeps_posting_order(dut):
+    """A send restarted by the FIN of another send matched to its receive keeps its posting place."""
+    env = await make_env(dut, ready_chance=1.0, seed=32)
+    for i in range(3):
+        env.post(sched=2, vertex=i, comm=3, rank=2, peer=15, tag=8, addr=0x1000 * (i + 1))
+    await env.settle()
+    first, second, third = (env.send_of(0x1000 * (i + 1)) for i in range(3))
+
+    # match the first two sends to one receive with two copies of its request
+    env.rcv_rdy(peer=15, comm=3, dst_rank=2, tag=8, rslot=80, rgen=0x580)
+    env.rcv_rdy(peer=15, comm=3, dst_rank=2, tag=8, rslot=80, rgen=0x580)
+    await env.settle()
+    assert (first.rslot, second.rslot) == (80, 80)
+
+    # finish the receive with the second send, which restarts the first
+    env.fin(peer=15, sslot=second.slot, sgen=second.gen, rslot=80, rgen=0x580)
+    await env.settle()
+    env.check()
+    assert first.state == "unmatched" and third.state == "unmatched"
+    env.log.info("first send restarted by the FIN of the second, a new request follows")
+
+    # answer a new request with the earliest posted send
+    start = len(env.out)
+    env.rcv_rdy(peer=15, comm=3, dst_rank=2, tag=8, rslot=81, rgen=0x581)
+    await env.settle()
+    seen = sent_since(env, start, ACK)
+    assert seen == [("ACK", first.addr)], f"sent {seen} after the restart, expected ACK of the first send {first.addr:#x}"
+    env.check()
+
+
+# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
+# the ordering table of the specification give a request the earliest posted unmatched send.
+@cocotb.test(expect_fail=True)
+async def any_tag_restart_keeps_posting_order(dut):
+    """The same order on the peer list: an ANY_TAG request after a restart takes the earliest posted send."""
+    env = await make_env(dut, ready_chance=1.0, seed=33)
+    for i in range(2):
+        env.post(sched=3, vertex=i, comm=4, rank=3, peer=16, tag=1 + i, addr=0x1000 * (i + 1))
+    await env.settle()
+    first = env.send_of(0x1000)
+
+    # take the first send with an ANY_TAG request, then cancel it
+    env.rcv_rdy(peer=16, comm=4, dst_rank=3, tag=0, rslot=90, rgen=0x590, any_tag=True)
+    await env.settle()
+    assert (first.state, first.rslot) == ("matched", 90)
+    env.cancel(peer=16, rslot=90, rgen=0x590)
+    await env.settle()
+    env.check()
+    assert first.state == "unmatched"
+
+    # answer a new ANY_TAG request with the earliest posted send
+    start = len(env.out)
+    env.rcv_rdy(peer=16, comm=4, dst_rank=3, tag=0, rslot=91, rgen=0x591, any_tag=True)
+    await env.settle()
+    seen = sent_since(env, start, SND_RDY, ACK)
+    assert seen == [("SND_RDY", first.addr)], f"sent {seen} after the restart, expected SND_RDY of the first send {first.addr:#x}"
+    env.check()
+
+
+# Expected to fail until the engine keys the send matched index by the peer that sent the RCV_RDY
+# (Hashed indexes of the specification). It keys a send by its own peer, so a RCV_CANCEL or FIN of
+# the requesting peer misses the send and one of its own peer restarts it.
+@cocotb.test(expect_fail=True)
+async def cancel_keyed_by_request_peer(dut):
+    """A send taken by a request of another peer than its own is matched under the requesting peer, so only that
+    peer's RCV_CANCEL restarts it."""
+    env = await make_env(dut, ready_chance=1.0, seed=34)
+    env.post(sched=4, vertex=0, comm=5, rank=1, peer=17, tag=3, addr=0x1000)
+    await env.settle()
+    send = env.send_of(0x1000)
+
+    # take the send with a request from peer 18
+    env.rcv_rdy(peer=18, comm=5, dst_rank=1, tag=3, rslot=100, rgen=0x5A0)
+    await env.settle()
+    env.check()
+    assert (send.state, send.rpeer, send.rslot) == ("matched", 18, 100)
+
+    # cancel the receive slot from the send's own peer, which holds no request there
+    start = len(env.out)
+    env.cancel(peer=17, rslot=100, rgen=0x5A0)
+    await env.settle()
+    seen = sent_since(env, start, SND_RDY, ACK)
+    assert not seen, f"RCV_CANCEL of peer 17 for a request of peer 18 was answered with {seen}"
+    env.check()
+
+    # cancel it from the requesting peer
+    env.log.info("RCV_CANCEL of the requesting peer")
+    env.cancel(peer=18, rslot=100, rgen=0x5A0)
+    await env.settle()
+    seen = sent_since(env, start, SND_RDY, ACK)
+    assert seen == [("SND_RDY", send.addr)], f"sent {seen} after RCV_CANCEL of peer 18, expected SND_RDY of the send"
+    env.check()
+    assert send.state == "unmatched" and env.unmatched == 0
+
+
+# Expected to fail until the engine keys the send matched index by the peer that sent the RCV_RDY
+# (Hashed indexes of the specification). It keys a send by its own peer, so a RCV_CANCEL or FIN of
+# the requesting peer misses the send and one of its own peer restarts it.
+@cocotb.test(expect_fail=True)
+async def reanswer_keyed_by_request_peer(dut):
+    """A request of peer 18 that a FIN hands to another send stays keyed by peer 18."""
+    env = await make_env(dut, ready_chance=1.0, seed=35)
+    for i in range(2):
+        env.post(sched=4, vertex=i, comm=5, rank=2, peer=17, tag=4, addr=0x1000 * (i + 1))
+    await env.settle()
+    first, second = env.send_of(0x1000), env.send_of(0x2000)
+
+    # take the first send with a request from peer 18
+    env.rcv_rdy(peer=18, comm=5, dst_rank=2, tag=4, rslot=110, rgen=0x5B0)
+    await env.settle()
+    assert (first.state, first.rpeer, first.rslot) == ("matched", 18, 110)
+
+    # finish the first send through another receive of peer 17, so the request goes to the second
+    env.fin(peer=17, sslot=first.slot, sgen=first.gen, rslot=111, rgen=0x5B1)
+    await env.settle()
+    env.check()
+    assert (second.state, second.rpeer, second.rslot) == ("matched", 18, 110)
+    env.log.info("request of peer 18 answered again by the second send")
+
+    # cancel the receive slot from peer 17, which holds no request there
+    start = len(env.out)
+    env.cancel(peer=17, rslot=110, rgen=0x5B0)
+    await env.settle()
+    seen = sent_since(env, start, SND_RDY, ACK)
+    assert not seen, f"RCV_CANCEL of peer 17 for a request of peer 18 was answered with {seen}"
+    env.check()
+
+    # cancel it from the requesting peer
+    env.cancel(peer=18, rslot=110, rgen=0x5B0)
+    await env.settle()
+    seen = sent_since(env, start, SND_RDY, ACK)
+    assert seen == [("SND_RDY", second.addr)], f"sent {seen} after RCV_CANCEL of peer 18, expected SND_RDY of the second send"
+    env.check()
+    assert second.state == "unmatched"
