@@ -331,6 +331,26 @@ Control messages and protocol rules
        ``random_traffic_shifted``, ``random_traffic_shifted_twice``
        (expected to fail, see the README's known issues)
      - ``send_checker.sv`` ``c_take_matched``
+   * - A send restarted by RCV_CANCEL, or by the FIN of another send matched
+       to the same receive, keeps its posting place, so the next RCV_RDY
+       takes it ahead of a send posted later (sender rule 2), on the
+       envelope list and on the peer list (ANY_TAG)
+     - ``unit/send/test_send.py`` ``restart_by_cancel_keeps_posting_order``,
+       ``restart_by_fin_keeps_posting_order``,
+       ``any_tag_restart_keeps_posting_order``, ``fin_names_other_receive``;
+       ``top/test_top_races.py`` ``restart_by_cancel_keeps_posting_order``,
+       ``restart_by_fin_keeps_posting_order`` (all expected to fail, see the
+       README's known issues)
+     - ``top_cover.sv`` ``c_in_rcv_cancel``, ``c_in_fin``
+   * - A send taken by a RCV_RDY from another peer than its own, directly or
+       when a FIN hands the request on (sender rule 3, third step), is keyed
+       by the requesting peer, so only that peer's RCV_CANCEL restarts it
+     - ``unit/send/test_send.py`` ``cancel_keyed_by_request_peer``,
+       ``reanswer_keyed_by_request_peer``; ``top/test_top_races.py``
+       ``rcv_cancel_keyed_by_request_peer``,
+       ``reanswer_keyed_by_request_peer`` (all expected to fail, see the
+       README's known issues)
+     - ``top_cover.sv`` ``c_in_rcv_cancel``, ``c_in_rcv_rdy_wildcard``
 
 Tag matcher
 -----------

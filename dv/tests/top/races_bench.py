@@ -1,5 +1,8 @@
 """Protocol model counterexamples through mdo_coe_top."""
 
+from collections import Counter
+from dataclasses import replace
+
 from cocotb.triggers import ClockCycles
 
 from mdo_defs import D
@@ -14,9 +17,12 @@ from model.protocol import (
     STALE,
     UNMATCHED,
     FaultPlan,
+    Message,
+    ProtocolEngine,
     RecvOp,
 )
-from protocol_bench import BACKGROUND, ENGINE, PEER_RECV_BASE, RECV_BASE, SEND_BASE, ProtocolBench, pattern
+from protocol_bench import (BACKGROUND, ENGINE, INCARNATION, PEER_INCARNATION, PEER_RECV_BASE, RECV_BASE, SEND_BASE, ProtocolBench,
+                            pattern)
 
 OK = (D.ST_OK, 0)
 HOST_ABORT = (D.ST_ABORTED, D.ERR_HOST_ABORT)
@@ -898,3 +904,251 @@ async def rcv_rdy_any_tag_meets_send_post(dut):
     before the RCV_RDY arrived.
     """
     await _send_sweep(dut, "rcv_rdy_any_tag_meets_send_post", True)
+
+
+# Sender order and matched keys after restarts
+
+
+class SenderShadow:
+    """The engine's sender side on the protocol model, fed with the messages that the engine takes.
+
+    After each step of a case, what the model owes must be what the engine
+    sent in that step, counted by type, send and destination.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.model = ProtocolEngine(ENGINE, bench.engine_comms, incarnation=INCARNATION)
+        self.names = {}
+        self.keys = {}
+        self.seen = 0
+
+    def post(self, name, op):
+        op.name = name
+        self.names[op.addr] = name
+        self.model.post_send(op)
+
+    def _translate(self, message):
+        if message.kind != FIN:
+            return message
+        name = self.keys.get(message.send_key)
+        if name is None:
+            return replace(message, snd_slot=(1 << D.SLOT_W) - 1)
+        slot = self.model.slot_of(name)
+        entry = self.model.sends.get(slot)
+        return replace(message, snd_slot=slot, snd_gen=entry.gen if entry else message.snd_gen)
+
+    def step(self, label):
+        got = Counter()
+        for direction, peer, message in self.bench.board.log[self.seen:]:
+            if direction == "out" and message.kind in (SND_RDY, ACK, FIN_ACK):
+                if message.kind != FIN_ACK:
+                    self.keys[message.send_key] = self.names.get(message.addr)
+                got[(message.name, self.keys.get(message.send_key), peer)] += 1
+            elif direction == "in" and message.kind in (RCV_RDY, FIN, RCV_CANCEL):
+                self.model.receive(peer, self._translate(message))
+        self.seen = len(self.bench.board.log)
+        want = Counter()
+        for side, slot, kind, peer in self.model.pending():
+            if side == "s":
+                want[(Message(kind).name, self.model.sends[slot].op.name, peer)] += 1
+                self.model.emit((side, slot, kind, peer))
+        self.bench.log.info("%s: %s: engine sent %s", self.bench.name, label, sorted(got.elements()))
+        self.bench.env.soft(got == want, f"{label}: engine sent {sorted(got.elements())}, the sender model owes {sorted(want.elements())}")
+
+
+async def _step(bench, shadow, label, arrivals=1):
+    """Wait for `arrivals` more messages at s_axis_ctl and for the engine's answers, then compare with the model."""
+    count = len([entry for entry in bench.board.log if entry[0] == "in"]) + arrivals
+    await bench.wait_for(lambda: len([entry for entry in bench.board.log if entry[0] == "in"]) >= count, label)
+    await ClockCycles(bench.clock, 800)
+    shadow.step(label)
+
+
+async def _run_send(bench, shadow, name, tag, length, offset):
+    """Load and run one SEND, and wait until its SND_RDY has been dropped at rank 1."""
+    vertex, op, data = bench.engine_send(tag, length, offset, f"{bench.name}-{name}")
+    handle = await bench.load([vertex], [op])
+    dropped = bench.rank.engine.counters[UNMATCHED]
+    cookie = await bench.start_run(handle)
+    shadow.post(name, op)
+    await bench.wait_for(lambda: bench.rank.engine.counters[UNMATCHED] > dropped, f"SND_RDY({name}) dropped at rank 1")
+    await ClockCycles(bench.clock, 200)
+    shadow.step(f"post {name}")
+    return cookie, data
+
+
+PEER_GEN = PEER_INCARNATION << D.GEN_COUNT_W
+
+
+def _wildcard_request(rcv_slot, rcv_gen, tag):
+    """An ANY_SOURCE RCV_RDY copy that names rank 1 as the receiver, whichever peer sends it."""
+    return Message(RCV_RDY, wildcard=1, any_source=1, comm=0, src_rank=0, dst_rank=1, tag=tag, rcv_slot=rcv_slot, rcv_gen=rcv_gen)
+
+
+@top_test(cycles=300_000)
+async def restart_by_cancel_keeps_posting_order(dut):
+    """A is posted before B with one envelope. A answers R1, whose RCV_CANCEL restarts A, and R2 must then take A.
+
+    The ACK(A) for R1 is held in the fabric while rank 1 aborts R1, so it
+    starts nothing. Sender rule 2 gives R2 the earliest posted unmatched send.
+    """
+    faults = FaultPlan().add("delay", lambda src, dst, m: src == ENGINE and m.kind == ACK, count=1, cycles=3000)
+    bench = RaceBench(dut, "restart_by_cancel_keeps_posting_order", busy=0, peer_busy=0, faults=faults)
+    await bench.start()
+    shadow = SenderShadow(bench)
+    cookies = {}
+    cookie, data_a = await _run_send(bench, shadow, "A", 33, 1000, 0)
+    cookies[cookie] = OK
+    cookie, data_b = await _run_send(bench, shadow, "B", 33, 800, 0x1000)
+    cookies[cookie] = OK
+
+    # A answers R1, and R1 is aborted at rank 1 while ACK(A) is held
+    bench.peer_recv("R1", tag=33, length=2048)
+    await _step(bench, shadow, "RCV_RDY(R1)")
+    bench.peer_abort("R1")
+    await _step(bench, shadow, "RCV_CANCEL(R1)")
+    await bench.wait_for(lambda: bench.fabric.quiet(), "held ACK(A) delivered", limit=10_000)
+
+    # R2 must take A, and R3 then takes B. Rank 1 holds its FIN, so the step shows the answer alone
+    bench.hold(True)
+    bench.peer_recv("R2", tag=33, length=2048, offset=0x4000)
+    bench.emit(RCV_RDY, "R2")
+    await _step(bench, shadow, "RCV_RDY(R2)")
+    bench.hold(False)
+    bench.peer_recv("R3", tag=33, length=2048, offset=0x8000)
+    await bench.wait_runs(cookies)
+    await bench.settle()
+    bench.expect_peer_recv(0x4000, 2048, data_a)
+    bench.expect_peer_recv(0x8000, 2048, data_b)
+    await bench.finish()
+
+
+@top_test(cycles=300_000)
+async def restart_by_fin_keeps_posting_order(dut):
+    """A and C are posted, then B. B starts R at rank 1 while R's RCV_RDY is in flight, and that RCV_RDY takes A.
+
+    FIN(B, R) restarts A (sender rule 3, first step), and the next receive R2
+    must take A, posted first, not C.
+    """
+    faults = FaultPlan().add("delay", lambda src, dst, m: src == ENGINE + 1 and m.kind == RCV_RDY, count=1, cycles=2500)
+    bench = RaceBench(dut, "restart_by_fin_keeps_posting_order", busy=0, peer_busy=0, faults=faults)
+    await bench.start()
+    shadow = SenderShadow(bench)
+    cookies = {}
+    cookie, data_a = await _run_send(bench, shadow, "A", 36, 1000, 0)
+    cookies[cookie] = OK
+    cookie, data_c = await _run_send(bench, shadow, "C", 36, 900, 0x1000)
+    cookies[cookie] = OK
+
+    # R is posted at rank 1 and its RCV_RDY held in the fabric, then B starts R
+    vertex, op, data_b = bench.engine_send(36, 700, 0x2000, f"{bench.name}-B")
+    handle = await bench.load([vertex], [op])
+    bench.hold(True)
+    bench.peer_recv("R", tag=36, length=2048)
+    bench.emit(RCV_RDY, "R")
+    cookies[await bench.start_run(handle)] = OK
+    shadow.post("B", op)
+    await bench.wait_for(lambda: bench.peer_seen("start", "R"), "R started by SND_RDY(B)")
+    await ClockCycles(bench.clock, 200)
+    shadow.step("post B")
+
+    # The late RCV_RDY(R) takes A, whose ACK rank 1 drops
+    await _step(bench, shadow, "RCV_RDY(R)")
+    await bench.wait_for(lambda: bench.rank.engine.counters[UNMATCHED] == 3, "ACK(A) dropped at rank 1")
+
+    # FIN(B, R) restarts A
+    await bench.wait_for(lambda: bench.owes(FIN, "R"), "R read the data of B")
+    bench.emit(FIN, "R")
+    await _step(bench, shadow, "FIN(B, R)")
+
+    # R2 must take A, and R3 then takes C. Rank 1 holds its FIN, so the step shows the answer alone
+    bench.peer_recv("R2", tag=36, length=2048, offset=0x4000)
+    bench.emit(RCV_RDY, "R2")
+    await _step(bench, shadow, "RCV_RDY(R2)")
+    bench.hold(False)
+    bench.peer_recv("R3", tag=36, length=2048, offset=0x8000)
+    await bench.wait_runs(cookies)
+    await bench.settle()
+    bench.expect_peer_recv(0, 2048, data_b)
+    bench.expect_peer_recv(0x4000, 2048, data_a)
+    bench.expect_peer_recv(0x8000, 2048, data_c)
+    await bench.finish()
+
+
+@top_test(cycles=300_000)
+async def rcv_cancel_keyed_by_request_peer(dut):
+    """Rank 2 sends a RCV_RDY that names rank 1, whose peer is rank 1's, and it takes A, a send to rank 1.
+
+    The matched index keys A by rank 2's peer, the sender of the RCV_RDY, so
+    a RCV_CANCEL of that receive slot from rank 1 restarts nothing and one
+    from rank 2 restarts A.
+    """
+    bench = RaceBench(dut, "rcv_cancel_keyed_by_request_peer", busy=0, peer_busy=0, peers=2)
+    await bench.start()
+    shadow = SenderShadow(bench)
+    cookie, data = await _run_send(bench, shadow, "A", 34, 1000, 0)
+
+    # A answers a wildcard request from rank 2 with a new SND_RDY
+    request = _wildcard_request(200, PEER_GEN | 5, 34)
+    bench.inject(request, rank=2)
+    await _step(bench, shadow, "RCV_RDY(X) from rank 2")
+
+    # RCV_CANCEL of X from rank 1, then from rank 2
+    bench.inject(Message(RCV_CANCEL, rcv_slot=request.rcv_slot, rcv_gen=request.rcv_gen), rank=1)
+    await _step(bench, shadow, "RCV_CANCEL(X) from rank 1")
+    bench.inject(Message(RCV_CANCEL, rcv_slot=request.rcv_slot, rcv_gen=request.rcv_gen), rank=2)
+    await _step(bench, shadow, "RCV_CANCEL(X) from rank 2")
+
+    # A then serves a receive of rank 1
+    bench.peer_recv("R", tag=34, length=2048)
+    await bench.wait_runs({cookie: OK})
+    await bench.settle()
+    bench.expect_peer_recv(0, 2048, data)
+    await bench.finish()
+
+
+@top_test(cycles=300_000)
+async def reanswer_keyed_by_request_peer(dut):
+    """A wildcard request of rank 2 that names rank 1 takes A. A's SND_RDY starts R at rank 1, and FIN(A, R)
+    hands the request to B (sender rule 3, third step).
+
+    B must stay keyed by rank 2's peer, so a RCV_CANCEL of the request's
+    receive slot from rank 1 restarts nothing and one from rank 2 restarts B.
+    """
+    bench = RaceBench(dut, "reanswer_keyed_by_request_peer", busy=0, peer_busy=0, peers=2)
+    await bench.start()
+    shadow = SenderShadow(bench)
+    cookies = {}
+    cookie, data_a = await _run_send(bench, shadow, "A", 35, 1000, 0)
+    cookies[cookie] = OK
+    cookie, data_b = await _run_send(bench, shadow, "B", 35, 800, 0x1000)
+    cookies[cookie] = OK
+
+    # R is posted at rank 1 with its RCV_RDY held, and the request of rank 2 takes A
+    bench.hold(True)
+    bench.peer_recv("R", tag=35, length=2048)
+    request = _wildcard_request(210, PEER_GEN | 6, 35)
+    bench.inject(request, rank=2)
+    await _step(bench, shadow, "RCV_RDY(X) from rank 2")
+    await bench.wait_for(lambda: bench.peer_seen("start", "R"), "R started by SND_RDY(A)")
+
+    # FIN(A, R) completes A and answers the request again with B
+    await bench.wait_for(lambda: bench.owes(FIN, "R"), "R read the data of A")
+    bench.emit(FIN, "R")
+    await _step(bench, shadow, "FIN(A, R)")
+
+    # RCV_CANCEL of X from rank 1, then from rank 2
+    bench.inject(Message(RCV_CANCEL, rcv_slot=request.rcv_slot, rcv_gen=request.rcv_gen), rank=1)
+    await _step(bench, shadow, "RCV_CANCEL(X) from rank 1")
+    bench.inject(Message(RCV_CANCEL, rcv_slot=request.rcv_slot, rcv_gen=request.rcv_gen), rank=2)
+    await _step(bench, shadow, "RCV_CANCEL(X) from rank 2")
+
+    # B then serves R2 at rank 1
+    bench.hold(False)
+    bench.peer_recv("R2", tag=35, length=2048, offset=0x4000)
+    await bench.wait_runs(cookies)
+    await bench.settle()
+    bench.expect_peer_recv(0, 2048, data_a)
+    bench.expect_peer_recv(0x4000, 2048, data_b)
+    await bench.finish()
