@@ -454,17 +454,22 @@ async def abort_schedule(dut):
     assert int(dut.snd_busy.value) >> 10 & 1
 
 
-# Expected to fail until the engine keeps a restarted send in its posting place (sender rule 2) and
-# keys the send matched index by the peer that sent the RCV_RDY (Hashed indexes). The sends of one
-# envelope here have different peers, so both rules change which send answers.
+# Expected to fail. The engine puts a restarted send at the back of its list (sender rule 2) and keys
+# the send matched index by the send's own peer (Hashed indexes), and the sends of one envelope here
+# have different peers, so both rules change which send answers. An engine that follows both rules
+# still fails here, on a wildcard RCV_RDY from another peer than that of the rank it names, taken right
+# behind a FIN whose restarts it does not see. The specification leaves that order free, and the
+# model applies the restarts at once.
 @cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
 async def random_traffic(dut):
     await random_run(dut, seed=11, steps=1500, gap=40)
 
 
-# Expected to fail until the engine keeps a restarted send in its posting place (sender rule 2) and
-# keys the send matched index by the peer that sent the RCV_RDY (Hashed indexes). The sends of one
-# envelope here have different peers, so both rules change which send answers.
+# Expected to fail. The engine puts a restarted send at the back of its list (sender rule 2) and keys
+# the send matched index by the send's own peer (Hashed indexes), and the sends of one envelope here
+# have different peers, so both rules change which send answers. An engine that follows both rules
+# still fails here as in request_right_behind_cross_peer_restart: a RCV_RDY of a send's own peer, taken
+# right behind the FIN of another peer that restarts the send, does not see the restart.
 @cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
 async def random_traffic_shifted(dut):
     """The stimulus of random_traffic against a control ready pattern started 64 draws later."""
@@ -1001,3 +1006,34 @@ async def reanswer_keyed_by_request_peer(dut):
     assert seen == [("SND_RDY", second.addr)], f"sent {seen} after RCV_CANCEL of peer 18, expected SND_RDY of the second send"
     env.check()
     assert second.state == "unmatched"
+
+
+# Expected to fail. The engine keys the send by its own peer (Hashed indexes), so the RCV_CANCEL of
+# peer 18 restarts nothing. An engine that keys it by peer 18 lets the request of peer 17 pass the
+# restart, although messages are handled in arrival order and the rank map gives the rank to peer 17.
+@cocotb.test(expect_fail=True)
+async def request_right_behind_cross_peer_restart(dut):
+    """A RCV_CANCEL of peer 18 restarts a send of peer 17 that peer 18's request took, and a RCV_RDY of peer 17
+    for the send's rank, taken right behind it, must see the restart. The rank map gives that rank to peer 17,
+    so the specification leaves no freedom here."""
+    env = await make_env(dut, ready_chance=1.0, seed=36)
+    env.post(sched=4, vertex=0, comm=5, rank=1, peer=17, tag=9, addr=0x1000)
+    await env.settle()
+    send = env.send_of(0x1000)
+
+    # take the send with a request from peer 18
+    env.rcv_rdy(peer=18, comm=5, dst_rank=1, tag=9, rslot=120, rgen=0x5C0)
+    await env.settle()
+    assert (send.state, send.rpeer, send.rslot) == ("matched", 18, 120)
+
+    # cancel it from peer 18 with a request of peer 17 right behind
+    start = len(env.out)
+    env.cancel(peer=18, rslot=120, rgen=0x5C0)
+    env.rcv_rdy(peer=17, comm=5, dst_rank=1, tag=9, rslot=121, rgen=0x5C1)
+    await env.settle()
+    seen = sent_since(env, start, SND_RDY, ACK)
+    env.log.info("after the RCV_CANCEL and the request: %s, counter 5 at %d", seen, env.unmatched)
+    assert ("ACK", send.addr) in seen and env.unmatched == 0, \
+        f"sent {seen} with counter 5 at {env.unmatched}, expected ACK of the restarted send for R121"
+    env.check()
+    assert (send.state, send.rpeer, send.rslot) == ("matched", 17, 121)
