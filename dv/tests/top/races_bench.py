@@ -1152,3 +1152,45 @@ async def reanswer_keyed_by_request_peer(dut):
     bench.expect_peer_recv(0, 2048, data_a)
     bench.expect_peer_recv(0x4000, 2048, data_b)
     await bench.finish()
+
+
+@top_test(cycles=300_000)
+async def request_right_behind_cross_peer_restart(dut):
+    """Rank 2's wildcard request naming rank 1 takes A, a send to rank 1. Rank 2's RCV_CANCEL restarts A, and
+    rank 1's RCV_RDY(R), taken right behind it, must see the restart and take A.
+
+    The rank map gives rank 1 to rank 1's peer, so the ordering table leaves
+    no freedom for that RCV_RDY.
+    """
+    bench = RaceBench(dut, "request_right_behind_cross_peer_restart", busy=0, peer_busy=0, peers=2)
+    await bench.start()
+    bench.fabric.latency = (1, 1)
+    shadow = SenderShadow(bench)
+    cookie, data = await _run_send(bench, shadow, "A", 37, 1000, 0)
+
+    # A answers a wildcard request from rank 2
+    request = _wildcard_request(220, PEER_GEN | 7, 37)
+    bench.inject(request, rank=2)
+    await _step(bench, shadow, "RCV_RDY(X) from rank 2")
+
+    # RCV_CANCEL(X) from rank 2, then RCV_RDY(R) from rank 1 one cycle behind
+    bench.hold(True)
+    bench.peer_recv("R", tag=37, length=2048)
+    bench.inject(Message(RCV_CANCEL, rcv_slot=request.rcv_slot, rcv_gen=request.rcv_gen), rank=2)
+    await ClockCycles(bench.clock, 1)
+    bench.emit(RCV_RDY, "R")
+    await _step(bench, shadow, "RCV_CANCEL(X) from rank 2 and RCV_RDY(R) from rank 1", arrivals=2)
+    arrivals = [(entry[1], entry[2].name) for entry in bench.board.log if entry[0] == "in"][-2:]
+    bench.log.info("%s: taken in the order %s", bench.name, arrivals)
+    await bench.expect_counter(D.CNT_UNMATCHED_DROPS, shadow.model.counters[UNMATCHED], "as the sender model counts")
+
+    # Stop on a mismatch here. An engine whose RCV_CANCEL missed A never announces it again, so the run
+    # would only end in a time-out.
+    assert not bench.env.errors, f"{len(bench.env.errors)} checks failed: " + "; ".join(bench.env.errors)
+
+    # A completes through R
+    bench.hold(False)
+    await bench.wait_runs({cookie: OK})
+    await bench.settle()
+    bench.expect_peer_recv(0, 2048, data)
+    await bench.finish()

@@ -40,6 +40,9 @@ EXPECTED_FAILURES = {
     "restart_by_fin_keeps_posting_order": ORDER,
     "rcv_cancel_keyed_by_request_peer": KEY,
     "reanswer_keyed_by_request_peer": KEY,
+    "request_right_behind_cross_peer_restart": (
+        KEY + ". An engine that keys it by the requesting peer still lets a RCV_RDY of the send's own peer, taken right "
+        "behind the requesting peer's RCV_CANCEL, pass the restart, against arrival order"),
 }
 PARAMETERS = CASES + [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=reason))
                       for case, reason in EXPECTED_FAILURES.items()]
