@@ -1182,7 +1182,7 @@ async def request_right_behind_cross_peer_restart(dut):
     await _step(bench, shadow, "RCV_CANCEL(X) from rank 2 and RCV_RDY(R) from rank 1", arrivals=2)
     arrivals = [(entry[1], entry[2].name) for entry in bench.board.log if entry[0] == "in"][-2:]
     bench.log.info("%s: taken in the order %s", bench.name, arrivals)
-    await bench.expect_counter(D.CNT_UNMATCHED_DROPS, shadow.model.counters[UNMATCHED], "as the sender model counts")
+    await bench.expect_counter(D.CNT_UNMATCHED_DROPS, shadow.model.counters[UNMATCHED], "after the two messages")
 
     # Stop on a mismatch here. An engine whose RCV_CANCEL missed A never announces it again, so the run
     # would only end in a time-out.
