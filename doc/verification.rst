@@ -351,6 +351,14 @@ Control messages and protocol rules
        ``reanswer_keyed_by_request_peer`` (all expected to fail, see the
        README's known issues)
      - ``top_cover.sv`` ``c_in_rcv_cancel``, ``c_in_rcv_rdy_wildcard``
+   * - A RCV_RDY of a send's own peer, taken right behind the RCV_CANCEL of
+       the peer whose request the send holds, sees the restart and takes the
+       send, because messages are handled in arrival order and the rank map
+       gives the rank to the RCV_RDY's peer
+     - ``unit/send/test_send.py`` ``request_right_behind_cross_peer_restart``;
+       ``top/test_top_races.py`` ``request_right_behind_cross_peer_restart``
+       (both expected to fail, see the README's known issues)
+     - ``top_cover.sv`` ``c_in_rcv_cancel``
 
 Tag matcher
 -----------
