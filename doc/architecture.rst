@@ -332,8 +332,8 @@ message whose generation does not match its slot is dropped.
 
 The send engine keeps three indexes, all built from the shared hashed index:
 unmatched sends by envelope, unmatched sends by communicator and peer (for
-wildcard RCV_RDY), and matched sends by peer and receive slot (for FIN
-checks). Sends with the same key share one index entry, which holds the head
+wildcard RCV_RDY), and matched sends by the peer that sent the request and
+its receive slot (for FIN checks). Sends with the same key share one index entry, which holds the head
 and tail of a doubly linked list of send slots in a per-slot link RAM. Any
 number of sends to one peer with one tag therefore takes a single entry. The
 receive engine keeps an index of started receives by peer, send slot and
@@ -431,7 +431,11 @@ by forwarding, and on one slot by the fixed windows.
 
 A send found by a specific RCV_RDY is taken in one operation, which removes
 it from its envelope and peer lists and appends it to the matched list of
-the request's peer and receive slot. A wildcard RCV_RDY with ANY_TAG needs
+the request's peer and receive slot. The slot word keeps that peer while the
+send is matched, because a send found by envelope can belong to another peer
+than the request when the rank map changed between loads. A FIN, a
+RCV_CANCEL, a re-answer and an abort therefore find the send under the peer
+that asked for it. A wildcard RCV_RDY with ANY_TAG needs
 the head of the peer list first and the send's own envelope after it, so it
 takes two operations: the first finds the head, the second reads that send's
 descriptor, checks that it is still the head and takes it.

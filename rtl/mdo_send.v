@@ -263,8 +263,7 @@ module mdo_send (
   wire match_req_valid = op_a_valid
       & (a_answer | a_take | a_fin | a_cancel | a_step | a_reanswer | a_abort_slot);
   wire match_req_insert = a_answer | a_take;
-  wire [MATCH_KEY_W-1:0] match_req_key = (a_take | a_abort_slot) ? {a_desc_peer, a_rec_rslot} :
-      {a_rec_peer, a_rec_rslot};
+  wire [MATCH_KEY_W-1:0] match_req_key = {a_rec_peer, a_rec_rslot};
 
   wire sched_req_valid = op_a_valid & (a_post | a_fin | a_abort_find);
   wire [MDO_SCHED_W-1:0] sched_req_key = a_fin ? a_desc[MDO_SDW_SCHED_LSB+:MDO_SCHED_W] :

@@ -291,7 +291,7 @@ module mdo_send_commit (
       answer_rec = {REC_W{1'b0}};
       answer_rec[MDO_SREC_TYPE_LSB+:MDO_SOP_W] = word[MDO_SSW_ANY_TAG_BIT] ? MDO_SOP_FIND :
           MDO_SOP_ANSWER;
-      answer_rec[MDO_SREC_PEER_LSB+:MDO_PEER_W] = desc[MDO_SDW_PEER_LSB+:MDO_PEER_W];
+      answer_rec[MDO_SREC_PEER_LSB+:MDO_PEER_W] = word[MDO_SSW_PEER_LSB+:MDO_PEER_W];
       answer_rec[MDO_SREC_COMM_LSB+:MDO_COMM_W] = desc[MDO_SDW_COMM_LSB+:MDO_COMM_W];
       answer_rec[MDO_SREC_RANK_LSB+:MDO_RANK_W] = desc[MDO_SDW_RANK_LSB+:MDO_RANK_W];
       answer_rec[MDO_SREC_TAG_LSB+:MDO_TAG_W] = desc[MDO_SDW_TAG_LSB+:MDO_TAG_W];
@@ -322,7 +322,8 @@ module mdo_send_commit (
       & match_live_q & (match_head_q == subject_q);
   wire fin_rest_live = fin_pop ? match_link_next_live : match_live_q;
   wire [MDO_SLOT_W-1:0] fin_rest_head = fin_pop ? match_link_next : match_head_q;
-  wire fin_reanswer = fin_live & word_matched & ((word_rslot != op_rslot) | (word_rgen != op_rgen));
+  wire fin_reanswer = fin_live & word_matched
+      & ((word_peer != op_peer) | (word_rslot != op_rslot) | (word_rgen != op_rgen));
 
   // Answer checks. The lists of a send found by envelope belong to its own
   // peer, which a request from another peer does not name, so such a send
@@ -340,7 +341,7 @@ module mdo_send_commit (
   wire done_sent = (word_state == MDO_SST_DONE) & (word_pend == 3'b000);
 
   // abort checks
-  wire abort_held = word_matched & word_in_match & (word_rslot != op_rslot);
+  wire abort_held = word_matched & word_in_match & ((word_peer != op_peer) | (word_rslot != op_rslot));
   wire abort_free = (word_unmatched | word_matched) & ~abort_held;
 
   wire commit = phase_commit & op_b_valid & ~op_b_squash;
@@ -406,6 +407,7 @@ module mdo_send_commit (
       next_word[MDO_SSW_IN_ENV_BIT] = 1'b0;
       next_word[MDO_SSW_IN_PEER_BIT] = 1'b0;
       next_word[MDO_SSW_IN_MATCH_BIT] = ~match_full_q;
+      next_word[MDO_SSW_PEER_LSB+:MDO_PEER_W] = op_peer;
       pend = word_pend | (op_wild ? MDO_SPEND_SND_RDY : MDO_SPEND_ACK);
       word_write = 1'b1;
       env_commit_op = word_in_env ? CM_UNLINK : CM_NONE;
@@ -486,6 +488,7 @@ module mdo_send_commit (
         next_word[MDO_SSW_IN_ENV_BIT] = ~env_full_q;
         next_word[MDO_SSW_IN_PEER_BIT] = ~peer_full_q;
         next_word[MDO_SSW_IN_MATCH_BIT] = 1'b0;
+        next_word[MDO_SSW_PEER_LSB+:MDO_PEER_W] = op_b_desc[MDO_SDW_PEER_LSB+:MDO_PEER_W];
         pend = (word_pend & ~MDO_SPEND_ACK) | MDO_SPEND_SND_RDY;
         word_write = 1'b1;
         env_commit_op = env_full_q ? CM_NONE : CM_APPEND;
@@ -532,6 +535,7 @@ module mdo_send_commit (
       cm_push_rec = {REC_W{1'b0}};
       cm_push_rec[MDO_SREC_TYPE_LSB+:MDO_SOP_W] = MDO_SOP_ABORT_SLOT;
       cm_push_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] = subject_q;
+      cm_push_rec[MDO_SREC_PEER_LSB+:MDO_PEER_W] = word_peer;
       cm_push_rec[MDO_SREC_RSLOT_LSB+:MDO_SLOT_W] = word_rslot;
       cm_confirm = 1'b1;
       cm_confirm_all = 1'b1;
@@ -552,6 +556,7 @@ module mdo_send_commit (
       if (abort_held) begin
         cm_push_valid = 1'b1;
         cm_push_rec = op_b_rec;
+        cm_push_rec[MDO_SREC_PEER_LSB+:MDO_PEER_W] = word_peer;
         cm_push_rec[MDO_SREC_RSLOT_LSB+:MDO_SLOT_W] = word_rslot;
       end
     end

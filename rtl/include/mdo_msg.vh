@@ -92,6 +92,7 @@ localparam MDO_SSW_IN_ENV_BIT = 44;
 localparam MDO_SSW_IN_PEER_BIT = 45;
 localparam MDO_SSW_IN_MATCH_BIT = 46;
 localparam MDO_SSW_SCHED_LSB = 47;
+// The send's own peer while unmatched, and the peer of the request it answered while matched
 localparam MDO_SSW_PEER_LSB = 53;
 localparam MDO_SSW_W = 69;
 localparam MDO_SST_FREE = 2'd0;
