@@ -426,6 +426,8 @@ by forwarding, and on one slot by the fixed windows.
        instances: envelope, peer, matched, schedule)
    * - ``mdo_send_commit``
      - Cycles 6 and 7: the sender rules, slot words and list commits
+   * - ``mdo_send_order``
+     - Posting count and order RAM, the comparisons of a seek
    * - ``mdo_send_drain``
      - Pending work queue, message choice and the control message register
 
@@ -445,11 +447,12 @@ it is there. If other sends remain in that list, the FIN hands the list to
 the walker. The walker reads one next link in each of the two phases that
 the lists leave free and queues one step per visited send. A step restarts a
 send matched to the receive at the FIN's generation, or unlinks a finished
-send. Every step takes an issue slot of its own, and the request that the
-FIN's send had taken, when it differs from the FIN's receive, is answered
-again after the last step. RCV_CANCEL walks the same way without the head
-removal. An abort takes a slot off its schedule's list in one operation and
-frees it in a second.
+send. Every step takes an issue slot of its own. The request that the FIN's
+send had taken, when it differs from the FIN's receive, is answered again
+once the last step and every seek it left have committed, so the answer sees
+every restarted send in its place. RCV_CANCEL walks the same way without the
+head removal. An abort takes a slot off its schedule's
+list in one operation and frees it in a second.
 
 Work that an operation leaves behind forms a chain. While a chain runs, a
 new request from the same peer waits, and so does every request that could
@@ -489,6 +492,83 @@ FIN_ACK is never held or withdrawn.
    * - The same streams on one peer and one communicator
      - One every 4.00 cycles in each stream
      - ``sustained_rate_one_peer``
+
+Posting order
+~~~~~~~~~~~~~
+
+Each unmatched list runs in posting order, so its head is the earliest
+unmatched send that the list holds. A post appends at the tail, and a send
+leaves a list only by unlinking, which keeps the order. A restarted send must
+go back to its own place, ahead of every send of the list that was posted
+after it. It finds that place with seeks, one follow-up operation per list
+entry visited, and both of its lists (envelope and peer) advance in the same
+seek.
+
+Every post takes a 48-bit posting count as it commits, which ``mdo_send_order``
+writes into an order RAM at the post's slot. The count does not wrap within
+2^47 posts (about 12 days at one post every 4 cycles), so any two live sends
+compare by the sign of their difference. The order RAM spans two macros in
+depth and is read three times in a seek's first window: the restarted send's
+own count, then the count at the cursor of each list. Its address, write data
+and enables come from flops, its read data is registered, and the two
+comparisons are registered before the commit uses them. Each access has a
+phase of its own (the post's write in phase 1 of the next window), so the RAM
+needs one port.
+
+A restart step unlinks the send from its matched list and, when a list is
+empty, appends it there at once. Otherwise it leaves the send out of that list
+and queues a seek with the list's tail as cursor. A seek commits as the table
+shows, for each list on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cursor
+     - Commit
+   * - Any, list now empty
+     - Append the send
+   * - The tail seen by the step
+     - If it is still the tail and was posted earlier, append the send.
+       If it is the only send and was posted later, insert ahead of it.
+       Otherwise seek again from the head.
+   * - The head
+     - If it is no longer the head, seek again from the new head. If it was
+       posted later, insert ahead of it. If it is the tail, append.
+       Otherwise seek again from its next send.
+   * - A send past the head
+     - If it was posted later, insert ahead of it. If it is the tail, append.
+       Otherwise seek again from its next send.
+
+An insert places the send between the cursor and the cursor's previous send,
+which the seek read in cycle 6. The commit writes the cursor's prev link
+and the next link of the send ahead of it, and the new send's own two links
+are written in phase 0 of the next window, which the unmatched lists leave
+free. An insert at the head writes the new head into the index entry.
+
+A seek does not read the slot word of its cursor, and other operations
+commit between two seeks of one send: the steps and seeks of other restarted
+sends of the chain, answers of the chain (a request taken by envelope can
+leave the middle of a peer list), posts, and with a rank map that gives one
+envelope several peers, requests of another peer. A seek therefore checks its
+cursor before it uses it. A head or tail cursor must still be the head or the
+tail of the list. A cursor past the head must still have as its prev link the
+send that the seek passed last, which it carries in its record. An unlink
+clears the prev link of the leaving slot in the next phase, so a cursor that
+has left the list fails the check. A failed check starts the seek again from
+the head. With these checks the seeks of several restarted sends can run at
+once, and the walker queues steps at its full rate.
+
+A restarted send whose lists are empty costs one operation, the step. One
+that was posted after every send still in its lists costs two (the step and
+one seek), and one posted before all of them costs three. In general the seek
+visits, one operation each, every send of the list that was posted before the
+restarted one, plus one operation for each failed check. The visits are
+bounded by the list, at most the 4,096 sends of the engine. Seeks are
+follow-up work, so the post path and the requests of other peers go on
+between them, and only the chain's peer waits. A send restarted behind many
+unmatched sends to its peer with other tags pays for the walk of its peer
+list.
 
 Receive engine
 --------------

@@ -29,6 +29,7 @@ mdo_matcher_slots.v
 mdo_matcher_store.v
 mdo_matcher.v
 mdo_send_list.v
+mdo_send_order.v
 mdo_send_issue.v
 mdo_send_commit.v
 mdo_send_drain.v

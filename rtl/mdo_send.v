@@ -235,6 +235,7 @@ module mdo_send (
   wire a_reanswer = (a_type == MDO_SOP_REANSWER);
   wire a_abort_find = (a_type == MDO_SOP_ABORT_FIND);
   wire a_abort_slot = (a_type == MDO_SOP_ABORT_SLOT);
+  wire a_seek = (a_type == MDO_SOP_SEEK);
 
   // a post brings its own descriptor, other ops read their slot's
   /* verilator lint_off UNUSEDSIGNAL */
@@ -246,8 +247,9 @@ module mdo_send (
   wire [MDO_COMM_W-1:0] a_desc_comm = a_desc[MDO_SDW_COMM_LSB+:MDO_COMM_W];
   wire [MDO_PEER_W-1:0] a_desc_peer = a_desc[MDO_SDW_PEER_LSB+:MDO_PEER_W];
 
-  wire env_req_valid = op_a_valid & (a_post | a_answer | a_take | a_fin | a_step | a_abort_slot);
-  wire env_req_insert = a_post | a_step;
+  wire env_req_valid = op_a_valid
+      & (a_post | a_answer | a_take | a_fin | a_step | a_abort_slot | a_seek);
+  wire env_req_insert = a_post | a_step | a_seek;
   wire [ENV_KEY_W-1:0] env_req_key = a_answer ? {
     a_rec_comm, op_a_rec[MDO_SREC_RANK_LSB+:MDO_RANK_W], op_a_rec[MDO_SREC_TAG_LSB+:MDO_TAG_W]
   } : {
@@ -255,8 +257,8 @@ module mdo_send (
   };
 
   wire peer_req_valid = op_a_valid
-      & (a_post | a_answer | a_find | a_take | a_fin | a_step | a_abort_slot);
-  wire peer_req_insert = a_post | a_step;
+      & (a_post | a_answer | a_find | a_take | a_fin | a_step | a_abort_slot | a_seek);
+  wire peer_req_insert = a_post | a_step | a_seek;
   wire [PEER_KEY_W-1:0] peer_req_key = (a_answer | a_find) ? {a_rec_comm, a_rec_peer} :
       {a_desc_comm, a_desc_peer};
 
@@ -275,14 +277,22 @@ module mdo_send (
 
   wire env_view_live;
   wire [MDO_SLOT_W-1:0] env_view_head;
+  wire [MDO_SLOT_W-1:0] env_view_tail;
   wire env_view_full;
+  wire env_link_prev_live;
+  wire [MDO_SLOT_W-1:0] env_link_prev;
+  wire [MDO_SLOT_W-1:0] env_link_next;
   wire env_read_valid;
   wire [MDO_SLOT_W-1:0] env_read_slot;
   wire [1:0] env_commit_op;
   wire [MDO_SLOT_W-1:0] env_commit_slot;
   wire peer_view_live;
   wire [MDO_SLOT_W-1:0] peer_view_head;
+  wire [MDO_SLOT_W-1:0] peer_view_tail;
   wire peer_view_full;
+  wire peer_link_prev_live;
+  wire [MDO_SLOT_W-1:0] peer_link_prev;
+  wire [MDO_SLOT_W-1:0] peer_link_next;
   wire peer_read_valid;
   wire [MDO_SLOT_W-1:0] peer_read_slot;
   wire [1:0] peer_commit_op;
@@ -307,20 +317,12 @@ module mdo_send (
   // Outputs that one list or another leaves unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire env_view_hit;
-  wire [MDO_SLOT_W-1:0] env_view_tail;
-  wire env_link_prev_live;
-  wire [MDO_SLOT_W-1:0] env_link_prev;
   wire env_link_next_live;
-  wire [MDO_SLOT_W-1:0] env_link_next;
   wire env_walk_next_live;
   wire [MDO_SLOT_W-1:0] env_walk_next;
   wire [MDO_SCHED_COUNT-1:0] env_occupied;
   wire peer_view_hit;
-  wire [MDO_SLOT_W-1:0] peer_view_tail;
-  wire peer_link_prev_live;
-  wire [MDO_SLOT_W-1:0] peer_link_prev;
   wire peer_link_next_live;
-  wire [MDO_SLOT_W-1:0] peer_link_next;
   wire peer_walk_next_live;
   wire [MDO_SLOT_W-1:0] peer_walk_next;
   wire [MDO_SCHED_COUNT-1:0] peer_occupied;
@@ -489,6 +491,9 @@ module mdo_send (
   wire cm_count_up;
   wire cm_count_down;
   wire [MDO_SCHED_W-1:0] cm_count_sched;
+  wire cm_post_valid;
+  wire ord_env_later;
+  wire ord_peer_later;
   wire cm_full_valid;
   wire [MDO_SCHED_W-1:0] cm_full_sched;
   wire cm_cnt_stale;
@@ -505,14 +510,22 @@ module mdo_send (
       .op_b_squash(op_b_squash),
       .env_view_live(env_view_live),
       .env_view_head(env_view_head),
+      .env_view_tail(env_view_tail),
       .env_view_full(env_view_full),
+      .env_link_prev_live(env_link_prev_live),
+      .env_link_prev(env_link_prev),
+      .env_link_next(env_link_next),
       .env_read_valid(env_read_valid),
       .env_read_slot(env_read_slot),
       .env_commit_op(env_commit_op),
       .env_commit_slot(env_commit_slot),
       .peer_view_live(peer_view_live),
       .peer_view_head(peer_view_head),
+      .peer_view_tail(peer_view_tail),
       .peer_view_full(peer_view_full),
+      .peer_link_prev_live(peer_link_prev_live),
+      .peer_link_prev(peer_link_prev),
+      .peer_link_next(peer_link_next),
       .peer_read_valid(peer_read_valid),
       .peer_read_slot(peer_read_slot),
       .peer_commit_op(peer_commit_op),
@@ -533,6 +546,8 @@ module mdo_send (
       .sched_read_slot(sched_read_slot),
       .sched_commit_op(sched_commit_op),
       .sched_commit_slot(sched_commit_slot),
+      .ord_env_later(ord_env_later),
+      .ord_peer_later(ord_peer_later),
       .st_read_valid(st_read_valid),
       .st_read_slot(st_read_slot),
       .st_rdata(st_rdata),
@@ -564,10 +579,29 @@ module mdo_send (
       .cm_count_up(cm_count_up),
       .cm_count_down(cm_count_down),
       .cm_count_sched(cm_count_sched),
+      .cm_post_valid(cm_post_valid),
       .cm_full_valid(cm_full_valid),
       .cm_full_sched(cm_full_sched),
       .cm_cnt_stale(cm_cnt_stale),
       .cm_cnt_unmatched(cm_cnt_unmatched)
+  );
+
+  // ---------------------------------------------------------------
+  // Posting order of restarted sends
+  // ---------------------------------------------------------------
+
+  mdo_send_order u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ord_phase(snd_phase_q),
+      .ord_post_valid(cm_post_valid),
+      .ord_post_slot(st_write_slot),
+      .ord_seek_valid(op_a_valid & a_seek),
+      .ord_seek_slot(op_a_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W]),
+      .ord_env_cursor(op_a_rec[MDO_SREC_ENV_CURSOR_LSB+:MDO_SLOT_W]),
+      .ord_peer_cursor(op_a_rec[MDO_SREC_PEER_CURSOR_LSB+:MDO_SLOT_W]),
+      .ord_env_later(ord_env_later),
+      .ord_peer_later(ord_peer_later)
   );
 
   // ---------------------------------------------------------------

@@ -11,14 +11,22 @@ module mdo_send_commit (
     op_b_squash,
     env_view_live,
     env_view_head,
+    env_view_tail,
     env_view_full,
+    env_link_prev_live,
+    env_link_prev,
+    env_link_next,
     env_read_valid,
     env_read_slot,
     env_commit_op,
     env_commit_slot,
     peer_view_live,
     peer_view_head,
+    peer_view_tail,
     peer_view_full,
+    peer_link_prev_live,
+    peer_link_prev,
+    peer_link_next,
     peer_read_valid,
     peer_read_slot,
     peer_commit_op,
@@ -39,6 +47,8 @@ module mdo_send_commit (
     sched_read_slot,
     sched_commit_op,
     sched_commit_slot,
+    ord_env_later,
+    ord_peer_later,
     st_read_valid,
     st_read_slot,
     st_rdata,
@@ -70,6 +80,7 @@ module mdo_send_commit (
     cm_count_up,
     cm_count_down,
     cm_count_sched,
+    cm_post_valid,
     cm_full_valid,
     cm_full_sched,
     cm_cnt_stale,
@@ -88,6 +99,7 @@ module mdo_send_commit (
   localparam CM_NONE = 2'd0;
   localparam CM_APPEND = 2'd1;
   localparam CM_UNLINK = 2'd2;
+  localparam CM_INSERT = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -99,14 +111,22 @@ module mdo_send_commit (
   input wire op_b_squash;
   input wire env_view_live;
   input wire [MDO_SLOT_W-1:0] env_view_head;
+  input wire [MDO_SLOT_W-1:0] env_view_tail;
   input wire env_view_full;
+  input wire env_link_prev_live;
+  input wire [MDO_SLOT_W-1:0] env_link_prev;
+  input wire [MDO_SLOT_W-1:0] env_link_next;
   output reg env_read_valid;
   output reg [MDO_SLOT_W-1:0] env_read_slot;
   output reg [1:0] env_commit_op;
   output wire [MDO_SLOT_W-1:0] env_commit_slot;
   input wire peer_view_live;
   input wire [MDO_SLOT_W-1:0] peer_view_head;
+  input wire [MDO_SLOT_W-1:0] peer_view_tail;
   input wire peer_view_full;
+  input wire peer_link_prev_live;
+  input wire [MDO_SLOT_W-1:0] peer_link_prev;
+  input wire [MDO_SLOT_W-1:0] peer_link_next;
   output reg peer_read_valid;
   output reg [MDO_SLOT_W-1:0] peer_read_slot;
   output reg [1:0] peer_commit_op;
@@ -127,6 +147,8 @@ module mdo_send_commit (
   output reg [MDO_SLOT_W-1:0] sched_read_slot;
   output reg [1:0] sched_commit_op;
   output wire [MDO_SLOT_W-1:0] sched_commit_slot;
+  input wire ord_env_later;
+  input wire ord_peer_later;
   output reg st_read_valid;
   output reg [MDO_SLOT_W-1:0] st_read_slot;
   input wire [SW_W-1:0] st_rdata;
@@ -158,6 +180,7 @@ module mdo_send_commit (
   output reg cm_count_up;
   output reg cm_count_down;
   output reg [MDO_SCHED_W-1:0] cm_count_sched;
+  output wire cm_post_valid;
   output reg cm_full_valid;
   output reg [MDO_SCHED_W-1:0] cm_full_sched;
   output reg cm_cnt_stale;
@@ -191,6 +214,14 @@ module mdo_send_commit (
   wire is_reanswer = (op_type == MDO_SOP_REANSWER);
   wire is_abort_find = (op_type == MDO_SOP_ABORT_FIND);
   wire is_abort_slot = (op_type == MDO_SOP_ABORT_SLOT);
+  wire is_seek = (op_type == MDO_SOP_SEEK);
+
+  wire [1:0] op_env_seek = op_b_rec[MDO_SREC_ENV_SEEK_LSB+:2];
+  wire [1:0] op_peer_seek = op_b_rec[MDO_SREC_PEER_SEEK_LSB+:2];
+  wire [MDO_SLOT_W-1:0] op_env_cursor = op_b_rec[MDO_SREC_ENV_CURSOR_LSB+:MDO_SLOT_W];
+  wire [MDO_SLOT_W-1:0] op_peer_cursor = op_b_rec[MDO_SREC_PEER_CURSOR_LSB+:MDO_SLOT_W];
+  wire [MDO_SLOT_W-1:0] op_env_passed = op_b_rec[MDO_SREC_ENV_PASSED_LSB+:MDO_SLOT_W];
+  wire [MDO_SLOT_W-1:0] op_peer_passed = op_b_rec[MDO_SREC_PEER_PASSED_LSB+:MDO_SLOT_W];
 
   // ---------------------------------------------------------------
   // View phase: pick the slot, read its word and links
@@ -219,13 +250,17 @@ module mdo_send_commit (
     sched_read_slot = subject;
     if (phase_view && op_b_valid) begin
       st_read_valid = is_post | (is_answer & env_view_live) | is_take | is_fin | is_step
-          | is_reanswer | (is_abort_find & sched_view_live) | is_abort_slot;
-      env_read_valid = is_answer | is_take | is_fin | is_abort_slot;
-      peer_read_valid = is_answer | is_take | is_fin | is_abort_slot;
+          | is_reanswer | (is_abort_find & sched_view_live) | is_abort_slot | is_seek;
+      env_read_valid = is_answer | is_take | is_fin | is_abort_slot | is_seek;
+      peer_read_valid = is_answer | is_take | is_fin | is_abort_slot | is_seek;
       match_read_valid = is_fin | is_step | is_reanswer | is_abort_slot;
       sched_read_valid = is_fin | is_abort_find;
       if (is_fin) begin
         match_read_slot = match_view_head;
+      end
+      if (is_seek) begin
+        env_read_slot  = op_env_cursor;
+        peer_read_slot = op_peer_cursor;
       end
     end
   end
@@ -234,9 +269,11 @@ module mdo_send_commit (
   reg [MDO_SLOT_W-1:0] subject_q;
   reg env_live_q;
   reg [MDO_SLOT_W-1:0] env_head_q;
+  reg [MDO_SLOT_W-1:0] env_tail_q;
   reg env_full_q;
   reg peer_live_q;
   reg [MDO_SLOT_W-1:0] peer_head_q;
+  reg [MDO_SLOT_W-1:0] peer_tail_q;
   reg peer_full_q;
   reg match_live_q;
   reg [MDO_SLOT_W-1:0] match_head_q;
@@ -249,9 +286,11 @@ module mdo_send_commit (
       subject_q <= subject;
       env_live_q <= env_view_live;
       env_head_q <= env_view_head;
+      env_tail_q <= env_view_tail;
       env_full_q <= env_view_full;
       peer_live_q <= peer_view_live;
       peer_head_q <= peer_view_head;
+      peer_tail_q <= peer_view_tail;
       peer_full_q <= peer_view_full;
       match_live_q <= match_view_live;
       match_head_q <= match_view_head;
@@ -336,6 +375,112 @@ module mdo_send_commit (
   // step checks
   wire step_restart = word_matched & word_in_match & (word_rslot == op_rslot) & (word_rgen == op_rgen);
   wire step_unlink = word_in_match & ~step_restart & (word_state == MDO_SST_DONE);
+
+  // Seek checks of one unmatched list: {linked, list op, next state, next
+  // cursor}. A cursor past the head counts only while the send passed last
+  // is still its prev link, because other seeks and requests change the list
+  // between two seeks, and a cursor that has left the list has no live prev
+  // link. Otherwise the seek starts again from the head.
+  localparam SEEK_W = 1 + 2 + 2 + MDO_SLOT_W;
+
+  function [SEEK_W-1:0] seek_step;
+    input [1:0] state;
+    input [MDO_SLOT_W-1:0] cursor;
+    input [MDO_SLOT_W-1:0] passed;
+    input live;
+    input full;
+    input [MDO_SLOT_W-1:0] head;
+    input [MDO_SLOT_W-1:0] tail;
+    input later;
+    input prev_live;
+    input [MDO_SLOT_W-1:0] prev;
+    input [MDO_SLOT_W-1:0] next;
+    begin
+      seek_step = {1'b0, CM_NONE, MDO_SSEEK_DONE, cursor};
+      if (state == MDO_SSEEK_DONE) begin
+        seek_step = {1'b0, CM_NONE, MDO_SSEEK_DONE, cursor};
+      end else if (!live) begin
+        seek_step = {~full, full ? CM_NONE : CM_APPEND, MDO_SSEEK_DONE, cursor};
+      end else if (state == MDO_SSEEK_TAIL) begin
+        if ((tail == cursor) && !later) begin
+          seek_step = {1'b1, CM_APPEND, MDO_SSEEK_DONE, cursor};
+        end else if ((tail == cursor) && (head == cursor)) begin
+          seek_step = {1'b1, CM_INSERT, MDO_SSEEK_DONE, cursor};
+        end else begin
+          seek_step = {1'b0, CM_NONE, MDO_SSEEK_HEAD, head};
+        end
+      end else if ((state == MDO_SSEEK_HEAD) ? (head != cursor) : (!prev_live || (prev != passed))) begin
+        seek_step = {1'b0, CM_NONE, MDO_SSEEK_HEAD, head};
+      end else if (later) begin
+        seek_step = {1'b1, CM_INSERT, MDO_SSEEK_DONE, cursor};
+      end else if (tail == cursor) begin
+        seek_step = {1'b1, CM_APPEND, MDO_SSEEK_DONE, cursor};
+      end else begin
+        seek_step = {1'b0, CM_NONE, MDO_SSEEK_WALK, next};
+      end
+    end
+  endfunction
+
+  wire [SEEK_W-1:0] env_seek = seek_step(
+      op_env_seek,
+      op_env_cursor,
+      op_env_passed,
+      env_live_q,
+      env_full_q,
+      env_head_q,
+      env_tail_q,
+      ord_env_later,
+      env_link_prev_live,
+      env_link_prev,
+      env_link_next
+  );
+  wire [SEEK_W-1:0] peer_seek = seek_step(
+      op_peer_seek,
+      op_peer_cursor,
+      op_peer_passed,
+      peer_live_q,
+      peer_full_q,
+      peer_head_q,
+      peer_tail_q,
+      ord_peer_later,
+      peer_link_prev_live,
+      peer_link_prev,
+      peer_link_next
+  );
+  wire env_seek_linked = env_seek[SEEK_W-1];
+  wire [1:0] env_seek_op = env_seek[SEEK_W-2-:2];
+  wire [1:0] env_seek_state = env_seek[MDO_SLOT_W+:2];
+  wire peer_seek_linked = peer_seek[SEEK_W-1];
+  wire [1:0] peer_seek_op = peer_seek[SEEK_W-2-:2];
+  wire [1:0] peer_seek_state = peer_seek[MDO_SLOT_W+:2];
+
+  // a restarted send whose list holds sends goes to its posting place by seeks
+  wire restart_env_seek = env_live_q;
+  wire restart_peer_seek = peer_live_q;
+
+  // the next seek of a restarted send
+  function [REC_W-1:0] seek_rec;
+    input [MDO_SLOT_W-1:0] slot;
+    input [MDO_PEER_W-1:0] peer;
+    input [1:0] env_state;
+    input [MDO_SLOT_W-1:0] env_cursor;
+    input [MDO_SLOT_W-1:0] env_passed;
+    input [1:0] peer_state;
+    input [MDO_SLOT_W-1:0] peer_cursor;
+    input [MDO_SLOT_W-1:0] peer_passed;
+    begin
+      seek_rec = {REC_W{1'b0}};
+      seek_rec[MDO_SREC_TYPE_LSB+:MDO_SOP_W] = MDO_SOP_SEEK;
+      seek_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] = slot;
+      seek_rec[MDO_SREC_PEER_LSB+:MDO_PEER_W] = peer;
+      seek_rec[MDO_SREC_ENV_SEEK_LSB+:2] = env_state;
+      seek_rec[MDO_SREC_ENV_CURSOR_LSB+:MDO_SLOT_W] = env_cursor;
+      seek_rec[MDO_SREC_PEER_SEEK_LSB+:2] = peer_state;
+      seek_rec[MDO_SREC_PEER_CURSOR_LSB+:MDO_SLOT_W] = peer_cursor;
+      seek_rec[MDO_SREC_ENV_PASSED_LSB+:MDO_SLOT_W] = env_passed;
+      seek_rec[MDO_SREC_PEER_PASSED_LSB+:MDO_SLOT_W] = peer_passed;
+    end
+  endfunction
 
   // a finished send whose FIN_ACK has left
   wire done_sent = (word_state == MDO_SST_DONE) & (word_pend == 3'b000);
@@ -485,16 +630,27 @@ module mdo_send_commit (
     if (is_step) begin
       if (step_restart) begin
         next_word[MDO_SSW_STATE_LSB+:2] = MDO_SST_UNMATCHED;
-        next_word[MDO_SSW_IN_ENV_BIT] = ~env_full_q;
-        next_word[MDO_SSW_IN_PEER_BIT] = ~peer_full_q;
+        next_word[MDO_SSW_IN_ENV_BIT] = ~env_full_q & ~restart_env_seek;
+        next_word[MDO_SSW_IN_PEER_BIT] = ~peer_full_q & ~restart_peer_seek;
         next_word[MDO_SSW_IN_MATCH_BIT] = 1'b0;
         next_word[MDO_SSW_PEER_LSB+:MDO_PEER_W] = op_b_desc[MDO_SDW_PEER_LSB+:MDO_PEER_W];
         pend = (word_pend & ~MDO_SPEND_ACK) | MDO_SPEND_SND_RDY;
         word_write = 1'b1;
-        env_commit_op = env_full_q ? CM_NONE : CM_APPEND;
-        peer_commit_op = peer_full_q ? CM_NONE : CM_APPEND;
+        env_commit_op = (env_full_q | restart_env_seek) ? CM_NONE : CM_APPEND;
+        peer_commit_op = (peer_full_q | restart_peer_seek) ? CM_NONE : CM_APPEND;
         match_commit_op = CM_UNLINK;
         full_any = env_full_q | peer_full_q;
+        cm_push_valid = restart_env_seek | restart_peer_seek;
+        cm_push_rec = seek_rec(
+            subject_q,
+            op_peer,
+            restart_env_seek ? MDO_SSEEK_TAIL : MDO_SSEEK_DONE,
+            env_tail_q,
+            env_tail_q,
+            restart_peer_seek ? MDO_SSEEK_TAIL : MDO_SSEEK_DONE,
+            peer_tail_q,
+            peer_tail_q
+        );
       end
       if (step_unlink) begin
         next_word[MDO_SSW_IN_MATCH_BIT] = 1'b0;
@@ -506,6 +662,28 @@ module mdo_send_commit (
           cm_count_down = 1'b1;
         end
       end
+    end
+
+    // one seek of a restarted send in each of its unmatched lists
+    if (is_seek) begin
+      next_word[MDO_SSW_IN_ENV_BIT] = word_in_env | env_seek_linked;
+      next_word[MDO_SSW_IN_PEER_BIT] = word_in_peer | peer_seek_linked;
+      word_write = 1'b1;
+      env_commit_op = env_seek_op;
+      peer_commit_op = peer_seek_op;
+      full_any = ((op_env_seek != MDO_SSEEK_DONE) & ~env_live_q & env_full_q)
+          | ((op_peer_seek != MDO_SSEEK_DONE) & ~peer_live_q & peer_full_q);
+      cm_push_valid = (env_seek_state != MDO_SSEEK_DONE) | (peer_seek_state != MDO_SSEEK_DONE);
+      cm_push_rec = seek_rec(
+          subject_q,
+          op_peer,
+          env_seek_state,
+          env_seek[MDO_SLOT_W-1:0],
+          op_env_cursor,
+          peer_seek_state,
+          peer_seek[MDO_SLOT_W-1:0],
+          op_peer_cursor
+      );
     end
 
     // a finished send leaves the list of the request it took, which is
@@ -605,6 +783,7 @@ module mdo_send_commit (
   assign cm_walk_rslot = op_rslot;
   assign cm_walk_rgen = op_rgen;
   assign cm_walk_tail = match_tail_q;
+  assign cm_post_valid = cm_count_up;
 
   // ---------------------------------------------------------------
   // Registered results

@@ -165,7 +165,7 @@ module mdo_send_issue (
       case (rec_type(
           rec
       ))
-        MDO_SOP_TAKE, MDO_SOP_FIN, MDO_SOP_STEP, MDO_SOP_REANSWER, MDO_SOP_ABORT_SLOT:
+        MDO_SOP_TAKE, MDO_SOP_FIN, MDO_SOP_STEP, MDO_SOP_REANSWER, MDO_SOP_ABORT_SLOT, MDO_SOP_SEEK:
         rec_slot_known = 1'b1;
         default: rec_slot_known = 1'b0;
       endcase
@@ -511,7 +511,13 @@ module mdo_send_issue (
       & (walk_pending_q ? walk_next_known : walk_cur_valid_q);
   wire [MDO_SLOT_W-1:0] walk_read_slot = walk_pending_q ? wk_next : walk_cur_q;
   wire walk_push_step = walk_pending_q;
-  wire walk_push_after = walk_q & walk_last_q & ~walk_pending_q & walk_after_q & ~phase_commit;
+
+  // The request of the finished send is answered again only once every
+  // restarted send has found its place, so that it sees them all.
+  wire walk_settled = (fu_count == {(FIFO_ADDR_W + 1) {1'b0}}) & ~(op_a_valid & op_a_followup)
+      & ~(op_b_valid & op_b_followup);
+  wire walk_push_after = walk_q & walk_last_q & ~walk_pending_q & walk_after_q & ~phase_commit
+      & walk_settled;
 
   assign wk_read_valid = walk_read;
   assign wk_read_slot  = walk_read_slot;

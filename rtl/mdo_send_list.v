@@ -38,6 +38,7 @@ module mdo_send_list #(
   localparam CM_NONE = 2'd0;
   localparam CM_APPEND = 2'd1;
   localparam CM_UNLINK = 2'd2;
+  localparam CM_INSERT = 2'd3;
 
   // hashed index operation codes
   localparam HIX_LOOKUP = 2'd0;
@@ -46,6 +47,7 @@ module mdo_send_list #(
   localparam HIX_UPDATE = 2'd3;
 
   // pipeline phases
+  localparam PH_ISSUE = 2'd0;
   localparam PH_REQUEST = 2'd1;
   localparam PH_VIEW = 2'd2;
   localparam PH_COMMIT = 2'd3;
@@ -328,6 +330,40 @@ module mdo_send_list #(
 
   wire commit_append = phase_commit & lst_valid_b & (lst_commit_op == CM_APPEND);
   wire commit_unlink = phase_commit & lst_valid_b & (lst_commit_op == CM_UNLINK);
+  wire commit_insert = phase_commit & lst_valid_b & (lst_commit_op == CM_INSERT);
+
+  // An insert places the commit slot ahead of the slot read in the view
+  // phase. Each link RAM has one port, so the commit patches the two
+  // neighbours and the new slot's own links follow in the next phase, which
+  // only the walker of the matched list uses otherwise. An unlink clears the
+  // leaving slot's prev link in that phase, so that a seek whose cursor has
+  // left finds it without a live prev link.
+  reg own_prev_write_q;
+  reg own_next_write_q;
+  reg [MDO_SLOT_W-1:0] own_slot_q;
+  reg [LINK_W-1:0] own_prev_q;
+  reg [MDO_SLOT_W-1:0] own_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_prev_write_q <= 1'b0;
+      own_next_write_q <= 1'b0;
+    end else begin
+      own_prev_write_q <= commit_insert | commit_unlink;
+      own_next_write_q <= commit_insert;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_insert || commit_unlink) begin
+      own_slot_q <= lst_commit_slot;
+      own_prev_q <= commit_insert ? {link_prev_live, link_prev} : {LINK_W{1'b0}};
+      own_next_q <= read_slot_q;
+    end
+  end
+
+  wire own_prev_write = own_prev_write_q & (lst_phase == PH_ISSUE);
+  wire own_next_write = own_next_write_q & (lst_phase == PH_ISSUE);
 
   // View phase: read the links of a leaving slot. Commit phase: write the
   // links of an appended slot and patch the neighbours of a leaving one. An
@@ -365,6 +401,27 @@ module mdo_send_list #(
       next_addr = link_prev;
       next_wdata = {link_next_live, link_next};
     end
+    if (commit_insert) begin
+      prev_en = 1'b1;
+      prev_we = 1'b1;
+      prev_addr = read_slot_q;
+      prev_wdata = {1'b1, lst_commit_slot};
+      next_en = link_prev_live;
+      next_we = 1'b1;
+      next_addr = link_prev;
+    end
+    if (own_prev_write) begin
+      prev_en = 1'b1;
+      prev_we = 1'b1;
+      prev_addr = own_slot_q;
+      prev_wdata = own_prev_q;
+    end
+    if (own_next_write) begin
+      next_en = 1'b1;
+      next_we = 1'b1;
+      next_addr = own_slot_q;
+      next_wdata = {1'b1, own_next_q};
+    end
     if (lst_walk_valid) begin
       next_en   = 1'b1;
       next_addr = lst_walk_slot;
@@ -392,6 +449,9 @@ module mdo_send_list #(
       final_live = link_prev_live | link_next_live;
       final_head = link_prev_live ? head_q : link_next;
       final_tail = link_next_live ? tail_q : link_prev;
+    end
+    if (commit_insert) begin
+      final_head = link_prev_live ? head_q : lst_commit_slot;
     end
   end
 

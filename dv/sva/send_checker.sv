@@ -151,7 +151,11 @@ module send_commit_checker (
     input logic word_in_env,
     input logic cm_push_valid,
     input logic cm_walk_valid,
-    input logic cm_confirm
+    input logic cm_confirm,
+    input logic is_seek,
+    input logic [1:0] op_env_seek,
+    input logic [1:0] op_peer_seek,
+    input logic word_in_peer
 );
 
   wire commit = (cm_phase == 2'd3) && op_b_valid && !op_b_squash;
@@ -172,6 +176,23 @@ module send_commit_checker (
   // a take that finds its send already matched by another request
   c_take_matched :
   cover property (@(posedge clk) disable iff (!rst_n) commit && is_take && word_state == 2'd2);
+
+  // A seek places an unmatched send in a list that does not hold it yet.
+  a_seek_unmatched :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && is_seek |-> word_state == 2'd1);
+
+  a_seek_env_unlinked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && is_seek && op_env_seek != 2'd0 |-> !word_in_env);
+
+  a_seek_peer_unlinked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && is_seek && op_peer_seek != 2'd0 |-> !word_in_peer);
+
+  // a seek that passes a send posted before the restarted one
+  c_seek_walk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit && is_seek && (op_env_seek == 2'd3 || op_peer_seek == 2'd3));
 
   // follow-up work always opens or continues a chain
   a_walk_confirms :
@@ -217,10 +238,15 @@ module send_list_checker (
     input logic [1:0] lst_phase,
     input logic commit_append,
     input logic commit_unlink,
+    input logic commit_insert,
+    input logic own_prev_write,
+    input logic own_next_write,
+    input logic lst_walk_valid,
     input logic [11:0] lst_commit_slot,
     input logic prev_en,
     input logic prev_we,
     input logic [11:0] prev_addr,
+    input logic [12:0] prev_wdata,
     input logic next_en,
     input logic next_we,
     input logic [11:0] next_addr
@@ -237,7 +263,7 @@ module send_list_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       linked_q <= '0;
-    end else if (commit_append) begin
+    end else if (commit_append || commit_insert) begin
       linked_q[lst_commit_slot] <= 1'b1;
     end else if (commit_unlink) begin
       linked_q[lst_commit_slot] <= 1'b0;
@@ -246,22 +272,34 @@ module send_list_checker (
 
   // a slot is appended only while unlinked, and unlinked only while linked
   a_append_unlinked :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_append |-> !linked_q[lst_commit_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_append || commit_insert |-> !linked_q[lst_commit_slot]);
 
   a_unlink_linked :
   assert property (@(posedge clk) disable iff (!rst_n) commit_unlink |-> linked_q[lst_commit_slot]);
 
   // The links of a linked slot change only as a commit of this list patches
-  // them. An op that appends nothing must leave them alone.
+  // them, or in the phase after an insert, which writes the new slot's own
+  // links. An op that appends nothing must leave them alone.
   a_linked_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       (prev_en && prev_we && linked_q[prev_addr]) || (next_en && next_we && linked_q[next_addr])
-      |-> lst_phase == 2'd3 && (commit_append || commit_unlink));
+      |-> (lst_phase == 2'd3 && (commit_append || commit_unlink || commit_insert))
+      || (own_prev_write && own_next_write));
 
-  // an unlinked slot gets its prev link as it is appended, and no next link
+  // the own links of an inserted slot never meet a walker read
+  a_own_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) own_next_write |-> !lst_walk_valid);
+
+  c_insert :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_insert);
+
+  // An unlinked slot gets its prev link as it is appended, and no next link.
+  // The phase after its unlink clears its prev link.
   a_unlinked_prev :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prev_en && prev_we && !linked_q[prev_addr] |-> commit_append && prev_addr == lst_commit_slot);
+      prev_en && prev_we && !linked_q[prev_addr]
+      |-> (commit_append && prev_addr == lst_commit_slot) || (own_prev_write && !own_next_write && !prev_wdata[12]));
 
   a_unlinked_next :
   assert property (@(posedge clk) disable iff (!rst_n) next_en && next_we |-> linked_q[next_addr]);
@@ -306,6 +344,86 @@ bind mdo_send send_checker u_send_checker (
     .op_a_desc(op_a_desc),
     .drain_load(u_drain.phase_send && u_drain.send_q),
     .drain_slot(u_drain.slot_q)
+);
+
+// Posting order of the unmatched lists. Every link written in the envelope
+// and peer lists points from an earlier-posted send to a later-posted one, so
+// each list runs in posting order and its head is its earliest send.
+module send_order_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic post_valid,
+    input logic [11:0] post_slot,
+    input logic env_prev_write,
+    input logic [11:0] env_prev_addr,
+    input logic [12:0] env_prev_wdata,
+    input logic env_next_write,
+    input logic [11:0] env_next_addr,
+    input logic [12:0] env_next_wdata,
+    input logic peer_prev_write,
+    input logic [11:0] peer_prev_addr,
+    input logic [12:0] peer_prev_wdata,
+    input logic peer_next_write,
+    input logic [11:0] peer_next_addr,
+    input logic [12:0] peer_next_wdata
+);
+
+  // the posting count of each slot, from the commit of its post
+  logic [31:0] count_q;
+  logic [31:0] order_q[4096];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (post_valid) begin
+      count_q <= count_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_valid) order_q[post_slot] <= count_q;
+  end
+
+  // a post links its slot in the cycle in which it takes its count
+  function automatic logic [31:0] order_of(logic [11:0] slot);
+    return (post_valid && slot == post_slot) ? count_q : order_q[slot];
+  endfunction
+
+  a_env_prev_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      env_prev_write && env_prev_wdata[12] |-> order_of(env_prev_wdata[11:0]) < order_of(env_prev_addr));
+
+  a_env_next_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      env_next_write && env_next_wdata[12] |-> order_of(env_next_addr) < order_of(env_next_wdata[11:0]));
+
+  a_peer_prev_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_prev_write && peer_prev_wdata[12] |-> order_of(peer_prev_wdata[11:0]) < order_of(peer_prev_addr));
+
+  a_peer_next_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_next_write && peer_next_wdata[12] |-> order_of(peer_next_addr) < order_of(peer_next_wdata[11:0]));
+
+endmodule
+
+bind mdo_send send_order_checker u_send_order_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .post_valid(cm_post_valid),
+    .post_slot(st_write_slot),
+    .env_prev_write(u_env_list.prev_en && u_env_list.prev_we),
+    .env_prev_addr(u_env_list.prev_addr),
+    .env_prev_wdata(u_env_list.prev_wdata),
+    .env_next_write(u_env_list.next_en && u_env_list.next_we),
+    .env_next_addr(u_env_list.next_addr),
+    .env_next_wdata(u_env_list.next_wdata),
+    .peer_prev_write(u_peer_list.prev_en && u_peer_list.prev_we),
+    .peer_prev_addr(u_peer_list.prev_addr),
+    .peer_prev_wdata(u_peer_list.prev_wdata),
+    .peer_next_write(u_peer_list.next_en && u_peer_list.next_we),
+    .peer_next_addr(u_peer_list.next_addr),
+    .peer_next_wdata(u_peer_list.next_wdata)
 );
 
 // Send engine control message register
@@ -385,7 +503,11 @@ bind mdo_send_commit send_commit_checker u_send_commit_checker (
     .word_in_env(word_in_env),
     .cm_push_valid(cm_push_valid),
     .cm_walk_valid(cm_walk_valid),
-    .cm_confirm(cm_confirm)
+    .cm_confirm(cm_confirm),
+    .is_seek(is_seek),
+    .op_env_seek(op_env_seek),
+    .op_peer_seek(op_peer_seek),
+    .word_in_peer(word_in_peer)
 );
 
 bind mdo_send_issue send_issue_checker u_send_issue_checker (
@@ -408,10 +530,15 @@ bind mdo_send_list send_list_checker u_send_list_checker (
     .lst_phase(lst_phase),
     .commit_append(commit_append),
     .commit_unlink(commit_unlink),
+    .commit_insert(commit_insert),
+    .own_prev_write(own_prev_write),
+    .own_next_write(own_next_write),
+    .lst_walk_valid(lst_walk_valid),
     .lst_commit_slot(lst_commit_slot),
     .prev_en(prev_en),
     .prev_we(prev_we),
     .prev_addr(prev_addr),
+    .prev_wdata(prev_wdata),
     .next_en(next_en),
     .next_we(next_we),
     .next_addr(next_addr)

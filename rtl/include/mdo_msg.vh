@@ -129,6 +129,7 @@ localparam MDO_SOP_STEP = 4'd7;
 localparam MDO_SOP_REANSWER = 4'd8;
 localparam MDO_SOP_ABORT_FIND = 4'd9;
 localparam MDO_SOP_ABORT_SLOT = 4'd10;
+localparam MDO_SOP_SEEK = 4'd11;
 localparam MDO_SREC_TYPE_LSB = 0;
 localparam MDO_SREC_SLOT_LSB = 4;
 localparam MDO_SREC_PEER_LSB = 16;
@@ -145,3 +146,17 @@ localparam MDO_SREC_SGEN_LSB = 114;
 localparam MDO_SREC_SCHED_LSB = 126;
 localparam MDO_SREC_BY_ENV_BIT = 132;
 localparam MDO_SREC_W = 133;
+
+// A seek of a restarted send keeps a cursor, the send it passed last and a
+// state for each of its two unmatched lists in fields that no seek uses
+// otherwise.
+localparam MDO_SREC_ENV_CURSOR_LSB = MDO_SREC_RSLOT_LSB;
+localparam MDO_SREC_PEER_CURSOR_LSB = MDO_SREC_RGEN_LSB;
+localparam MDO_SREC_ENV_SEEK_LSB = MDO_SREC_TAG_LSB;
+localparam MDO_SREC_PEER_SEEK_LSB = MDO_SREC_TAG_LSB + 2;
+localparam MDO_SREC_ENV_PASSED_LSB = MDO_SREC_TAG_LSB + 4;
+localparam MDO_SREC_PEER_PASSED_LSB = MDO_SREC_TAG_LSB + 16;
+localparam MDO_SSEEK_DONE = 2'd0;
+localparam MDO_SSEEK_TAIL = 2'd1;
+localparam MDO_SSEEK_HEAD = 2'd2;
+localparam MDO_SSEEK_WALK = 2'd3;
