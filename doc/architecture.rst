@@ -557,7 +557,9 @@ send that the seek passed last, which it carries in its record. An unlink
 clears the prev link of the leaving slot in the next phase, so a cursor that
 has left the list fails the check. A failed check starts the seek again from
 the head. With these checks the seeks of several restarted sends can run at
-once, and the walker queues steps at its full rate.
+once, and the walker queues steps at its full rate. A request of another peer
+can take the send from the list it has joined already, and a seek that finds
+its send matched ends there.
 
 A restarted send whose lists are empty costs one operation, the step. One
 that was posted after every send still in its lists costs two (the step and

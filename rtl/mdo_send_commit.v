@@ -664,8 +664,10 @@ module mdo_send_commit (
       end
     end
 
-    // one seek of a restarted send in each of its unmatched lists
-    if (is_seek) begin
+    // One seek of a restarted send in each of its unmatched lists. A request
+    // of another peer can take the send from the list it has joined already,
+    // and the seek then ends.
+    if (is_seek && word_unmatched) begin
       next_word[MDO_SSW_IN_ENV_BIT] = word_in_env | env_seek_linked;
       next_word[MDO_SSW_IN_PEER_BIT] = word_in_peer | peer_seek_linked;
       word_write = 1'b1;

@@ -177,17 +177,22 @@ module send_commit_checker (
   c_take_matched :
   cover property (@(posedge clk) disable iff (!rst_n) commit && is_take && word_state == 2'd2);
 
-  // A seek places an unmatched send in a list that does not hold it yet.
-  a_seek_unmatched :
-  assert property (@(posedge clk) disable iff (!rst_n) commit && is_seek |-> word_state == 2'd1);
-
+  // A seek places an unmatched send in a list that does not hold it yet,
+  // and a send that a request took meanwhile ends its seek.
   a_seek_env_unlinked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && is_seek && op_env_seek != 2'd0 |-> !word_in_env);
+      commit && is_seek && word_state == 2'd1 && op_env_seek != 2'd0 |-> !word_in_env);
 
   a_seek_peer_unlinked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && is_seek && op_peer_seek != 2'd0 |-> !word_in_peer);
+      commit && is_seek && word_state == 2'd1 && op_peer_seek != 2'd0 |-> !word_in_peer);
+
+  a_seek_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && is_seek && word_state != 2'd1 |-> !cm_push_valid);
+
+  c_seek_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && is_seek && word_state != 2'd1);
 
   // a seek that passes a send posted before the restarted one
   c_seek_walk :
