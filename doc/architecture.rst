@@ -465,6 +465,15 @@ ahead of any later request. Requests of two peers touch disjoint lists only
 because the rank map sends each rank of a communicator to one peer, so a
 RCV_RDY always comes from the peer of the rank it names.
 
+A rank map that changes between loads can break that, and a request can then
+take a send of another peer. The commit stage counts the matched sends whose
+request came from another peer than their own. While that count is not zero,
+a FIN or RCV_CANCEL that walks a matched list, or a FIN whose send answers a
+request of another peer again, holds the requests of every peer until its
+chain ends, and the operation right behind it is replayed. A FIN or
+RCV_CANCEL of one peer can then restart a send of another peer, and a
+request of that send's peer that arrives after it still sees the restart.
+
 The drain holds back the messages of matched sends while a FIN or
 RCV_CANCEL is in flight or a chain runs, and the SND_RDY of unmatched sends
 while a wildcard answer is in flight, so no SND_RDY or ACK leaves that a

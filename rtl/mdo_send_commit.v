@@ -491,6 +491,28 @@ module mdo_send_commit (
 
   wire commit = phase_commit & op_b_valid & ~op_b_squash;
 
+  // Count the matched sends whose request came from another peer than their
+  // own. While one exists, a FIN or RCV_CANCEL can restart a send of another
+  // peer, so its chain holds the requests of every peer, and a request of the
+  // send's own peer right behind it sees the restart.
+  wire [MDO_PEER_W-1:0] desc_peer = op_b_desc[MDO_SDW_PEER_LSB+:MDO_PEER_W];
+  wire cross_take = is_take & take_ok & (word_peer != op_peer);
+  wire cross_leave = word_matched & (word_peer != desc_peer)
+      & ((is_step & step_restart) | (is_fin & fin_live) | (is_abort_slot & abort_free));
+  reg [MDO_SLOT_W:0] cross_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_count_q <= {(MDO_SLOT_W + 1) {1'b0}};
+    end else if (commit && cross_take) begin
+      cross_count_q <= cross_count_q + 1'b1;
+    end else if (commit && cross_leave) begin
+      cross_count_q <= cross_count_q - 1'b1;
+    end
+  end
+
+  wire cross_live = (cross_count_q != {(MDO_SLOT_W + 1) {1'b0}});
+
   reg [SW_W-1:0] next_word;
   reg [2:0] pend;
   reg word_write;
@@ -618,12 +640,14 @@ module mdo_send_commit (
       cm_push_valid = fin_reanswer & ~fin_rest_live;
       cm_push_rec = cm_walk_after_rec;
       cm_confirm = fin_rest_live | fin_reanswer;
+      cm_confirm_all = (fin_rest_live & cross_live) | (fin_reanswer & (word_peer != op_peer));
     end
 
     // cancel of a receive that left the matcher
     if (is_cancel && match_live_q) begin
       cm_walk_valid = 1'b1;
       cm_confirm = 1'b1;
+      cm_confirm_all = cross_live;
     end
 
     // one send of a walk: restart it, or unlink a finished one

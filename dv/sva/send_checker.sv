@@ -155,7 +155,11 @@ module send_commit_checker (
     input logic is_seek,
     input logic [1:0] op_env_seek,
     input logic [1:0] op_peer_seek,
-    input logic word_in_peer
+    input logic word_in_peer,
+    input logic cross_take,
+    input logic cross_leave,
+    input logic [12:0] cross_count_q,
+    input logic cm_confirm_all
 );
 
   wire commit = (cm_phase == 2'd3) && op_b_valid && !op_b_squash;
@@ -198,6 +202,15 @@ module send_commit_checker (
   c_seek_walk :
   cover property (@(posedge clk) disable iff (!rst_n)
       commit && is_seek && (op_env_seek == 2'd3 || op_peer_seek == 2'd3));
+
+  // A send matched for another peer's request leaves that state only once.
+  a_cross_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && cross_leave |-> cross_count_q != 0);
+
+  c_cross_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit && cross_count_q != 0 && cm_walk_valid && cm_confirm_all);
 
   // follow-up work always opens or continues a chain
   a_walk_confirms :
@@ -512,7 +525,11 @@ bind mdo_send_commit send_commit_checker u_send_commit_checker (
     .is_seek(is_seek),
     .op_env_seek(op_env_seek),
     .op_peer_seek(op_peer_seek),
-    .word_in_peer(word_in_peer)
+    .word_in_peer(word_in_peer),
+    .cross_take(cross_take),
+    .cross_leave(cross_leave),
+    .cross_count_q(cross_count_q),
+    .cm_confirm_all(cm_confirm_all)
 );
 
 bind mdo_send_issue send_issue_checker u_send_issue_checker (
