@@ -333,8 +333,9 @@ message whose generation does not match its slot is dropped.
 The send engine keeps three indexes, all built from the shared hashed index:
 unmatched sends by envelope, unmatched sends by communicator and peer (for
 wildcard RCV_RDY), and matched sends by the peer that sent the request and
-its receive slot (for FIN checks). Sends with the same key share one index entry, which holds the head
-and tail of a doubly linked list of send slots in a per-slot link RAM. Any
+its receive slot (for FIN checks). Sends with the same key share one index
+entry, which holds the head and tail of a doubly linked list of send slots
+in a per-slot link RAM. Any
 number of sends to one peer with one tag therefore takes a single entry. The
 receive engine keeps an index of started receives by peer, send slot and
 generation. The hashed index uses two hash choices into 4-way sets, is at
@@ -437,10 +438,10 @@ the request's peer and receive slot. The slot word keeps that peer while the
 send is matched, because a send found by envelope can belong to another peer
 than the request when the rank map changed between loads. A FIN, a
 RCV_CANCEL, a re-answer and an abort therefore find the send under the peer
-that asked for it. A wildcard RCV_RDY with ANY_TAG needs
-the head of the peer list first and the send's own envelope after it, so it
-takes two operations: the first finds the head, the second reads that send's
-descriptor, checks that it is still the head and takes it.
+that asked for it. A wildcard RCV_RDY with ANY_TAG needs the head of the peer
+list first and the send's own envelope after it, so it takes two operations:
+the first finds the head, the second reads that send's descriptor, checks
+that it is still the head and takes it.
 
 A FIN removes its send from the head of the matched list of its receive when
 it is there. If other sends remain in that list, the FIN hands the list to
@@ -451,8 +452,8 @@ send. Every step takes an issue slot of its own. The request that the FIN's
 send had taken, when it differs from the FIN's receive, is answered again
 once the last step and every seek it left have committed, so the answer sees
 every restarted send in its place. RCV_CANCEL walks the same way without the
-head removal. An abort takes a slot off its schedule's
-list in one operation and frees it in a second.
+head removal. An abort takes a slot off its schedule's list in one operation
+and frees it in a second.
 
 Work that an operation leaves behind forms a chain. While a chain runs, a
 new request from the same peer waits, and so does every request that could
@@ -511,7 +512,9 @@ leaves a list only by unlinking, which keeps the order. A restarted send must
 go back to its own place, ahead of every send of the list that was posted
 after it. It finds that place with seeks, one follow-up operation per list
 entry visited, and both of its lists (envelope and peer) advance in the same
-seek.
+seek. The cost of a restart is paid in follow-up work, away from the intake.
+Keeping matched sends linked in place would instead make every answer skip
+the matched sends ahead of the earliest unmatched one, on the intake path.
 
 Every post takes a 48-bit posting count as it commits, which ``mdo_send_order``
 writes into an order RAM at the post's slot. The count does not wrap within
@@ -572,12 +575,13 @@ its send matched ends there.
 
 A restarted send whose lists are empty costs one operation, the step. One
 that was posted after every send still in its lists costs two (the step and
-one seek), and one posted before all of them costs three. In general the seek
+one seek), and one posted before all of them at most three. In general the seek
 visits, one operation each, every send of the list that was posted before the
 restarted one, plus one operation for each failed check. The visits are
 bounded by the list, at most the 4,096 sends of the engine. Seeks are
 follow-up work, so the post path and the requests of other peers go on
-between them, and only the chain's peer waits. A send restarted behind many
+between them, and only the chain's peer waits (every peer while a send is
+matched for another peer's request, as described above). A send restarted behind many
 unmatched sends to its peer with other tags pays for the walk of its peer
 list.
 
