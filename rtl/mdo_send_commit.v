@@ -396,7 +396,6 @@ module mdo_send_commit (
     input [MDO_SLOT_W-1:0] prev;
     input [MDO_SLOT_W-1:0] next;
     begin
-      seek_step = {1'b0, CM_NONE, MDO_SSEEK_DONE, cursor};
       if (state == MDO_SSEEK_DONE) begin
         seek_step = {1'b0, CM_NONE, MDO_SSEEK_DONE, cursor};
       end else if (!live) begin
@@ -409,7 +408,8 @@ module mdo_send_commit (
         end else begin
           seek_step = {1'b0, CM_NONE, MDO_SSEEK_HEAD, head};
         end
-      end else if ((state == MDO_SSEEK_HEAD) ? (head != cursor) : (!prev_live || (prev != passed))) begin
+      end else if ((state == MDO_SSEEK_HEAD) ? (head != cursor) :
+          (!prev_live || (prev != passed))) begin
         seek_step = {1'b0, CM_NONE, MDO_SSEEK_HEAD, head};
       end else if (later) begin
         seek_step = {1'b1, CM_INSERT, MDO_SSEEK_DONE, cursor};
@@ -666,14 +666,14 @@ module mdo_send_commit (
         full_any = env_full_q | peer_full_q;
         cm_push_valid = restart_env_seek | restart_peer_seek;
         cm_push_rec = seek_rec(
-            subject_q,
-            op_peer,
-            restart_env_seek ? MDO_SSEEK_TAIL : MDO_SSEEK_DONE,
-            env_tail_q,
-            env_tail_q,
-            restart_peer_seek ? MDO_SSEEK_TAIL : MDO_SSEEK_DONE,
-            peer_tail_q,
-            peer_tail_q
+          subject_q,
+          op_peer,
+          restart_env_seek ? MDO_SSEEK_TAIL : MDO_SSEEK_DONE,
+          env_tail_q,
+          env_tail_q,
+          restart_peer_seek ? MDO_SSEEK_TAIL : MDO_SSEEK_DONE,
+          peer_tail_q,
+          peer_tail_q
         );
       end
       if (step_unlink) begin
@@ -701,14 +701,14 @@ module mdo_send_commit (
           | ((op_peer_seek != MDO_SSEEK_DONE) & ~peer_live_q & peer_full_q);
       cm_push_valid = (env_seek_state != MDO_SSEEK_DONE) | (peer_seek_state != MDO_SSEEK_DONE);
       cm_push_rec = seek_rec(
-          subject_q,
-          op_peer,
-          env_seek_state,
-          env_seek[MDO_SLOT_W-1:0],
-          op_env_cursor,
-          peer_seek_state,
-          peer_seek[MDO_SLOT_W-1:0],
-          op_peer_cursor
+        subject_q,
+        op_peer,
+        env_seek_state,
+        env_seek[MDO_SLOT_W-1:0],
+        op_env_cursor,
+        peer_seek_state,
+        peer_seek[MDO_SLOT_W-1:0],
+        op_peer_cursor
       );
     end
 

@@ -94,9 +94,9 @@ module mdo_send_order (
   always @(posedge clk) begin
     case (ord_phase)
       PH_ISSUE: ram_addr_q <= write_slot_q;
-      PH_DESC: ram_addr_q <= ord_seek_slot;
-      PH_VIEW: ram_addr_q <= ord_env_cursor;
-      default: ram_addr_q <= ord_peer_cursor;
+      PH_DESC:  ram_addr_q <= ord_seek_slot;
+      PH_VIEW:  ram_addr_q <= ord_env_cursor;
+      default:  ram_addr_q <= ord_peer_cursor;
     endcase
     ram_wdata_q <= write_value_q;
   end
