@@ -33,6 +33,7 @@ mdo_send_order.v
 mdo_send_issue.v
 mdo_send_commit.v
 mdo_send_drain.v
+mdo_send_stack.v
 mdo_send.v
 mdo_recv_table.v
 mdo_recv_queue.v
