@@ -332,9 +332,10 @@ message whose generation does not match its slot is dropped.
 
 The send engine keeps three indexes, all built from the shared hashed index:
 unmatched sends by envelope, unmatched sends by communicator and peer (for
-wildcard RCV_RDY), and matched sends by peer and receive slot (for FIN
-checks). Sends with the same key share one index entry, which holds the head
-and tail of a doubly linked list of send slots in a per-slot link RAM. Any
+wildcard RCV_RDY), and matched sends by the peer that sent the request and
+its receive slot (for FIN checks). Sends with the same key share one index
+entry, which holds the head and tail of a doubly linked list of send slots
+in a per-slot link RAM. Any
 number of sends to one peer with one tag therefore takes a single entry. The
 receive engine keeps an index of started receives by peer, send slot and
 generation. The hashed index uses two hash choices into 4-way sets, is at
@@ -426,6 +427,8 @@ by forwarding, and on one slot by the fixed windows.
        instances: envelope, peer, matched, schedule)
    * - ``mdo_send_commit``
      - Cycles 6 and 7: the sender rules, slot words and list commits
+   * - ``mdo_send_order``
+     - Posting count and order RAM, the comparisons of a seek
    * - ``mdo_send_drain``
      - Pending work queue, message choice and the control message register
    * - ``mdo_send_stack``
@@ -433,21 +436,26 @@ by forwarding, and on one slot by the fixed windows.
 
 A send found by a specific RCV_RDY is taken in one operation, which removes
 it from its envelope and peer lists and appends it to the matched list of
-the request's peer and receive slot. A wildcard RCV_RDY with ANY_TAG needs
-the head of the peer list first and the send's own envelope after it, so it
-takes two operations: the first finds the head, the second reads that send's
-descriptor, checks that it is still the head and takes it.
+the request's peer and receive slot. The slot word keeps that peer while the
+send is matched, because a send found by envelope can belong to another peer
+than the request when the rank map changed between loads. A FIN, a
+RCV_CANCEL, a re-answer and an abort therefore find the send under the peer
+that asked for it. A wildcard RCV_RDY with ANY_TAG needs the head of the peer
+list first and the send's own envelope after it, so it takes two operations:
+the first finds the head, the second reads that send's descriptor, checks
+that it is still the head and takes it.
 
 A FIN removes its send from the head of the matched list of its receive when
 it is there. If other sends remain in that list, the FIN hands the list to
 the walker. The walker reads one next link in each of the two phases that
 the lists leave free and queues one step per visited send. A step restarts a
 send matched to the receive at the FIN's generation, or unlinks a finished
-send. Every step takes an issue slot of its own, and the request that the
-FIN's send had taken, when it differs from the FIN's receive, is answered
-again after the last step. RCV_CANCEL walks the same way without the head
-removal. An abort takes a slot off its schedule's list in one operation and
-frees it in a second.
+send. Every step takes an issue slot of its own. The request that the FIN's
+send had taken, when it differs from the FIN's receive, is answered again
+once the last step and every seek it left have committed, so the answer sees
+every restarted send in its place. RCV_CANCEL walks the same way without the
+head removal. An abort takes a slot off its schedule's list in one operation
+and frees it in a second.
 
 Work that an operation leaves behind forms a chain. While a chain runs, a
 new request from the same peer waits, and so does every request that could
@@ -459,6 +467,15 @@ start a chain, it commits nothing and is issued again when the chain ends,
 ahead of any later request. Requests of two peers touch disjoint lists only
 because the rank map sends each rank of a communicator to one peer, so a
 RCV_RDY always comes from the peer of the rank it names.
+
+A rank map that changes between loads can break that, and a request can then
+take a send of another peer. The commit stage counts the matched sends whose
+request came from another peer than their own. While that count is not zero,
+a FIN or RCV_CANCEL that walks a matched list, or a FIN whose send answers a
+request of another peer again, holds the requests of every peer until its
+chain ends, and the operation right behind it is replayed. A FIN or
+RCV_CANCEL of one peer can then restart a send of another peer, and a
+request of that send's peer that arrives after it still sees the restart.
 
 The drain holds back the messages of matched sends while a FIN or
 RCV_CANCEL is in flight or a chain runs, and the SND_RDY of unmatched sends
@@ -487,6 +504,88 @@ FIN_ACK is never held or withdrawn.
    * - The same streams on one peer and one communicator
      - One every 4.00 cycles in each stream
      - ``sustained_rate_one_peer``
+
+Posting order
+~~~~~~~~~~~~~
+
+Each unmatched list runs in posting order, so its head is the earliest
+unmatched send that the list holds. A post appends at the tail, and a send
+leaves a list only by unlinking, which keeps the order. A restarted send must
+go back to its own place, ahead of every send of the list that was posted
+after it. It finds that place with seeks, one follow-up operation per list
+entry visited, and both of its lists (envelope and peer) advance in the same
+seek. The cost of a restart is paid in follow-up work, away from the intake.
+Keeping matched sends linked in place would instead make every answer skip
+the matched sends ahead of the earliest unmatched one, on the intake path.
+
+Every post takes a 48-bit posting count as it commits, which ``mdo_send_order``
+writes into an order RAM at the post's slot. The count does not wrap within
+2^47 posts (about 12 days at one post every 4 cycles), so any two live sends
+compare by the sign of their difference. The order RAM spans two macros in
+depth and is read three times in a seek's first window: the restarted send's
+own count, then the count at the cursor of each list. Its address, write data
+and enables come from flops, its read data is registered, and the two
+comparisons are registered before the commit uses them. Each access has a
+phase of its own (the post's write in phase 1 of the next window), so the RAM
+needs one port.
+
+A restart step unlinks the send from its matched list and, when a list is
+empty, appends it there at once. Otherwise it leaves the send out of that list
+and queues a seek with the list's tail as cursor. A seek commits as the table
+shows, for each list on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cursor
+     - Commit
+   * - Any, list now empty
+     - Append the send
+   * - The tail seen by the step
+     - If it is still the tail and was posted earlier, append the send.
+       If it is the only send and was posted later, insert ahead of it.
+       Otherwise seek again from the head.
+   * - The head
+     - If it is no longer the head, seek again from the new head. If it was
+       posted later, insert ahead of it. If it is the tail, append.
+       Otherwise seek again from its next send.
+   * - A send past the head
+     - If it was posted later, insert ahead of it. If it is the tail, append.
+       Otherwise seek again from its next send.
+
+An insert places the send between the cursor and the cursor's previous send,
+which the seek read in cycle 6. The commit writes the cursor's prev link
+and the next link of the send ahead of it, and the new send's own two links
+are written in phase 0 of the next window, which the unmatched lists leave
+free. An insert at the head writes the new head into the index entry.
+
+A seek does not read the slot word of its cursor, and other operations
+commit between two seeks of one send: the steps and seeks of other restarted
+sends of the chain, answers of the chain (a request taken by envelope can
+leave the middle of a peer list), posts, and with a rank map that gives one
+envelope several peers, requests of another peer. A seek therefore checks its
+cursor before it uses it. A head or tail cursor must still be the head or the
+tail of the list. A cursor past the head must still have as its prev link the
+send that the seek passed last, which it carries in its record. An unlink
+clears the prev link of the leaving slot in the next phase, so a cursor that
+has left the list fails the check. A failed check starts the seek again from
+the head. With these checks the seeks of several restarted sends can run at
+once, and the walker queues steps at its full rate. A request of another peer
+can take the send from the list it has joined already, and a seek that finds
+its send matched ends there.
+
+A restarted send whose lists are empty costs one operation, the step. One
+that was posted after every send still in its lists costs two (the step and
+one seek), and one posted before all of them at most three. In general the seek
+visits, one operation each, every send of the list that was posted before the
+restarted one, plus one operation for each failed check. The visits are
+bounded by the list, at most the 4,096 sends of the engine. Seeks are
+follow-up work, so the post path and the requests of other peers go on
+between them, and only the chain's peer waits (every peer while a send is
+matched for another peer's request, as described above). A send restarted behind many
+unmatched sends to its peer with other tags pays for the walk of its peer
+list.
 
 Receive engine
 --------------

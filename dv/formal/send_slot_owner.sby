@@ -18,7 +18,7 @@ depth 32
 smtbmc yices
 
 [script]
-read_slang -I . mdo_ram_sp.v mdo_fifo.v mdo_hash_index.v mdo_send_list.v mdo_send_issue.v mdo_send_commit.v mdo_send_drain.v mdo_send_stack.v mdo_send.v mdo_send_formal.sv
+read_slang -I . mdo_ram_sp.v mdo_fifo.v mdo_hash_index.v mdo_send_list.v mdo_send_order.v mdo_send_issue.v mdo_send_commit.v mdo_send_drain.v mdo_send_stack.v mdo_send.v mdo_send_formal.sv
 prep -top mdo_send_formal
 memory_map
 
@@ -27,6 +27,7 @@ rtl/mdo_ram_sp.v
 rtl/mdo_fifo.v
 rtl/mdo_hash_index.v
 rtl/mdo_send_list.v
+rtl/mdo_send_order.v
 rtl/mdo_send_issue.v
 rtl/mdo_send_commit.v
 rtl/mdo_send_drain.v
