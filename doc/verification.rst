@@ -329,7 +329,6 @@ Control messages and protocol rules
        commit
      - ``unit/send/test_send.py`` ``random_traffic``,
        ``random_traffic_shifted``, ``random_traffic_shifted_twice``
-       (expected to fail, see the README's known issues)
      - ``send_checker.sv`` ``c_take_matched``
    * - A send restarted by RCV_CANCEL, or by the FIN of another send matched
        to the same receive, keeps its posting place, so the next RCV_RDY
@@ -339,8 +338,7 @@ Control messages and protocol rules
        ``restart_by_fin_keeps_posting_order``,
        ``any_tag_restart_keeps_posting_order``, ``fin_names_other_receive``;
        ``top/test_top_races.py`` ``restart_by_cancel_keeps_posting_order``,
-       ``restart_by_fin_keeps_posting_order`` (all expected to fail, see the
-       README's known issues)
+       ``restart_by_fin_keeps_posting_order``
      - ``top_cover.sv`` ``c_in_rcv_cancel``, ``c_in_fin``
    * - A send taken by a RCV_RDY from another peer than its own, directly or
        when a FIN hands the request on (sender rule 3, third step), is keyed
@@ -348,8 +346,7 @@ Control messages and protocol rules
      - ``unit/send/test_send.py`` ``cancel_keyed_by_request_peer``,
        ``reanswer_keyed_by_request_peer``; ``top/test_top_races.py``
        ``rcv_cancel_keyed_by_request_peer``,
-       ``reanswer_keyed_by_request_peer`` (all expected to fail, see the
-       README's known issues)
+       ``reanswer_keyed_by_request_peer``
      - ``top_cover.sv`` ``c_in_rcv_cancel``, ``c_in_rcv_rdy_wildcard``
    * - A RCV_RDY of a send's own peer, taken right behind the RCV_CANCEL of
        the peer whose request the send holds, sees the restart and takes the
@@ -357,7 +354,6 @@ Control messages and protocol rules
        gives the rank to the RCV_RDY's peer
      - ``unit/send/test_send.py`` ``request_right_behind_cross_peer_restart``;
        ``top/test_top_races.py`` ``request_right_behind_cross_peer_restart``
-       (both expected to fail, see the README's known issues)
      - ``top_cover.sv`` ``c_in_rcv_cancel``
 
 Tag matcher

@@ -241,9 +241,7 @@ async def wildcard_reannounce(dut):
     assert env.unmatched == 1
 
 
-# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
-# the ordering table of the specification give a request the earliest posted unmatched send.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def fin_names_other_receive(dut):
     """Rule 3a restarts the send that took R, rule 3c answers the request that S took."""
     env = await make_env(dut, ready_chance=0.8, seed=4)
@@ -454,44 +452,24 @@ async def abort_schedule(dut):
     assert int(dut.snd_busy.value) >> 10 & 1
 
 
-# Expected to fail. The engine puts a restarted send at the back of its list (sender rule 2) and keys
-# the send matched index by the send's own peer (Hashed indexes), and the sends of one envelope here
-# have different peers, so both rules change which send answers. An engine that follows both rules
-# still fails here, on a wildcard RCV_RDY from another peer than that of the rank it names, taken right
-# behind a FIN whose restarts it does not see. The specification leaves that order free, and the
-# model applies the restarts at once.
-@cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
+@cocotb.test(timeout_time=400, timeout_unit="ms")
 async def random_traffic(dut):
     await random_run(dut, seed=11, steps=1500, gap=40)
 
 
-# Expected to fail. The engine puts a restarted send at the back of its list (sender rule 2) and keys
-# the send matched index by the send's own peer (Hashed indexes), and the sends of one envelope here
-# have different peers, so both rules change which send answers. An engine that follows both rules
-# still fails here as in request_right_behind_cross_peer_restart: a RCV_RDY of a send's own peer, taken
-# right behind the FIN of another peer that restarts the send, does not see the restart.
-@cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
+@cocotb.test(timeout_time=400, timeout_unit="ms")
 async def random_traffic_shifted(dut):
     """The stimulus of random_traffic against a control ready pattern started 64 draws later."""
     await random_run(dut, seed=11, steps=1500, gap=40, ready_skip=64)
 
 
-# Expected to fail. The unmapped stimulus gives the sends of one envelope
-# different peers. The engine lets a post or RCV_RDY of one peer go between a
-# FIN of another peer and the answer that the FIN leaves, or between a
-# RCV_CANCEL and its restarts, while the model applies those at once, so the
-# two pick different sends. The specification frees that order only for a
-# RCV_RDY whose rank the rank map gives to another peer. The stimulus also
-# meets the two rules that random_traffic fails on.
-@cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
+@cocotb.test(timeout_time=400, timeout_unit="ms")
 async def random_traffic_shifted_twice(dut):
     """The stimulus of random_traffic against a control ready pattern started 128 draws later."""
     await random_run(dut, seed=11, steps=1500, gap=40, ready_skip=128)
 
 
-# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
-# the ordering table of the specification give a request the earliest posted unmatched send.
-@cocotb.test(timeout_time=400, timeout_unit="ms", expect_fail=True)
+@cocotb.test(timeout_time=400, timeout_unit="ms")
 async def random_traffic_dense(dut):
     """Stimulus in consecutive cycles, so most ops meet the previous op's slot or key."""
     await random_run(dut, seed=12, steps=3000, gap=3, mapped=True)
@@ -840,9 +818,7 @@ def sent_since(env, start, *kinds):
     return [(NAMES[m["type"]], m["addr"]) for m in env.out[start:] if m["type"] in kinds]
 
 
-# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
-# the ordering table of the specification give a request the earliest posted unmatched send.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def restart_by_cancel_keeps_posting_order(dut):
     """A send restarted by RCV_CANCEL keeps its posting place, so the next request takes it ahead of a later post."""
     env = await make_env(dut, ready_chance=1.0, seed=31)
@@ -869,9 +845,7 @@ async def restart_by_cancel_keeps_posting_order(dut):
     env.check()
 
 
-# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
-# the ordering table of the specification give a request the earliest posted unmatched send.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def restart_by_fin_keeps_posting_order(dut):
     """A send restarted by the FIN of another send matched to its receive keeps its posting place."""
     env = await make_env(dut, ready_chance=1.0, seed=32)
@@ -902,9 +876,7 @@ async def restart_by_fin_keeps_posting_order(dut):
     env.check()
 
 
-# Expected to fail until the engine keeps a restarted send in its posting place. Sender rule 2 and
-# the ordering table of the specification give a request the earliest posted unmatched send.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def any_tag_restart_keeps_posting_order(dut):
     """The same order on the peer list: an ANY_TAG request after a restart takes the earliest posted send."""
     env = await make_env(dut, ready_chance=1.0, seed=33)
@@ -931,10 +903,7 @@ async def any_tag_restart_keeps_posting_order(dut):
     env.check()
 
 
-# Expected to fail until the engine keys the send matched index by the peer that sent the RCV_RDY
-# (Hashed indexes of the specification). It keys a send by its own peer, so a RCV_CANCEL or FIN of
-# the requesting peer misses the send and one of its own peer restarts it.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def cancel_keyed_by_request_peer(dut):
     """A send taken by a request of another peer than its own is matched under the requesting peer, so only that
     peer's RCV_CANCEL restarts it."""
@@ -967,10 +936,7 @@ async def cancel_keyed_by_request_peer(dut):
     assert send.state == "unmatched" and env.unmatched == 0
 
 
-# Expected to fail until the engine keys the send matched index by the peer that sent the RCV_RDY
-# (Hashed indexes of the specification). It keys a send by its own peer, so a RCV_CANCEL or FIN of
-# the requesting peer misses the send and one of its own peer restarts it.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def reanswer_keyed_by_request_peer(dut):
     """A request of peer 18 that a FIN hands to another send stays keyed by peer 18."""
     env = await make_env(dut, ready_chance=1.0, seed=35)
@@ -1008,10 +974,7 @@ async def reanswer_keyed_by_request_peer(dut):
     assert second.state == "unmatched"
 
 
-# Expected to fail. The engine keys the send by its own peer (Hashed indexes), so the RCV_CANCEL of
-# peer 18 restarts nothing. An engine that keys it by peer 18 lets the request of peer 17 pass the
-# restart, although messages are handled in arrival order and the rank map gives the rank to peer 17.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def request_right_behind_cross_peer_restart(dut):
     """A RCV_CANCEL of peer 18 restarts a send of peer 17 that peer 18's request took, and a RCV_RDY of peer 17
     for the send's rank, taken right behind it, must see the restart. The rank map gives that rank to peer 17,
