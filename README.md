@@ -475,11 +475,13 @@ found by a test, a probe or by reading. None of them fails CI.
 | Receive data | `held_host_abort` checks the outcomes of a host ABORT of a schedule whose response is held at the gate, not how soon its beats are taken | The specification gives no bound on how soon beats of an aborting schedule are discarded |
 | Receive engine | `mdo_recv.v` is 1,316 lines, 433 of them outside declarations, port lists and port connections. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
 | Receive engine | The owe and issue queues read their RAM only in cycles without a push, so a push in every cycle keeps a queue's head empty until the pushes pause. The abort walk visits one slot every 4 cycles, and only a visit applies an abort to a posted receive or to one waiting for FIN_ACK | Found by reading. Pushes come from the slot pipeline, which also serves the head checks, so the pushes pause; the matcher takes one unpost every 4 cycles |
-| Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
+| Send engine | The restart walker visits two matched sends per 4 cycles, not one per cycle, and each restart takes an issue slot. An ANY_TAG RCV_RDY takes two issue slots, and an operation right behind one that leaves follow-up work for the same peer is replayed. A restarted send also takes one follow-up operation per earlier-posted send of its lists (at most 4,096) to find its posting place. The intake rate with 10% wildcards is not measured | Single-port link RAMs; the pipeline uses the other two cycles of its window |
+| Send engine | A restarted send finds its posting place by a walk over the earlier-posted sends of its envelope and peer lists, one operation each through the list pipeline, which is a search of a list RAM against the house rule. The walk is off the intake path, and in the cases run it took one to three operations | A place found in bounded time needs an ordered structure that the single-port link RAMs do not give. The posting-order change has not had a design review of its own |
+| Send engine | While a send is matched for another peer's request, a FIN or RCV_CANCEL that walks a matched list holds every peer's requests until its walk ends | This keeps a request of the restarted send's own peer behind the restart. Only a rank map that changed between loads reaches it |
+| Send engine | Two live sends 2^47 posts apart compare in the wrong order | The posting count is 48 bits wide, about 12 days of posts at one every 4 cycles |
+| Send engine | For a send taken on behalf of another peer's RCV_RDY, the ACK goes to the send's own peer, while the specification sends a reply to the peer given by `s_axis_ctl_tuser` (Normal exchange). The two agree under a consistent rank map, and no case checks the difference | Found by the send ordering cases; the specification or the engine must change |
+| Send engine | The slot RAM `u_state` and the link RAMs of `mdo_send_list` each span two macros and take their addresses from logic, like `u_descriptor` | Not reworked yet |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
-| Send engine | `random_traffic_shifted_twice` (send unit bench) is kept as an expected failure. When sends of one envelope go to different peers, the engine lets another peer's post or RCV_RDY go between a FIN or RCV_CANCEL and the restarts and answer that it leaves, while the bench's sender model applies those at once, so the two pick different sends. Seeds 14, 16 and 17 of the same stimulus show model mismatches that were not analysed | The specification frees this order only for a RCV_RDY. It needs a decision for posts, and a model that accepts either order. A rank map gives sends of one envelope different peers only if it changes between loads |
-| Send engine | The specification keys the send matched index by the peer that sent the RCV_RDY, but for a take on behalf of another peer's request the RTL and the bench model key it by the send's own peer | Found by reading; the specification and the RTL disagree and one of them must change |
-| Send engine | The specification says that of two eligible sends the one posted first wins, but the RTL and the bench model put a restarted send at the back of its list, so after a restart a later post can win | Found by reading; the specification and the RTL disagree and one of them must change |
 | Resolver | While another schedule loads, runs go at half rate; vertices of an aborting schedule can still be released for a few cycles after the abort starts (8 in `abort_during_wide_walk`) | Loader writes share the counter banks. The walker's copy of the aborting flags is one register behind, and the counter pipeline holds four updates |
 | Resolver | The vertex table (18 macros) and the two completion link RAMs (5 macros each) do not follow the array rule of the architecture's timing section: their addresses come from the dequeue logic in the cycle of the access, and the link RAM's read data addresses the next dequeue | A registered address adds a cycle to the release latency, which now meets n + 8 with no cycle to spare |
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
