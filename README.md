@@ -457,6 +457,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
+| Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-A, commit b754c19 | at least 0 | -1,280.7 ps (missed): `u_recv` 1,760 failing end points (worst -1,280.7 ps, depth 87, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next` and to the list tails), `u_abort` 200 (-56.2 ps, `done_ptr_q` to `running_q`), `u_mover` 48 (-107.0 ps, the copy engine's read pointer to a reorder-buffer bank enable); no failing end point in the dispatcher or any other unit; in2reg +481.1 ps, reg2out +726.5 ps, in2out +179.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 0d33835 | at least 0 | -1,298.7 ps (missed), total -2,506,031 ps: `u_recv` 1,760 failing end points (worst -1,298.7 ps, depth 83, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next`), `u_dispatch` 389 (-1,030.7 ps, the pick into `in_flight_q`, since replaced), `u_abort` 200 (-76.6 ps, `done_ptr_q` to `finish_ready_q`), `u_mover` 48 (-107.1 ps, the copy engine's read pointer to a reorder-buffer bank enable); in2reg +321.7 ps, reg2out +651.6 ps, in2out +33.8 ps (the gate path before the per-tag bits); `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, on an earlier tree, before the pipelining of the receive engine, dispatcher, abort unit and resolver | (no target) | 1,749,562 cells, 1,828,465 um2 with 681 RAM macros (376 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 148 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 82 minutes, 6.8 GB | `make synth` |
@@ -471,7 +473,6 @@ found by a test, a probe or by reading. None of them fails CI.
 
 | Area | Issue | Reason |
 | --- | --- | --- |
-| Timing | The receive data gate path is timed only in block netlists before placement (+119.5 ps in `mdo_xport`). The check of the whole engine's input-to-output paths has not been run on a whole-engine netlist of the current tree | No whole-engine synthesis of the current tree has completed |
 | Receive data | `held_host_abort` checks the outcomes of a host ABORT of a schedule whose response is held at the gate, not how soon its beats are taken | The specification gives no bound on how soon beats of an aborting schedule are discarded |
 | Receive engine | `mdo_recv.v` is 1,316 lines, 433 of them outside declarations, port lists and port connections. An ANY_SOURCE receive sends its n-1 copies one per drain, and they wait while the loader uses the rank-map port. Prefetch is skipped, not retried, when its queues or the 32-chunk pool are full; a chunk whose operand read waits for bulk credit at abort is freed by the mover later, not at once | First implementation |
 | Receive engine | The owe and issue queues read their RAM only in cycles without a push, so a push in every cycle keeps a queue's head empty until the pushes pause. The abort walk visits one slot every 4 cycles, and only a visit applies an abort to a posted receive or to one waiting for FIN_ACK | Found by reading. Pushes come from the slot pipeline, which also serves the head checks, so the pushes pause; the matcher takes one unpost every 4 cycles |
@@ -488,9 +489,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | With the operand mover's latencies changed (a copy of the tree with the reorder buffer's bank ports and read data registered and the write tags offered from registers), `test_top_reset.py` `abort_lost_then_rerun_a` saw a RUN taken right behind an ABORT that lost against its run's end complete BUSY, where the specification allows only OK, and `test_top_host.py` `irq_by_timer` saw interrupt writes about six cycles later than the coalescing model allows, with one message fewer. The current tree passes both | Found by that changed design and not analysed. The cause may be in the host queue's run-end bookkeeping, in the bench's coalescing model or in the changed mover, which was therefore not taken into the tree |
-| Timing | The whole engine misses 533 MHz before placement: -1,298.7 ps on COE-A in the last completed `make synth`, on commit 0d33835 (see Measured results), the best figure so far against -6,251.5 ps on the earlier tree. The worst paths are in the receive engine (1,760 end points, 83 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the dispatcher's pick (-1,030.7 ps, replaced since by the credit-round pick, +243.5 ps alone), the abort unit (-76.6 ps in the engine against +295.3 ps alone) and the mover (-107.1 ps, from the copy engine's read pointer to a reorder-buffer bank enable, the array rule's case listed below). COE-H was not synthesized on that tree, and no whole-engine synthesis of the current tree has been run | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's address flops to another's within one cycle, against the array rule, and needs a stage between the two with forwarding. The abort unit's path was not analysed further |
+| Timing | The whole engine misses 533 MHz before placement: -1,280.7 ps on COE-A in the last completed `make synth`, on commit b754c19 (see Measured results), the best figure so far against -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. The failing paths are in the receive engine (1,760 end points, 87 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the abort unit (-56.2 ps in the engine against +295.3 ps alone) and the mover (-107.0 ps, from the copy engine's read pointer to a reorder-buffer bank enable, the array rule's case listed below). COE-H was not synthesized on that tree, and the changes that follow it have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's read data to another's address flops within one cycle, against the array rule |
 | Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
-| Timing | `make synth` of the whole engine took 157 minutes for COE-A on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
+| Timing | `make synth` of the whole engine took 129 minutes for COE-A on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Dispatcher | Before placement the shared operation-RAM write data flops drive 68 macro pins each (340 fF, 1.2 ns slew against the macros' 227 ps limit). `repair_design` reports 286 slew and 279 capacitance violations in `mdo_dispatch` and buffers none, while setup slack is met | The resizer at placement must buffer them, or the write data needs a flop per group. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
