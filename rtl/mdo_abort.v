@@ -91,23 +91,40 @@ module mdo_abort (
 
   integer i;
   genvar gs;
+  genvar ge;
 
-  // first set bit after ptr, wrapping, ptr itself last
-  function [MDO_SCHED_W-1:0] first_after;
+  // Set every bit at or above the lowest set bit, in log2 levels of doubling
+  // spans. A bit-by-bit search keeps its depth of 64 under the whole engine's
+  // area mapping script.
+  function [MDO_SCHED_COUNT-1:0] fill_up;
     input [MDO_SCHED_COUNT-1:0] vec;
-    input [MDO_SCHED_W-1:0] ptr;
-    reg [2*MDO_SCHED_COUNT-1:0] wide;
-    reg found;
+    integer span;
     integer j;
     begin
-      wide = {vec, vec} >> ({1'b0, ptr} + 7'd1);
-      first_after = ptr;
-      found = 1'b0;
-      for (j = 0; j < MDO_SCHED_COUNT; j = j + 1) begin
-        if (!found && wide[j]) begin
-          found = 1'b1;
-          first_after = ptr + 6'd1 + j[MDO_SCHED_W-1:0];
+      fill_up = vec;
+      for (span = 1; span < MDO_SCHED_COUNT; span = span * 2) begin
+        for (j = MDO_SCHED_COUNT - 1; j >= span; j = j - 1) begin
+          fill_up[j] = fill_up[j] | fill_up[j-span];
         end
+      end
+    end
+  endfunction
+
+  // index of a one-hot vector, each bit an OR tree
+  function [MDO_SCHED_W-1:0] index_of;
+    input [MDO_SCHED_COUNT-1:0] one_hot;
+    reg [MDO_SCHED_COUNT-1:0] members;
+    reg [MDO_SCHED_W-1:0] number;
+    integer b;
+    integer j;
+    begin
+      index_of = {MDO_SCHED_W{1'b0}};
+      for (b = 0; b < MDO_SCHED_W; b = b + 1) begin
+        for (j = 0; j < MDO_SCHED_COUNT; j = j + 1) begin
+          number = j[MDO_SCHED_W-1:0];
+          members[j] = number[b];
+        end
+        index_of[b] = |(one_hot & members);
       end
     end
   endfunction
@@ -175,16 +192,30 @@ module mdo_abort (
   reg [MDO_SCHED_COUNT-1:0] finish_ready_q;
   reg [MDO_SCHED_COUNT-1:0] finish_pick;
   reg [MDO_ERR_W-1:0] error_q[0:MDO_SCHED_COUNT-1];
+  wire [MDO_ERR_W*MDO_SCHED_COUNT-1:0] error_picked;
 
   reg done_valid_q;
   reg [MDO_SCHED_W-1:0] done_sched_q;
   reg [MDO_ERR_W-1:0] done_error_q;
-  reg [MDO_SCHED_W-1:0] done_ptr_q;
+  reg [MDO_SCHED_COUNT-1:0] after_last_q;
 
   wire [MDO_SCHED_COUNT-1:0] timed_out;
   wire [MDO_SCHED_COUNT-1:0] quiet;
-  wire finish_any = |finish_ready_q;
-  wire [MDO_SCHED_W-1:0] finish_sched = first_after(finish_ready_q, done_ptr_q);
+
+  // Round-robin pick of a drained schedule. after_last_q marks the schedules
+  // above the last one posted, so the pick is the lowest ready schedule among
+  // them or, if there is none, the lowest ready one overall. It is kept as a
+  // mask rather than a pointer so that the pick needs no rotate, and it is
+  // one-hot so that it needs no decode.
+  wire [MDO_SCHED_COUNT-1:0] finish_after = finish_ready_q & after_last_q;
+  wire [MDO_SCHED_COUNT-1:0] after_filled = fill_up(finish_after);
+  wire [MDO_SCHED_COUNT-1:0] ready_filled = fill_up(finish_ready_q);
+  wire finish_wrap = !after_filled[MDO_SCHED_COUNT-1];
+  wire finish_any = ready_filled[MDO_SCHED_COUNT-1];
+  wire [MDO_SCHED_COUNT-1:0] pick_filled = finish_wrap ? ready_filled : after_filled;
+  wire [MDO_SCHED_COUNT-1:0] pick_above = {pick_filled[MDO_SCHED_COUNT-2:0], 1'b0};
+  wire [MDO_SCHED_W-1:0] finish_sched = index_of(finish_pick);
+  reg [MDO_ERR_W-1:0] finish_error;
 
   // register the busy vectors at the input
   always @(posedge clk or negedge rst_n) begin
@@ -195,10 +226,16 @@ module mdo_abort (
     end
   end
 
-  // decode the schedule picked this cycle
+  // take the lowest bit of the filled vector
   always @(*) begin
-    finish_pick = {MDO_SCHED_COUNT{1'b0}};
-    finish_pick[finish_sched] = finish_any;
+    finish_pick = pick_filled & ~pick_above;
+  end
+
+  // select the error of the pick, each bit an OR tree
+  always @(*) begin
+    for (i = 0; i < MDO_ERR_W; i = i + 1) begin
+      finish_error[i] = |error_picked[i*MDO_SCHED_COUNT+:MDO_SCHED_COUNT];
+    end
   end
 
   generate
@@ -293,6 +330,10 @@ module mdo_abort (
         end
       end
 
+      for (ge = 0; ge < MDO_ERR_W; ge = ge + 1) begin : g_error_bit
+        assign error_picked[ge*MDO_SCHED_COUNT+gs] = finish_pick[gs] & error_q[gs][ge];
+      end
+
       // drained: idle for the whole settle time and not picked already
       always @(*) begin
         finish_ready[gs] = aborting_q[gs] & quiet[gs] & !abt_busy_q[gs] & !finish_pick[gs];
@@ -307,13 +348,13 @@ module mdo_abort (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       finish_ready_q <= {MDO_SCHED_COUNT{1'b0}};
-      done_valid_q <= 1'b0;
-      done_ptr_q <= {MDO_SCHED_W{1'b1}};
+      done_valid_q   <= 1'b0;
+      after_last_q   <= {MDO_SCHED_COUNT{1'b0}};
     end else begin
       finish_ready_q <= finish_ready;
-      done_valid_q <= finish_any;
+      done_valid_q   <= finish_any;
       if (finish_any) begin
-        done_ptr_q <= finish_sched;
+        after_last_q <= pick_above;
       end
     end
   end
@@ -321,7 +362,7 @@ module mdo_abort (
   always @(posedge clk) begin
     if (finish_any) begin
       done_sched_q <= finish_sched;
-      done_error_q <= error_q[finish_sched];
+      done_error_q <= finish_error;
     end
   end
 
