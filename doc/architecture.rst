@@ -250,10 +250,10 @@ data registered before any logic uses it.
        into the output buffer of its class.
 
 The operation RAM is split into five groups of 4,096 words (the last holds
-1,024), and each group has its own enable, write enable and address flops,
-so that no control net loads more than the 16 macros of one group. Each
-copy takes only the accesses of its own group, which keeps synthesis from
-merging the copies into one flop. A pick is counted against its schedule's
+1,024), and each group has its own enable, write enable, address and write
+data flops, so that no net into the macros loads more than the 16 macros of
+one group. Each copy takes only the accesses of its own group, which keeps
+synthesis from merging the copies into one flop. A pick is counted against its schedule's
 limit in P1. A completion from the
 resolver is counted a cycle after it arrives, so the port does not reach the
 limit compare, and the delay only holds the freed place back for a cycle.

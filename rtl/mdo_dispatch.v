@@ -1007,9 +1007,9 @@ module mdo_dispatch (
   // ---------------------------------------------------------------
 
   // Split the operation RAM into groups of 4,096 words, each with its own
-  // enable, write enable and address flops that load only its own macros.
-  // Each copy takes only the accesses of its group, which keeps synthesis
-  // from merging the copies back into one flop. The write data stays shared.
+  // enable, write enable, address and write data flops that load only its
+  // own macros. Each copy takes only the accesses of its group, which keeps
+  // synthesis from merging the copies back into one flop.
   localparam OP_GROUP_W = 12;
   localparam OP_GROUP_DEPTH = 1 << OP_GROUP_W;
   localparam OP_GROUP_COUNT = (MDO_VERTEX_PHYS + OP_GROUP_DEPTH - 1) / OP_GROUP_DEPTH;
@@ -1018,17 +1018,10 @@ module mdo_dispatch (
   wire op_access = ldr_second_q | p1_valid_q;
   wire [MDO_VERTEX_W-1:0] op_addr = ldr_second_q ? ldr_vertex_q : p1_entry[MDO_VERTEX_W-1:0];
   wire [OP_SELECT_W-1:0] op_select = op_addr[OP_GROUP_W+:OP_SELECT_W];
-  reg [MDO_OPR_W-1:0] op_wdata_q;
   reg op_read_q;
   reg [OP_SELECT_W-1:0] op_group_q;
   reg [OP_SELECT_W-1:0] op_read_group_q;
   wire [MDO_OPR_W-1:0] op_group_rdata[0:OP_GROUP_COUNT-1];
-
-  always @(posedge clk) begin
-    if (ldr_second_q) begin
-      op_wdata_q <= ldr_data_q;
-    end
-  end
 
   // remember the group of the last read as the RAM takes it
   always @(posedge clk or negedge rst_n) begin
@@ -1053,6 +1046,7 @@ module mdo_dispatch (
       reg en_q;
       reg we_q;
       reg [ADDR_W-1:0] addr_q;
+      reg [MDO_OPR_W-1:0] wdata_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -1068,6 +1062,9 @@ module mdo_dispatch (
         if (op_access & (op_select == gq[OP_SELECT_W-1:0])) begin
           addr_q <= op_addr[ADDR_W-1:0];
         end
+        if (ldr_second_q & (op_select == gq[OP_SELECT_W-1:0])) begin
+          wdata_q <= ldr_data_q;
+        end
       end
 
       mdo_ram_sp #(
@@ -1079,7 +1076,7 @@ module mdo_dispatch (
           .ram_en(en_q),
           .ram_we(we_q),
           .ram_addr(addr_q),
-          .ram_wdata(op_wdata_q),
+          .ram_wdata(wdata_q),
           .ram_rdata(op_group_rdata[gq])
       );
     end
