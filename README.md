@@ -455,7 +455,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +109.7 ps `mdo_send` (input to output, `dsp_snd_desc` to `snd_msg_ready`; +834.7 ps register to register; 54,669 cells, after the send list fix); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
-| Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +295.3 ps `mdo_abort`, input to register; +465.0 ps register to register; 14,611 cells, with the busy inputs registered, the settle count and the run filter at its transport error input; no net was buffered by the repair step | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0` |
+| Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +495.2 ps `mdo_abort`, input to register; +942.2 ps register to register; 13,033 cells; no net buffered. With the whole engine's mapping options: +1,152.3 ps register to register and +612.6 ps input to register, against -81.7 ps (194 failing end points, depth 50) before the one-hot pick | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
+| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit b754c19 | at least 0 | -1,280.7 ps (missed): `u_recv` 1,760 failing end points (worst -1,280.7 ps, depth 87, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next` and to the list tails), `u_abort` 200 (-56.2 ps, `done_ptr_q` to `running_q`), `u_mover` 48 (-107.0 ps, the copy engine's read pointer to a reorder-buffer bank enable); no failing end point in the dispatcher or any other unit; in2reg +481.1 ps, reg2out +726.5 ps, in2out +179.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -489,12 +490,13 @@ found by a test, a probe or by reading. None of them fails CI.
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | With the operand mover's latencies changed (a copy of the tree with the reorder buffer's bank ports and read data registered and the write tags offered from registers), `test_top_reset.py` `abort_lost_then_rerun_a` saw a RUN taken right behind an ABORT that lost against its run's end complete BUSY, where the specification allows only OK, and `test_top_host.py` `irq_by_timer` saw interrupt writes about six cycles later than the coalescing model allows, with one message fewer. The current tree passes both | Found by that changed design and not analysed. The cause may be in the host queue's run-end bookkeeping, in the bench's coalescing model or in the changed mover, which was therefore not taken into the tree |
-| Timing | The whole engine misses 533 MHz before placement: -1,280.7 ps on COE-A in the last completed `make synth`, on commit b754c19 (see Measured results), the best figure so far against -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. The failing paths are in the receive engine (1,760 end points, 87 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the abort unit (-56.2 ps in the engine against +295.3 ps alone) and the mover (-107.0 ps, from the copy engine's read pointer to a reorder-buffer bank enable, the array rule's case listed below). COE-H was not synthesized on that tree, and the changes that follow it have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's read data to another's address flops within one cycle, against the array rule |
+| Timing | The whole engine misses 533 MHz before placement: -1,280.7 ps on COE-A in the last completed `make synth`, on commit b754c19 (see Measured results), the best figure so far against -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. The failing paths are in the receive engine (1,760 end points, 87 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the abort unit (-56.2 ps in the engine against +295.3 ps alone, because the engine's area mapping kept a 64-step search chain that the block's speed mapping rebalanced; the pick is now one-hot with log2 depth, +1,152.3 ps alone with the engine's mapping options, not yet timed in a whole-engine run) and the mover (-107.0 ps, from the copy engine's read pointer to a reorder-buffer bank enable, the array rule's case listed below). COE-H was not synthesized on that tree, and the changes that follow it have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's read data to another's address flops within one cycle, against the array rule |
 | Timing | `make synth BLOCK=mdo_recv` has no result yet for the receive engine with its stack and queues. Two runs ended inside abc's mapping (one killed with the machine loaded to 35, one with abc status F), and a third was still mapping when this was written. Its parts are timed alone: `mdo_recv_table` at 331 bits, `mdo_recv_queue` and `mdo_recv_stack` all have positive slack | The flat receive engine, with two 4,096-bit live-value tables besides the slot table's, takes abc over 30 minutes on a loaded machine |
 | Timing | `make synth` of the whole engine took 129 minutes for COE-A on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
-| Dispatcher | Before placement the shared operation-RAM write data flops drive 68 macro pins each (340 fF, 1.2 ns slew against the macros' 227 ps limit). `repair_design` reports 286 slew and 279 capacitance violations in `mdo_dispatch` and buffers none, while setup slack is met | The resizer at placement must buffer them, or the write data needs a flop per group. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
+| Dispatcher | Before placement the ready link RAM's read address (`p2_entry_q`), write data (`r4_entry_q`) and write address (`r4_tail_q`) flops each drive all 136 of its macros (about 680 fF), and `repair_design` buffers none. The operation RAM's write data now has flops per group | Not reworked yet; a copy per bank group is needed. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
+| Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
 | Timing | The send engine's descriptor RAM (`u_descriptor`) still takes its address from logic and feeds its read data into logic, and its free slot stack (`u_free_stack`, two `fakeram7_2048x39` macros) takes its address, write data and enable from logic, against the rule for arrays that span more than one macro | Not reworked yet. The stack was moved into `mdo_send_stack` for its proof with no change of behaviour |
 | Timing | The reorder buffer's banks take their read address and enable from the client arbitration in the same cycle, and their read data passes the 16-to-1 bank multiplexer before the clients register it, so the buffer does not yet follow the rule for arrays that span several macros | Registering both sides adds two cycles to every client's read, which the stream clients' three-beat FIFOs and the reduce feed do not absorb yet |
 | Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
