@@ -50,14 +50,20 @@ module mdo_recv_list (
   reg [MDO_SLOT_W-1:0] head_q[0:MDO_SCHED_COUNT-1];
   reg [MDO_SLOT_W-1:0] tail_q[0:MDO_SCHED_COUNT-1];
 
-  wire [LINK_W-1:0] next_s4;
-  wire [LINK_W-1:0] prev_s4;
-  reg next_write;
-  reg [MDO_SLOT_W-1:0] next_write_addr;
-  reg [LINK_W-1:0] next_write_data;
-  reg prev_write;
-  reg [MDO_SLOT_W-1:0] prev_write_addr;
-  reg [LINK_W-1:0] prev_write_data;
+  wire [LINK_W-1:0] next_read_s4;
+  wire [LINK_W-1:0] prev_read_s4;
+  reg next_write_s4;
+  reg [MDO_SLOT_W-1:0] next_write_addr_s4;
+  reg [LINK_W-1:0] next_write_data_s4;
+  reg prev_write_s4;
+  reg [MDO_SLOT_W-1:0] prev_write_addr_s4;
+  reg [LINK_W-1:0] prev_write_data_s4;
+  reg next_write_s5;
+  reg [MDO_SLOT_W-1:0] next_write_addr_s5;
+  reg [LINK_W-1:0] next_write_data_s5;
+  reg prev_write_s5;
+  reg [MDO_SLOT_W-1:0] prev_write_addr_s5;
+  reg [LINK_W-1:0] prev_write_data_s5;
 
   mdo_recv_table #(
       .WIDTH (LINK_W),
@@ -68,10 +74,10 @@ module mdo_recv_list (
       .rst_n(rst_n),
       .tbl_read(list_read_valid_s1),
       .tbl_read_addr(list_read_slot_s1),
-      .tbl_write(next_write),
-      .tbl_write_addr(next_write_addr),
-      .tbl_write_data(next_write_data),
-      .tbl_read_data(next_s4)
+      .tbl_write(next_write_s5),
+      .tbl_write_addr(next_write_addr_s5),
+      .tbl_write_data(next_write_data_s5),
+      .tbl_read_data(next_read_s4)
   );
 
   mdo_recv_table #(
@@ -83,11 +89,20 @@ module mdo_recv_list (
       .rst_n(rst_n),
       .tbl_read(list_read_valid_s1),
       .tbl_read_addr(list_read_slot_s1),
-      .tbl_write(prev_write),
-      .tbl_write_addr(prev_write_addr),
-      .tbl_write_data(prev_write_data),
-      .tbl_read_data(prev_s4)
+      .tbl_write(prev_write_s5),
+      .tbl_write_addr(prev_write_addr_s5),
+      .tbl_write_data(prev_write_data_s5),
+      .tbl_read_data(prev_read_s4)
   );
+
+  // The link writes of stage 4 reach the tables from the flops of stage 5,
+  // so that no table address or enable depends on read data in the same
+  // cycle. The table's read for the operation right behind misses that one
+  // write, which is forwarded here.
+  wire [LINK_W-1:0] next_s4 = (next_write_s5 && (next_write_addr_s5 == list_slot_s4)) ?
+      next_write_data_s5 : next_read_s4;
+  wire [LINK_W-1:0] prev_s4 = (prev_write_s5 && (prev_write_addr_s5 == list_slot_s4)) ?
+      prev_write_data_s5 : prev_read_s4;
 
   // Links of the slot in stage 4 within its own schedule's list
   wire [MDO_SCHED_W-1:0] own_sched = list_remove_s4 ? list_remove_sched_s4 : walk_sched_q;
@@ -104,23 +119,41 @@ module mdo_recv_list (
 
   // Link writes of stage 4
   always @(*) begin
-    next_write = 1'b0;
-    next_write_addr = tail_q[list_append_sched_s4];
-    next_write_data = {1'b1, list_slot_s4};
-    prev_write = 1'b0;
-    prev_write_addr = list_slot_s4;
-    prev_write_data = {append_live, tail_q[list_append_sched_s4]};
+    next_write_s4 = 1'b0;
+    next_write_addr_s4 = tail_q[list_append_sched_s4];
+    next_write_data_s4 = {1'b1, list_slot_s4};
+    prev_write_s4 = 1'b0;
+    prev_write_addr_s4 = list_slot_s4;
+    prev_write_data_s4 = {append_live, tail_q[list_append_sched_s4]};
     if (do_append) begin
-      next_write = append_live;
-      prev_write = 1'b1;
+      next_write_s4 = append_live;
+      prev_write_s4 = 1'b1;
     end else if (do_remove) begin
-      next_write = prev_live;
-      next_write_addr = prev_slot;
-      next_write_data = {next_live, next_slot};
-      prev_write = next_live;
-      prev_write_addr = next_slot;
-      prev_write_data = {prev_live, prev_slot};
+      next_write_s4 = prev_live;
+      next_write_addr_s4 = prev_slot;
+      next_write_data_s4 = {next_live, next_slot};
+      prev_write_s4 = next_live;
+      prev_write_addr_s4 = next_slot;
+      prev_write_data_s4 = {prev_live, prev_slot};
     end
+  end
+
+  // Stage 5: register the link writes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_write_s5 <= 1'b0;
+      prev_write_s5 <= 1'b0;
+    end else begin
+      next_write_s5 <= next_write_s4;
+      prev_write_s5 <= prev_write_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    next_write_addr_s5 <= next_write_addr_s4;
+    next_write_data_s5 <= next_write_data_s4;
+    prev_write_addr_s5 <= prev_write_addr_s4;
+    prev_write_data_s5 <= prev_write_data_s4;
   end
 
   // Heads and tails

@@ -330,3 +330,80 @@ module recv_checker (
 endmodule
 
 bind mdo_recv recv_checker u_recv_checker (.*);
+
+// Receive slot list checker
+
+module recv_list_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic list_valid_s4,
+    input logic [11:0] list_slot_s4,
+    input logic do_remove,
+    input logic [12:0] next_s4,
+    input logic [12:0] prev_s4,
+    input logic next_live,
+    input logic prev_live,
+    input logic [11:0] next_slot,
+    input logic [11:0] prev_slot,
+    input logic next_write_s4,
+    input logic [11:0] next_write_addr_s4,
+    input logic [12:0] next_write_data_s4,
+    input logic prev_write_s4,
+    input logic [11:0] prev_write_addr_s4,
+    input logic [12:0] prev_write_data_s4,
+    input logic next_write_s5,
+    input logic [11:0] next_write_addr_s5,
+    input logic prev_write_s5,
+    input logic [11:0] prev_write_addr_s5
+);
+
+  localparam int SLOT_COUNT = 4096;
+
+  // Shadow links as stage 4 leaves them, before the tables take the writes
+  logic [12:0] shadow_next_q[SLOT_COUNT];
+  logic [12:0] shadow_prev_q[SLOT_COUNT];
+  logic [SLOT_COUNT-1:0] next_known_q;
+  logic [SLOT_COUNT-1:0] prev_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_known_q <= '0;
+      prev_known_q <= '0;
+    end else begin
+      if (next_write_s4) next_known_q[next_write_addr_s4] <= 1'b1;
+      if (prev_write_s4) prev_known_q[prev_write_addr_s4] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_write_s4) shadow_next_q[next_write_addr_s4] <= next_write_data_s4;
+    if (prev_write_s4) shadow_prev_q[prev_write_addr_s4] <= prev_write_data_s4;
+  end
+
+  // The links that stage 4 uses, forwarded or read, are the newest written
+  a_next_link_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_valid_s4 && next_known_q[list_slot_s4] |-> next_s4 == shadow_next_q[list_slot_s4]);
+  a_prev_link_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_valid_s4 && prev_known_q[list_slot_s4] |-> prev_s4 == shadow_prev_q[list_slot_s4]);
+
+  // A removed slot is linked both ways with its neighbours
+  a_remove_next_of_prev :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_remove && prev_live |-> next_known_q[prev_slot] && shadow_next_q[prev_slot] == {1'b1, list_slot_s4});
+  a_remove_prev_of_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_remove && next_live |-> prev_known_q[next_slot] && shadow_prev_q[next_slot] == {1'b1, list_slot_s4});
+
+  // the write of stage 5 is forwarded to the operation right behind
+  c_next_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      list_valid_s4 && next_write_s5 && next_write_addr_s5 == list_slot_s4);
+  c_prev_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      list_valid_s4 && prev_write_s5 && prev_write_addr_s5 == list_slot_s4);
+
+endmodule
+
+bind mdo_recv_list recv_list_checker u_recv_list_checker (.*);
