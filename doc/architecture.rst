@@ -608,15 +608,20 @@ Each schedule's slots form a doubly linked list, with the head and tail in
 flops and the previous and next links in two tables of 4,096 entries. A post
 appends its slot, and a free unlinks it, in stage 4 of the operation
 concerned. The next link of a tail is never read, so each operation writes
-each table at most once. An abort walks its schedule's list. A visit is
-granted only with room in the unpost and index queues, so no visit is
-wasted, and the next visit waits until the last one reaches stage 4 and
-finds its successor, which gives one visit every 4 cycles, the matcher's
-unpost rate. Only a visit applies an abort to a posted receive or to one
-waiting for FIN_ACK, and the pass repeats while the schedule is still
-aborting and has slots. A free of the slot that the walk points at moves the
-walk on to that slot's successor in the same cycle. Aborting schedules are
-walked in turn.
+each table at most once. Stage 4 works out the link writes and registers
+them, and the tables take them from those flops in stage 5, so no table
+address depends on read data of the same cycle. The read of the operation
+right behind misses that one write, and stage 4 takes it from the flops
+instead. The head and tail flops are updated at the end of stage 4.
+
+An abort walks its schedule's list. A visit is granted only with room in the
+unpost and index queues, so no visit is wasted, and the next visit waits
+until the last one reaches stage 4 and finds its successor, which gives one
+visit every 4 cycles, the matcher's unpost rate. Only a visit applies an
+abort to a posted receive or to one waiting for FIN_ACK, and the pass
+repeats while the schedule is still aborting and has slots. A free of the
+slot that the walk points at moves the walk on to that slot's successor in
+the same cycle. Aborting schedules are walked in turn.
 
 .. list-table::
    :header-rows: 1

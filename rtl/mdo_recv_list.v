@@ -104,12 +104,16 @@ module mdo_recv_list (
   wire [LINK_W-1:0] prev_s4 = (prev_write_s5 && (prev_write_addr_s5 == list_slot_s4)) ?
       prev_write_data_s5 : prev_read_s4;
 
-  // Links of the slot in stage 4 within its own schedule's list
-  wire [MDO_SCHED_W-1:0] own_sched = list_remove_s4 ? list_remove_sched_s4 : walk_sched_q;
-  wire own_tail = live_q[own_sched] && (tail_q[own_sched] == list_slot_s4);
-  wire own_head = live_q[own_sched] && (head_q[own_sched] == list_slot_s4);
+  // Links of the slot in stage 4 within its own schedule's list. A removal
+  // arrives late from the slot word, so both schedules' tails are compared
+  // and the removal only picks one. The previous link matters only to a
+  // removal.
+  wire remove_tail = live_q[list_remove_sched_s4] && (tail_q[list_remove_sched_s4] == list_slot_s4);
+  wire remove_head = live_q[list_remove_sched_s4] && (head_q[list_remove_sched_s4] == list_slot_s4);
+  wire walk_tail = live_q[walk_sched_q] && (tail_q[walk_sched_q] == list_slot_s4);
+  wire own_tail = list_remove_s4 ? remove_tail : walk_tail;
   wire next_live = next_s4[LINK_W-1] & ~own_tail;
-  wire prev_live = prev_s4[LINK_W-1] & ~own_head;
+  wire prev_live = prev_s4[LINK_W-1] & ~remove_head;
   wire [MDO_SLOT_W-1:0] next_slot = next_s4[MDO_SLOT_W-1:0];
   wire [MDO_SLOT_W-1:0] prev_slot = prev_s4[MDO_SLOT_W-1:0];
 
