@@ -528,6 +528,11 @@ Errors and abort
        ``unit/xport/test_xport.py`` ``test_run_tags``
      - ``send_checker.sv`` and ``recv_checker.sv`` ``c_ctl_earlier_run``;
        ``xport_cover.sv`` ``c_report_earlier_run``
+   * - A receive slot list link written by one operation and read by the
+       operation right behind it, taken from the stage 5 flops
+     - ``unit/recv/test_recv.py`` ``test_piece_cutting``,
+       ``test_abort_after_first_posts``, ``test_cancel_keeps_its_run``
+     - ``recv_checker.sv`` ``c_next_forwarded``, ``c_prev_forwarded``
 
 Hashed indexes
 --------------
