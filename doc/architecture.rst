@@ -847,6 +847,28 @@ and supplies one operand beat every cycle. Writes use up to 64 outstanding
 bursts, each tracked by its AWID, so the mover can tell a client when all its
 writes have their responses.
 
+The buffer is banked by beat. Bank b holds beat b of every chunk, so a read
+beat and an operand beat meet on one bank only when their beat numbers match.
+An R beat is registered, its bank is looked up from the chunk's beat count in
+the next cycle, and it writes its bank in the cycle after that. The write
+always wins its bank, so R is never held back, and a client that asks for
+the same bank in that cycle waits one cycle. Every bank takes its address,
+enable and write data from registers of its own, and its read data goes into
+a register before the 16-to-1 bank multiplexer, whose output is registered
+once more. A client therefore receives its beat four cycles after the grant
+(``MDO_ROB_READ_LATENCY``). The ring fetch and loader streams and the copy
+engine count their reads in flight against an 8-beat FIFO each, which sits in
+``mdo_ram_1r1w`` behind a register slice, so a client that takes one beat per
+cycle is never held back by the latency. The reduce path carries the
+received beat beside its operand read for the same four cycles.
+
+The next free chunk is picked one cycle ahead from the chunks that are
+neither busy nor on offer, so a read takes a registered chunk number. The
+write engine keeps two such offers of free write tags, the lowest for reduce
+results and the highest for other bursts. The last free tag is left to a
+reduce result that is waiting for one, so the two offers are never taken as
+one tag. A tag freed by B is offered again two cycles later.
+
 A receive moves its data in pieces that never cross a 2 KB boundary of the
 local buffer, one RDMA read each. A plain receive writes each response as one
 write burst, which works because a response arrives contiguously. A reduce
@@ -896,8 +918,8 @@ stalls. Every result leaves exactly 8 cycles after its operands
 (``MDO_RED_LATENCY``) in both variants, so results keep their order across
 formats and operators. A ``user`` field travels beside the data so the mover
 can match each result to its piece. The mover admits a beat only while its
-16-entry result buffer has room for every beat in flight, which the 8-cycle
-latency leaves room for at full rate.
+32-entry result buffer has room for every beat in flight, which the 8-cycle
+latency and the buffer's read leave room for at full rate.
 
 The beat is split into lanes of 32 bits (COE-A, ``mdo_reduce_lane_a``) or 64
 bits (COE-H, ``mdo_reduce_lane_h``). Both variants are built from the same
@@ -993,7 +1015,7 @@ RAMs
 Every RAM sits behind ``mdo_ram_sp``, which has one port, a registered read of
 one cycle and whole-word writes, because the ASAP7 macros are single-port
 without a write mask. The dispatcher's ready link table and
-the mover's result FIFO sit behind ``mdo_ram_1r1w``, which has one read and
+the mover's result and client FIFOs sit behind ``mdo_ram_1r1w``, which has one read and
 one write port and maps to the platform's register files. A read of the word written in the same cycle
 returns an undefined value, and the simulation model returns X for it. A table that needs a read and a write in one cycle is
 built from single-port RAMs, either as two copies with a live-value table or
@@ -1324,9 +1346,19 @@ instance of the engine, 121 in all, which map to 669 macros.
      - 4 ``fakeram7_64x256``
    * - ``u_mover.u_rxd.u_result.u_ram``
      - 1
-     - 16 x 1,026
+     - 32 x 1,026
      - 1R1W
      - 17 ``fakeregfile_64x64``
+   * - ``u_mover.u_hq_stream.u_out.u_ram``, ``u_mover.u_ldr_stream.u_out.u_ram``
+     - 2
+     - 8 x 1,026
+     - 1R1W
+     - 17 ``fakeregfile_64x64``
+   * - ``u_mover.u_copy.u_out.u_ram``
+     - 1
+     - 8 x 1,024
+     - 1R1W
+     - 16 ``fakeregfile_64x64``
 
 Flow control
 ============

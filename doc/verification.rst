@@ -85,9 +85,9 @@ Cover points
 
 A cover point is a concurrent ``cover property`` in a cover module of its
 own, bound like the checker of the same unit. The cover modules of the
-registers, the matcher, the reduce datapath, the resolver, the hashed index
-and the transport interface are built into the benches that list the
-checker of the same unit. ``top_cover.sv`` and ``engine_cover.sv`` are bound
+registers, the matcher, the reduce datapath, the resolver, the hashed index,
+the transport interface and the operand mover are built into the benches
+that list the checker of the same unit. ``top_cover.sv`` and ``engine_cover.sv`` are bound
 to ``mdo_coe_top`` in the single-engine builds. They watch the top-level
 ports and the ports of the units as they are wired inside ``mdo_coe_top``,
 never the inside of a unit. Where a cover point depends on state kept in the
@@ -192,6 +192,17 @@ Ports and registers
      - ``top/test_top_cover.py`` ``weighted_copies``;
        ``top/test_top_recv_data.py`` ``reduce_sweep``
      - ``top_cover.sv`` ``c_read_interleaved``
+   * - 64 writes outstanding on ``m_axi``, with write IDs returned on B and
+       taken by new bursts in the same cycles
+     - ``unit/mover/mover_tests.py`` ``writes_in_flight_64``,
+       ``write_tags_reused``
+     - ``mover_cover.sv`` ``c_tags_all_out``, ``c_tag_return_beside_take``,
+       ``c_tags_all_out_return_then_take``, ``c_two_takes``
+   * - Read data held back by its client (ring fetch, loader, reduce result
+       writes) while the reorder buffer's reads are in flight
+     - ``unit/mover/mover_tests.py`` ``read_latency_backpressure``
+     - ``mover_cover.sv`` ``c_stream_held_by_credit``,
+       ``c_stream_client_holds``, ``c_read_waits_for_write``
    * - 16-beat write bursts and partial write strobes (ends of a transfer,
        completion entries, interrupt messages)
      - ``top/test_top.py`` ``load_run_rerun_unload``;

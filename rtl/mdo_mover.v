@@ -255,6 +255,7 @@ module mdo_mover (
   genvar s;
 
   reg enable_q;
+  reg [MDO_SCHED_COUNT-1:0] aborting_q;
 
   // reorder buffer
   wire rob_alloc_valid;
@@ -360,6 +361,16 @@ module mdo_mover (
       enable_q <= 1'b0;
     end else begin
       enable_q <= engine_ready;
+    end
+  end
+
+  // Keep a local copy of the aborting flags for the chunk gates and the
+  // copy engine.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborting_q <= {MDO_SCHED_COUNT{1'b0}};
+    end else begin
+      aborting_q <= abt_aborting;
     end
   end
 
@@ -516,7 +527,7 @@ module mdo_mover (
       .rsv_mov_cpl_ready(rsv_mov_cpl_ready),
       .mov_cpl_sched(mov_cpl_sched),
       .mov_cpl_vertex(mov_cpl_vertex),
-      .abt_aborting(abt_aborting),
+      .abt_aborting(aborting_q),
       .copy_rd_valid(copy_rd_valid),
       .copy_rd_ready(copy_rd_ready),
       .copy_rd_chunk(copy_rd_chunk),
@@ -562,7 +573,7 @@ module mdo_mover (
       .xp_rxd_operator(xp_rxd_operator),
       .xp_rxd_saturate(xp_rxd_saturate),
       .rxd_accept(mov_rxd_ready),
-      .abt_aborting(abt_aborting),
+      .abt_aborting(aborting_q),
       .rxd_chunk_count(chunk_count),
       .rxd_chunk_done(chunk_done),
       .rxd_chunk_error(chunk_error),

@@ -49,6 +49,9 @@ module mdo_mover_copy (
   localparam BURST_W = MDO_ADDR_W + BYTES_W;
   localparam PIECE_DEPTH = 16;
   localparam PENDING_W = 8;
+  localparam OUT_DEPTH = 8;
+  localparam OUT_ADDR_W = 3;
+  localparam FLIGHT = MDO_ROB_READ_LATENCY;
 
   input wire clk;
   input wire rst_n;
@@ -103,7 +106,10 @@ module mdo_mover_copy (
   reg failed_q;
   reg [PENDING_W-1:0] pending_q;
   reg [MDO_CHUNK_BEAT_W-1:0] beat_q;
-  reg inflight_q;
+  reg [FLIGHT-1:0] flight_q;
+  reg [OUT_ADDR_W:0] flight_count;
+
+  integer i;
 
   wire stop = failed_q | abt_aborting[sched_q];
   wire piece_push_ready;
@@ -126,7 +132,11 @@ module mdo_mover_copy (
   wire burst_push_ready;
   wire burst_valid;
   wire [BURST_W-1:0] burst_word;
-  wire [2:0] out_count;
+  wire [OUT_ADDR_W:0] out_count;
+  wire out_push;
+  wire fifo_valid;
+  wire slice_ready;
+  wire [MDO_BEAT_W-1:0] fifo_word;
   wire [BYTES_W-1:0] room_src = 13'd2048 - {2'b00, src_q[10:0]};
   wire [BYTES_W-1:0] room_dst = 13'd2048 - {2'b00, dst_q[10:0]};
   wire [BYTES_W-1:0] room = (room_src < room_dst) ? room_src : room_dst;
@@ -224,9 +234,17 @@ module mdo_mover_copy (
       .fifo_count(piece_count_unused)
   );
 
+  // count the reads in flight
+  always @(*) begin
+    flight_count = {(OUT_ADDR_W + 1) {1'b0}};
+    for (i = 0; i < FLIGHT; i = i + 1) begin
+      flight_count = flight_count + {{OUT_ADDR_W{1'b0}}, flight_q[i]};
+    end
+  end
+
   // move a complete chunk into the write buffer
   assign copy_rob_valid = head_ready && !head_skip &&
-      ({1'b0, out_count} + {3'd0, inflight_q} < 4'd4) &&
+      ({1'b0, out_count} + {1'b0, flight_count} < OUT_DEPTH[OUT_ADDR_W+1:0]) &&
       ((beat_q != {MDO_CHUNK_BEAT_W{1'b0}}) || burst_push_ready);
   assign copy_rob_chunk = head_chunk;
   assign copy_rob_beat = beat_q;
@@ -234,11 +252,11 @@ module mdo_mover_copy (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q <= {MDO_CHUNK_BEAT_W{1'b0}};
-      inflight_q <= 1'b0;
+      flight_q <= {FLIGHT{1'b0}};
       copy_release_valid <= 1'b0;
       copy_release_chunk <= {MDO_CHUNK_W{1'b0}};
     end else begin
-      inflight_q <= copy_rob_grant;
+      flight_q <= {flight_q[FLIGHT-2:0], copy_rob_grant};
       copy_release_valid <= head_skip || (copy_rob_grant && head_last);
       copy_release_chunk <= head_chunk;
       if (copy_rob_grant) begin
@@ -263,20 +281,38 @@ module mdo_mover_copy (
       .fifo_count(burst_count_unused)
   );
 
-  mdo_fifo #(
+  // The beat FIFO covers the reads in flight and sits in a RAM, past the
+  // flow's limit for flops.
+  assign out_push = flight_q[FLIGHT-1];
+
+  mdo_fifo_ram #(
       .WIDTH (MDO_BEAT_W),
-      .DEPTH (4),
-      .ADDR_W(2)
+      .DEPTH (OUT_DEPTH),
+      .ADDR_W(OUT_ADDR_W)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_in_valid(inflight_q),
+      .fifo_in_valid(out_push),
       .fifo_in_ready(out_ready_unused),
       .fifo_in_data(copy_rob_data),
-      .fifo_out_valid(copy_beat_valid),
-      .fifo_out_ready(copy_beat_ready),
-      .fifo_out_data(copy_beat_data),
+      .fifo_out_valid(fifo_valid),
+      .fifo_out_ready(slice_ready),
+      .fifo_out_data(fifo_word),
       .fifo_count(out_count)
+  );
+
+  // A register slice keeps the write engine's ready off the RAM's read enable.
+  mdo_mover_slice #(
+      .WIDTH(MDO_BEAT_W)
+  ) u_out_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_in_valid(fifo_valid),
+      .slice_in_ready(slice_ready),
+      .slice_in_data(fifo_word),
+      .slice_out_valid(copy_beat_valid),
+      .slice_out_ready(copy_beat_ready),
+      .slice_out_data(copy_beat_data)
   );
 
   // write bursts

@@ -45,14 +45,14 @@ module mdo_mover_rob (
   input wire rob_alloc_valid;
   input wire [MDO_SCHED_W-1:0] rob_alloc_sched;
   input wire rob_alloc_owned;
-  output wire rob_free_any;
+  output reg rob_free_any;
   output reg [MDO_CHUNK_W-1:0] rob_free_id;
   input wire [MDO_CHUNK_COUNT-1:0] rob_release;
   input wire [CLIENTS-1:0] rob_rd_valid;
   input wire [CLIENTS*MDO_CHUNK_W-1:0] rob_rd_chunk;
   input wire [CLIENTS*MDO_CHUNK_BEAT_W-1:0] rob_rd_beat;
   output reg [CLIENTS-1:0] rob_rd_grant;
-  output wire [MDO_BEAT_W-1:0] rob_data;
+  output reg [MDO_BEAT_W-1:0] rob_data;
   output wire [MDO_CHUNK_COUNT-1:0] rob_chunk_busy;
   output wire [MDO_CHUNK_COUNT-1:0] rob_chunk_owned;
   output wire [MDO_CHUNK_COUNT*MDO_SCHED_W-1:0] rob_chunk_sched;
@@ -75,6 +75,11 @@ module mdo_mover_rob (
   reg [4:0] count_q[0:MDO_CHUNK_COUNT-1];
   reg [MDO_SCHED_W-1:0] sched_q[0:MDO_CHUNK_COUNT-1];
 
+  // next free chunk
+  reg [MDO_CHUNK_COUNT-1:0] free_mask;
+  reg next_free_any;
+  reg [MDO_CHUNK_W-1:0] next_free_id;
+
   // R beat, first stage
   reg r1_valid_q;
   reg [MDO_CHUNK_W-1:0] r1_id_q;
@@ -82,32 +87,53 @@ module mdo_mover_rob (
   reg [1:0] r1_resp_q;
   reg r1_last_q;
 
-  // staged R beat
-  reg stage_valid_q;
-  reg [MDO_CHUNK_BEAT_W-1:0] stage_bank_q;
-  reg [MDO_CHUNK_W-1:0] stage_chunk_q;
-  reg [MDO_BEAT_W-1:0] stage_data_q;
+  // R beat with its bank
+  reg r2_valid_q;
+  reg [MDO_CHUNK_BEAT_W-1:0] r2_bank_q;
+  reg [MDO_CHUNK_W-1:0] r2_chunk_q;
+  reg [MDO_BEAT_W-1:0] r2_data_q;
 
-  // read pipeline
+  // read pick
   reg rd_any;
   reg [MDO_CHUNK_W-1:0] rd_chunk;
   reg [MDO_CHUNK_BEAT_W-1:0] rd_bank;
-  reg [MDO_CHUNK_BEAT_W-1:0] rd_bank_q;
   reg rr_q;
 
-  wire [MDO_BEAT_W-1:0] bank_rdata[0:MDO_CHUNK_BEATS-1];
+  // bank ports and read data
+  reg [MDO_CHUNK_BEATS-1:0] bank_en_q;
+  reg [MDO_CHUNK_BEATS-1:0] bank_we_q;
+  reg [MDO_BEAT_W-1:0] bank_wdata_q;
+  reg [MDO_CHUNK_BEATS-1:0] bank_read_q;
+  reg [MDO_CHUNK_BEATS-1:0] out_select_q;
+  reg [MDO_BEAT_W-1:0] out_data;
+
+  wire [MDO_CHUNK_BEATS*MDO_BEAT_W-1:0] bank_data;
   wire [MDO_CHUNK_BEAT_W-1:0] r1_bank = count_q[r1_id_q][MDO_CHUNK_BEAT_W-1:0];
   wire [CLIENTS-1:0] rd_candidate;
-  wire r1_direct;
 
-  // lowest free chunk
-  assign rob_free_any = ~&busy_q;
+  // Pick the next free chunk a cycle ahead, leaving out the one on offer,
+  // so that an allocation takes a registered number.
   always @(*) begin
-    rob_free_id = {MDO_CHUNK_W{1'b0}};
+    free_mask = ~busy_q;
+    if (rob_free_any) begin
+      free_mask[rob_free_id] = 1'b0;
+    end
+    next_free_any = |free_mask;
+    next_free_id  = {MDO_CHUNK_W{1'b0}};
     for (i = MDO_CHUNK_COUNT - 1; i >= 0; i = i - 1) begin
-      if (!busy_q[i]) begin
-        rob_free_id = i[MDO_CHUNK_W-1:0];
+      if (free_mask[i]) begin
+        next_free_id = i[MDO_CHUNK_W-1:0];
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_free_any <= 1'b0;
+      rob_free_id  <= {MDO_CHUNK_W{1'b0}};
+    end else if (!rob_free_any || rob_alloc_valid) begin
+      rob_free_any <= next_free_any;
+      rob_free_id  <= next_free_id;
     end
   end
 
@@ -196,14 +222,33 @@ module mdo_mover_rob (
     end
   end
 
-  // pick a reader, skipping the bank the staged beat writes
+  // find the bank of the R beat
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2_valid_q <= 1'b0;
+    end else begin
+      r2_valid_q <= r1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r1_valid_q) begin
+      r2_bank_q  <= r1_bank;
+      r2_chunk_q <= r1_id_q;
+      r2_data_q  <= r1_data_q;
+    end
+  end
+
+  // The R beat always writes its bank in the next cycle, so R is never held
+  // back. A reader of that bank waits a cycle.
   generate
     for (c = 0; c < CLIENTS; c = c + 1) begin : g_candidate
       assign rd_candidate[c] = rob_rd_valid[c] &&
-          !(stage_valid_q && (stage_bank_q == rob_rd_beat[c*MDO_CHUNK_BEAT_W+:MDO_CHUNK_BEAT_W]));
+          !(r2_valid_q && (r2_bank_q == rob_rd_beat[c*MDO_CHUNK_BEAT_W+:MDO_CHUNK_BEAT_W]));
     end
   endgenerate
 
+  // pick a reader
   always @(*) begin
     rob_rd_grant = {CLIENTS{1'b0}};
     if (rd_candidate[0]) begin
@@ -229,42 +274,56 @@ module mdo_mover_rob (
     end
   end
 
-  // The R beat writes its bank at once unless the reader or the staged beat
-  // holds that bank. It then waits one cycle in the stage register, which
-  // always drains the next cycle, so R is never held back.
-  assign r1_direct = r1_valid_q && !(rd_any && (rd_bank == r1_bank)) &&
-      !(stage_valid_q && (stage_bank_q == r1_bank));
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-      rd_bank_q <= {MDO_CHUNK_BEAT_W{1'b0}};
       rr_q <= 1'b0;
-    end else begin
-      stage_valid_q <= r1_valid_q && !r1_direct;
-      rd_bank_q <= rd_bank;
-      if (rob_rd_grant[2]) begin
-        rr_q <= 1'b1;
-      end else if (rob_rd_grant[3]) begin
-        rr_q <= 1'b0;
-      end
+    end else if (rob_rd_grant[2]) begin
+      rr_q <= 1'b1;
+    end else if (rob_rd_grant[3]) begin
+      rr_q <= 1'b0;
     end
   end
 
+  // Drive every bank from its own registers and take its read data into a
+  // register before the bank multiplexer. The multiplexer is registered
+  // again because two clients write it into RAM FIFOs, so a read reaches its
+  // client four cycles after the grant.
   always @(posedge clk) begin
-    if (r1_valid_q && !r1_direct) begin
-      stage_bank_q  <= r1_bank;
-      stage_chunk_q <= r1_id_q;
-      stage_data_q  <= r1_data_q;
+    if (r2_valid_q) begin
+      bank_wdata_q <= r2_data_q;
     end
   end
 
-  // beat banks
   generate
     for (b = 0; b < MDO_CHUNK_BEATS; b = b + 1) begin : g_bank
-      wire write_stage = stage_valid_q && (stage_bank_q == b);
-      wire write_direct = r1_direct && (r1_bank == b);
+      wire write_bank = r2_valid_q && (r2_bank_q == b);
       wire read_bank = rd_any && (rd_bank == b);
+      wire [MDO_BEAT_W-1:0] rdata;
+      reg [MDO_CHUNK_W-1:0] addr_q;
+      reg [MDO_BEAT_W-1:0] data_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_en_q[b] <= 1'b0;
+          bank_we_q[b] <= 1'b0;
+          bank_read_q[b] <= 1'b0;
+          out_select_q[b] <= 1'b0;
+        end else begin
+          bank_en_q[b] <= write_bank | read_bank;
+          bank_we_q[b] <= write_bank;
+          bank_read_q[b] <= bank_en_q[b] & !bank_we_q[b];
+          out_select_q[b] <= bank_read_q[b];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (write_bank | read_bank) begin
+          addr_q <= write_bank ? r2_chunk_q : rd_chunk;
+        end
+        if (bank_read_q[b]) begin
+          data_q <= rdata;
+        end
+      end
 
       mdo_ram_sp #(
           .WIDTH (MDO_BEAT_W),
@@ -272,15 +331,29 @@ module mdo_mover_rob (
           .ADDR_W(MDO_CHUNK_W)
       ) u_bank (
           .clk(clk),
-          .ram_en(write_stage | write_direct | read_bank),
-          .ram_we(write_stage | write_direct),
-          .ram_addr(write_stage ? stage_chunk_q : (write_direct ? r1_id_q : rd_chunk)),
-          .ram_wdata(write_stage ? stage_data_q : r1_data_q),
-          .ram_rdata(bank_rdata[b])
+          .ram_en(bank_en_q[b]),
+          .ram_we(bank_we_q[b]),
+          .ram_addr(addr_q),
+          .ram_wdata(bank_wdata_q),
+          .ram_rdata(rdata)
       );
+
+      assign bank_data[b*MDO_BEAT_W+:MDO_BEAT_W] = data_q;
     end
   endgenerate
 
-  assign rob_data = bank_rdata[rd_bank_q];
+  // select the bank read
+  always @(*) begin
+    out_data = {MDO_BEAT_W{1'b0}};
+    for (i = 0; i < MDO_CHUNK_BEATS; i = i + 1) begin
+      out_data = out_data | (bank_data[i*MDO_BEAT_W+:MDO_BEAT_W] & {MDO_BEAT_W{out_select_q[i]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|out_select_q) begin
+      rob_data <= out_data;
+    end
+  end
 
 endmodule

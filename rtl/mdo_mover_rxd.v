@@ -65,7 +65,9 @@ module mdo_mover_rxd (
 
   localparam BYTES_W = MDO_PIECE_BYTES_W + 1;
   localparam DESC_W = MDO_CHUNK_W + MDO_ADDR_W + BYTES_W;
-  localparam RESULT_DEPTH = 16;
+  localparam RESULT_DEPTH = 32;
+  localparam RESULT_ADDR_W = 5;
+  localparam CTRL_W = MDO_FMT_W + MDO_ROP_W + 1 + 16;
   localparam RESULT_W = MDO_BEAT_W + 2;
   localparam USER_LAST = 0;
   localparam USER_POISON = 1;
@@ -127,19 +129,25 @@ module mdo_mover_rxd (
   output wire [MDO_BEAT_W-1:0] red_beat_data;
   output wire red_beat_poison;
 
-  wire [4:0] desc_count_unused;
+  wire [RESULT_ADDR_W:0] desc_count_unused;
   wire result_ready_unused;
-  wire [4:0] result_count_unused;
+  wire [RESULT_ADDR_W:0] result_count_unused;
 
   reg mid_q;
   reg [MDO_CHUNK_BEAT_W-1:0] beat_q;
   reg poison_q;
   reg [5:0] pending_q;
+  reg [MDO_CHUNK_COUNT-1:0] chunk_arrived;
 
-  wire [4:0] chunk_count = rxd_chunk_count[xp_rxd_chunk*5+:5];
+  // reduce operands waiting for the buffer's read
+  reg [MDO_ROB_READ_LATENCY-2:0] flight_q;
+  reg [CTRL_W-1:0] flight_ctrl_q[0:MDO_ROB_READ_LATENCY-2];
+  reg [MDO_BEAT_W-1:0] flight_data_q[0:MDO_ROB_READ_LATENCY-2];
+  integer k;
+
   wire chunk_done = rxd_chunk_done[xp_rxd_chunk];
   wire start_poison = abt_aborting[xp_rxd_sched] | rxd_chunk_error[xp_rxd_chunk];
-  wire beat_arrived = (chunk_count > {1'b0, beat_q});
+  wire beat_arrived = chunk_arrived[xp_rxd_chunk];
   wire beat_poison = (mid_q ? poison_q : start_poison) | rxd_chunk_error[xp_rxd_chunk] |
       !beat_arrived;
   wire desc_ready;
@@ -152,6 +160,16 @@ module mdo_mover_rxd (
   wire [RESULT_W-1:0] fifo_word;
   wire result_pop = red_beat_valid & red_beat_ready;
   wire unused_user = |red_out_user[15:2];
+
+  // Compare every chunk's beat count with the current beat ahead of the
+  // chunk lookup, which keeps the operand gate short from xp_rxd_chunk to
+  // the ready of the transport port.
+  integer a;
+  always @(*) begin
+    for (a = 0; a < MDO_CHUNK_COUNT; a = a + 1) begin
+      chunk_arrived[a] = rxd_chunk_count[a*5+:5] > {1'b0, beat_q};
+    end
+  end
 
   // response framing
   always @(posedge clk or negedge rst_n) begin
@@ -209,7 +227,7 @@ module mdo_mover_rxd (
   mdo_fifo #(
       .WIDTH (DESC_W),
       .DEPTH (RESULT_DEPTH),
-      .ADDR_W(4)
+      .ADDR_W(RESULT_ADDR_W)
   ) u_desc (
       .clk(clk),
       .rst_n(rst_n),
@@ -233,21 +251,26 @@ module mdo_mover_rxd (
     end
   end
 
-  // reduce operands
+  // Carry the received beat and its controls beside the operand read, which
+  // returns MDO_ROB_READ_LATENCY cycles after the grant.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      flight_q <= {(MDO_ROB_READ_LATENCY - 1) {1'b0}};
+      for (k = 0; k < MDO_ROB_READ_LATENCY - 1; k = k + 1) begin
+        flight_ctrl_q[k] <= {CTRL_W{1'b0}};
+      end
       mov_red_valid <= 1'b0;
       mov_red_format <= {MDO_FMT_W{1'b0}};
       mov_red_operator <= {MDO_ROP_W{1'b0}};
       mov_red_saturate <= 1'b0;
       mov_red_user <= 16'd0;
     end else begin
-      mov_red_valid <= rxd_rob_grant;
+      flight_q[0] <= rxd_rob_grant;
       if (rxd_rob_grant) begin
-        mov_red_format <= xp_rxd_format;
-        mov_red_operator <= xp_rxd_operator;
-        mov_red_saturate <= xp_rxd_saturate;
-        mov_red_user <= {
+        flight_ctrl_q[0] <= {
+          xp_rxd_format,
+          xp_rxd_operator,
+          xp_rxd_saturate,
           {(16 - MDO_AXI_ID_W - MDO_CHUNK_BEAT_W - 2) {1'b0}},
           rxd_tag_id,
           beat_q,
@@ -255,12 +278,31 @@ module mdo_mover_rxd (
           xp_rxd_last
         };
       end
+      for (k = 1; k < MDO_ROB_READ_LATENCY - 1; k = k + 1) begin
+        flight_q[k] <= flight_q[k-1];
+        if (flight_q[k-1]) begin
+          flight_ctrl_q[k] <= flight_ctrl_q[k-1];
+        end
+      end
+      mov_red_valid <= flight_q[MDO_ROB_READ_LATENCY-2];
+      if (flight_q[MDO_ROB_READ_LATENCY-2]) begin
+        {mov_red_format, mov_red_operator, mov_red_saturate, mov_red_user} <=
+            flight_ctrl_q[MDO_ROB_READ_LATENCY-2];
+      end
     end
   end
 
   always @(posedge clk) begin
     if (rxd_rob_grant) begin
-      mov_red_data_b <= xp_rxd_data;
+      flight_data_q[0] <= xp_rxd_data;
+    end
+    for (k = 1; k < MDO_ROB_READ_LATENCY - 1; k = k + 1) begin
+      if (flight_q[k-1]) begin
+        flight_data_q[k] <= flight_data_q[k-1];
+      end
+    end
+    if (flight_q[MDO_ROB_READ_LATENCY-2]) begin
+      mov_red_data_b <= flight_data_q[MDO_ROB_READ_LATENCY-2];
     end
   end
 
@@ -279,7 +321,7 @@ module mdo_mover_rxd (
   mdo_fifo_ram #(
       .WIDTH (RESULT_W),
       .DEPTH (RESULT_DEPTH),
-      .ADDR_W(4)
+      .ADDR_W(RESULT_ADDR_W)
   ) u_result (
       .clk(clk),
       .rst_n(rst_n),

@@ -29,7 +29,9 @@ module mdo_mover_stream (
 
   localparam ORDER_W = MDO_CHUNK_W + MDO_CHUNK_BEAT_W;
   localparam OUT_W = MDO_BEAT_W + 2;
-  localparam OUT_DEPTH = 3;
+  localparam OUT_DEPTH = 8;
+  localparam OUT_ADDR_W = 3;
+  localparam FLIGHT = MDO_ROB_READ_LATENCY;
 
   input wire clk;
   input wire rst_n;
@@ -60,13 +62,20 @@ module mdo_mover_stream (
   wire [MDO_CHUNK_W-1:0] head_chunk = order_head[ORDER_W-1:MDO_CHUNK_BEAT_W];
   wire [MDO_CHUNK_BEAT_W-1:0] head_len = order_head[MDO_CHUNK_BEAT_W-1:0];
   wire head_last;
-  wire [2:0] out_count;
+  wire [OUT_ADDR_W:0] out_count;
   wire [OUT_W-1:0] out_word;
+  wire out_push;
+  wire fifo_valid;
+  wire slice_ready;
+  wire [OUT_W-1:0] fifo_word;
 
   reg [MDO_CHUNK_BEAT_W-1:0] beat_q;
-  reg inflight_q;
-  reg inflight_last_q;
-  reg inflight_error_q;
+  reg [FLIGHT-1:0] flight_q;
+  reg [FLIGHT-1:0] flight_last_q;
+  reg [FLIGHT-1:0] flight_error_q;
+  reg [OUT_ADDR_W:0] flight_count;
+
+  integer i;
 
   // chunks in request order
   mdo_fifo #(
@@ -85,25 +94,33 @@ module mdo_mover_stream (
       .fifo_count(order_count_unused)
   );
 
+  // count the reads in flight
+  always @(*) begin
+    flight_count = {(OUT_ADDR_W + 1) {1'b0}};
+    for (i = 0; i < FLIGHT; i = i + 1) begin
+      flight_count = flight_count + {{OUT_ADDR_W{1'b0}}, flight_q[i]};
+    end
+  end
+
   // Deliver a chunk only once complete, so its error flag covers every beat.
   assign head_last = (beat_q == head_len);
   assign str_rd_valid = order_valid && str_chunk_done[head_chunk] &&
-      ({1'b0, out_count} + {3'd0, inflight_q} < OUT_DEPTH[3:0]);
+      ({1'b0, out_count} + {1'b0, flight_count} < OUT_DEPTH[OUT_ADDR_W+1:0]);
   assign str_rd_chunk = head_chunk;
   assign str_rd_beat = beat_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q <= {MDO_CHUNK_BEAT_W{1'b0}};
-      inflight_q <= 1'b0;
-      inflight_last_q <= 1'b0;
-      inflight_error_q <= 1'b0;
+      flight_q <= {FLIGHT{1'b0}};
+      flight_last_q <= {FLIGHT{1'b0}};
+      flight_error_q <= {FLIGHT{1'b0}};
       str_release_valid <= 1'b0;
       str_release_chunk <= {MDO_CHUNK_W{1'b0}};
     end else begin
-      inflight_q <= str_rd_grant;
-      inflight_last_q <= head_last;
-      inflight_error_q <= str_chunk_error[head_chunk];
+      flight_q <= {flight_q[FLIGHT-2:0], str_rd_grant};
+      flight_last_q <= {flight_last_q[FLIGHT-2:0], head_last};
+      flight_error_q <= {flight_error_q[FLIGHT-2:0], str_chunk_error[head_chunk]};
       str_release_valid <= str_rd_grant && head_last;
       str_release_chunk <= head_chunk;
       if (str_rd_grant) begin
@@ -112,22 +129,39 @@ module mdo_mover_stream (
     end
   end
 
-  // Hold client beats in three entries, which cover the buffer's one-cycle
-  // read at one beat per cycle and keep the FIFO small enough for flops.
-  mdo_fifo #(
+  // The out FIFO holds every read in flight besides the beats waiting, so a
+  // client that takes one beat a cycle is never held back. Its depth is past
+  // the flow's limit for flops and it is kept in a RAM.
+  assign out_push = flight_q[FLIGHT-1];
+
+  mdo_fifo_ram #(
       .WIDTH (OUT_W),
       .DEPTH (OUT_DEPTH),
-      .ADDR_W(2)
+      .ADDR_W(OUT_ADDR_W)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_in_valid(inflight_q),
+      .fifo_in_valid(out_push),
       .fifo_in_ready(out_ready_unused),
-      .fifo_in_data({inflight_error_q, inflight_last_q, str_data}),
-      .fifo_out_valid(str_out_valid),
-      .fifo_out_ready(str_out_ready),
-      .fifo_out_data(out_word),
+      .fifo_in_data({flight_error_q[FLIGHT-1], flight_last_q[FLIGHT-1], str_data}),
+      .fifo_out_valid(fifo_valid),
+      .fifo_out_ready(slice_ready),
+      .fifo_out_data(fifo_word),
       .fifo_count(out_count)
+  );
+
+  // A register slice keeps the client's ready off the RAM's read enable.
+  mdo_mover_slice #(
+      .WIDTH(OUT_W)
+  ) u_out_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_in_valid(fifo_valid),
+      .slice_in_ready(slice_ready),
+      .slice_in_data(fifo_word),
+      .slice_out_valid(str_out_valid),
+      .slice_out_ready(str_out_ready),
+      .slice_out_data(out_word)
   );
 
   assign str_out_data  = out_word[MDO_BEAT_W-1:0];

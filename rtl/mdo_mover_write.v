@@ -176,7 +176,16 @@ module mdo_mover_write (
   reg [MDO_SCHED_W-1:0] sched_q[0:TAG_COUNT-1];
   reg owner_q[0:TAG_COUNT-1];
   reg [MDO_SLOT_W-1:0] id_q[0:TAG_COUNT-1];
-  reg [MDO_AXI_ID_W-1:0] high_id;
+
+  // free tags on offer
+  reg low_valid_q;
+  reg [MDO_AXI_ID_W-1:0] low_q;
+  reg high_valid_q;
+  reg [MDO_AXI_ID_W-1:0] high_q;
+  reg [TAG_COUNT-1:0] free_mask;
+  reg next_any;
+  reg [MDO_AXI_ID_W-1:0] next_low;
+  reg [MDO_AXI_ID_W-1:0] next_high;
 
   // burst in progress
   reg w_busy_q;
@@ -212,7 +221,8 @@ module mdo_mover_write (
   wire hq_done_pop = hq_order_valid && hq_done_q[hq_order_tag];
   // Other bursts leave the last free tag to a waiting reduce response, so
   // the two allocations never meet on one tag.
-  wire high_any = rxd_tag_any && ((rxd_tag_id != high_id) || !rxd_tag_want);
+  wire high_any = (low_valid_q && high_valid_q) || (rxd_tag_any && !rxd_tag_want);
+  wire [MDO_AXI_ID_W-1:0] high_id = high_valid_q ? high_q : low_q;
   wire [MDO_CHUNK_BEAT_W-1:0] grant_len;
   wire [1:0] grant_len_unused_high;
   wire [6:0] grant_len_unused_low;
@@ -229,19 +239,59 @@ module mdo_mover_write (
   wire b_fire = m_axi_bvalid && m_axi_bready;
   wire b_error = (m_axi_bresp != 2'b00);
 
-  // lowest free tag for reduce responses, highest for other bursts
-  assign rxd_tag_any = ~&busy_q;
+  // Offer the lowest free tag to reduce responses and the highest to other
+  // bursts. Both offers are picked a cycle ahead from the tags that are
+  // neither busy nor on offer, so an allocation takes a registered number.
+  assign rxd_tag_any = low_valid_q | high_valid_q;
+
   always @(*) begin
-    rxd_tag_id = {MDO_AXI_ID_W{1'b0}};
-    high_id = {MDO_AXI_ID_W{1'b0}};
+    rxd_tag_id = low_valid_q ? low_q : high_q;
+  end
+
+  always @(*) begin
+    free_mask = ~busy_q;
+    if (low_valid_q) begin
+      free_mask[low_q] = 1'b0;
+    end
+    if (high_valid_q) begin
+      free_mask[high_q] = 1'b0;
+    end
+    next_any  = |free_mask;
+    next_low  = {MDO_AXI_ID_W{1'b0}};
+    next_high = {MDO_AXI_ID_W{1'b0}};
     for (i = TAG_COUNT - 1; i >= 0; i = i - 1) begin
-      if (!busy_q[i]) begin
-        rxd_tag_id = i[MDO_AXI_ID_W-1:0];
+      if (free_mask[i]) begin
+        next_low = i[MDO_AXI_ID_W-1:0];
       end
     end
     for (i = 0; i < TAG_COUNT; i = i + 1) begin
-      if (!busy_q[i]) begin
-        high_id = i[MDO_AXI_ID_W-1:0];
+      if (free_mask[i]) begin
+        next_high = i[MDO_AXI_ID_W-1:0];
+      end
+    end
+  end
+
+  // refill the offers that are taken
+  wire other_take = grant && (grant_src != SRC_RED);
+  wire low_taken = low_valid_q && (rxd_tag_alloc || (other_take && !high_valid_q));
+  wire high_taken = high_valid_q && (other_take || (rxd_tag_alloc && !low_valid_q));
+  wire low_keep = low_valid_q && !low_taken;
+  wire high_keep = high_valid_q && !high_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_valid_q <= 1'b0;
+      low_q <= {MDO_AXI_ID_W{1'b0}};
+      high_valid_q <= 1'b0;
+      high_q <= {MDO_AXI_ID_W{1'b0}};
+    end else begin
+      if (!low_keep) begin
+        low_valid_q <= next_any;
+        low_q <= next_low;
+      end
+      if (!high_keep) begin
+        high_valid_q <= next_any && (low_keep || (next_low != next_high));
+        high_q <= next_high;
       end
     end
   end

@@ -162,6 +162,11 @@ module mdo_mover_rob_formal (
     if (rst_n && !owned) begin
       assert (!chunk_busy[chunk]);
     end
+
+    // the chunk on offer is free and held by nobody
+    if (rst_n && free_any && free_id == chunk) begin
+      assert (!chunk_busy[chunk] && !owned);
+    end
   end
 
 endmodule

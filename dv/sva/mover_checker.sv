@@ -329,25 +329,37 @@ endmodule
 module mover_rob_checker (
     input wire clk,
     input wire rst_n,
-    input wire stage_valid_q,
-    input wire [3:0] stage_bank_q,
+    input wire r2_valid_q,
+    input wire [3:0] r2_bank_q,
     input wire rd_any,
     input wire [3:0] rd_bank,
-    input wire r1_valid_q,
-    input wire r1_direct,
+    input wire [15:0] bank_en_q,
+    input wire [15:0] bank_we_q,
+    input wire rob_free_any,
+    input wire [5:0] rob_free_id,
+    input wire rob_alloc_valid,
     input wire [63:0] busy_q,
     input wire [63:0] release_q,
     input wire [63:0] done_q,
     input wire [63:0] rob_release
 );
 
-  // The staged beat always drains, and the reader never takes its bank.
-  a_stage_bank_free :
+  // The R beat writes its bank in the next cycle, and the reader never
+  // takes that bank.
+  a_read_beside_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid_q |-> !(rd_any && rd_bank == stage_bank_q));
-  a_stage_drains :
+      r2_valid_q |-> !(rd_any && rd_bank == r2_bank_q));
+  a_write_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid_q && !(r1_valid_q && !r1_direct) |=> !stage_valid_q);
+      r2_valid_q |=> $onehot(bank_we_q) && (bank_we_q & ~bank_en_q) == '0);
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_en_q & ~bank_we_q));
+
+  // the chunk on offer is free, and taken only while offered
+  a_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_free_any |-> !busy_q[rob_free_id]);
+  a_alloc_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc_valid |-> rob_free_any);
 
   // only a held chunk is released
   a_release_held :
@@ -362,6 +374,54 @@ module mover_rob_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         busy_q[chunk] && release_q[chunk] && done_q[chunk] |=> !busy_q[chunk]);
   end
+
+endmodule
+
+// Write tag offers
+module mover_write_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire low_valid_q,
+    input wire [5:0] low_q,
+    input wire high_valid_q,
+    input wire [5:0] high_q,
+    input wire rxd_tag_alloc,
+    input wire rxd_tag_any,
+    input wire rxd_tag_want,
+    input wire grant,
+    input wire [1:0] grant_src,
+    input wire [5:0] grant_tag,
+    input wire [5:0] rxd_tag_id,
+    input wire [63:0] busy_q
+);
+
+  wire other_take = grant && grant_src != 2'd0;
+
+  // offers are free and distinct
+  a_low_free :
+  assert property (@(posedge clk) disable iff (!rst_n) low_valid_q |-> !busy_q[low_q]);
+  a_high_free :
+  assert property (@(posedge clk) disable iff (!rst_n) high_valid_q |-> !busy_q[high_q]);
+  a_offers_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      low_valid_q && high_valid_q |-> low_q != high_q);
+
+  // an offer is made whenever a tag is free
+  a_offer_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !low_valid_q && !high_valid_q && !(&busy_q) |=> low_valid_q || high_valid_q);
+
+  // the two allocations of a cycle take different free tags
+  a_rxd_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxd_tag_alloc |-> rxd_tag_any && !busy_q[rxd_tag_id]);
+  a_other_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) other_take |-> !busy_q[grant_tag]);
+  a_alloc_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxd_tag_alloc && other_take |-> rxd_tag_id != grant_tag);
+  a_alloc_wants :
+  assert property (@(posedge clk) disable iff (!rst_n) rxd_tag_alloc |-> rxd_tag_want);
 
 endmodule
 
@@ -433,17 +493,19 @@ bind mdo_mover mover_checker u_mover_checker (.*);
 
 bind mdo_mover_rob mover_rob_checker u_rob_checker (.*);
 
+bind mdo_mover_write mover_write_checker u_write_checker (.*);
+
 bind mdo_mover_stream mover_fifo_checker u_out_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .push(inflight_q),
+    .push(out_push),
     .push_ready(out_ready_unused)
 );
 
 bind mdo_mover_copy mover_fifo_checker u_out_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .push(inflight_q),
+    .push(out_push),
     .push_ready(out_ready_unused)
 );
 

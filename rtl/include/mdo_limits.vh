@@ -84,6 +84,7 @@ localparam MDO_CHUNK_COUNT = 64;
 localparam MDO_CHUNK_W = 6;
 localparam MDO_CHUNK_BEATS = 16;
 localparam MDO_CHUNK_BEAT_W = 4;
+localparam MDO_ROB_READ_LATENCY = 4;
 localparam MDO_PREFETCH_PIECES = 8;
 localparam MDO_PREFETCH_CHUNKS = 32;
 

@@ -15,13 +15,15 @@
 # partition by pdr.
 
 [gold]
-read_verilog -I{gold}/include {gold}/mdo_fifo.v {gold}/mdo_mover_copy.v
+read_verilog -I{gold}/include {gold}/mdo_fifo.v {gold}/mdo_ram_1r1w.v {gold}/mdo_fifo_ram.v
+read_verilog -I{gold}/include {gold}/mdo_mover_slice.v {gold}/mdo_mover_copy.v
 read_verilog -I{gold}/include {gold}/../dv/mutants/equiv/mdo_mover_copy_proof.v
 prep -top mdo_mover_copy_proof
 flatten
 
 [gate]
-read_verilog -I{gate}/include {gate}/mdo_fifo.v {gate}/mdo_mover_copy.v
+read_verilog -I{gate}/include {gate}/mdo_fifo.v {gate}/mdo_ram_1r1w.v {gate}/mdo_fifo_ram.v
+read_verilog -I{gate}/include {gate}/mdo_mover_slice.v {gate}/mdo_mover_copy.v
 read_verilog -I{gold}/include {gold}/../dv/mutants/equiv/mdo_mover_copy_proof.v
 prep -top mdo_mover_copy_proof
 flatten

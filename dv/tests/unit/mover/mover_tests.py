@@ -676,3 +676,151 @@ async def reduce_rate(dut):
     problems = mem.errors + ldr.check(mem.mem)
     assert not problems, problems[:5]
     assert rate >= 0.9, rate
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def write_tags_reused(dut):
+    """All 64 write tags out, then B frees one tag a cycle while waiting bursts take the
+    freed tags, with tags returned and taken in the same cycles."""
+    loop = await start(dut)
+    mem = AxiMemory(dut, write_latency=200, jitter=0, reorder=False, seed=161)
+    rxd = RxdSource(dut, seed=162)
+    hq = HqWriter(dut, seed=163)
+    rng = random.Random(164)
+    image = bytearray(mem.mem[:1 << 19])
+    for i in range(160):
+        addr = i * 1024
+        data = bytes(rng.getrandbits(8) for _ in range(rng.choice((BEAT, 3 * BEAT))))
+        rxd.response(addr, data, sched=2, ident=i)
+        image[addr:addr + len(data)] = data
+    for i in range(40):
+        addr = 0x30000 + i * 2048
+        beat = rng.getrandbits(8 * BEAT)
+        hq.write(addr, [(beat, FULL_STRB)])
+        image[addr:addr + BEAT] = beat.to_bytes(BEAT, "little")
+
+    # AW and B handshakes, sampled as the memory model samples them
+    open_ids = set()
+    returned_at = {}
+    reuse_gaps = []
+    both = []
+    problems = []
+
+    def watch():
+        b_fire = mem.bvalid.value and int(dut.m_axi_bready.value)
+        aw_fire = mem.awready.value and int(dut.m_axi_awvalid.value)
+        if b_fire:
+            bid = mem.bid.value
+            open_ids.discard(bid)
+            returned_at[bid] = mem.cycle
+        if aw_fire:
+            awid = int(dut.m_axi_awid.value)
+            if awid in open_ids:
+                problems.append(f"AWID {awid} reused while open at cycle {mem.cycle}")
+            open_ids.add(awid)
+            if awid in returned_at:
+                reuse_gaps.append(mem.cycle - returned_at[awid])
+        if b_fire and aw_fire:
+            both.append(mem.cycle)
+
+    loop.start(watch)
+    loop.start(mem.step)
+    loop.start(rxd.step)
+    loop.start(hq.step)
+    await loop.wait(lambda: len(rxd.wdone) == 160 and len(hq.done) == 40, 12000, "write done")
+    await drain(loop, dut, mem)
+    dut._log.info("most writes open %d, %d cycles with a B and an AW, tag reused %d to %d "
+                  "cycles after its B", mem.max_writes, len(both), min(reuse_gaps),
+                  max(reuse_gaps))
+    assert not problems, problems[:5]
+    assert not mem.errors, mem.errors[:5]
+    assert mem.max_writes == 64, mem.max_writes
+    assert len(both) >= 32, len(both)
+    assert min(reuse_gaps) <= 6, min(reuse_gaps)
+    assert sorted(x[1] for x in rxd.wdone) == list(range(160))
+    assert all(e == 0 for _, _, e in rxd.wdone)
+    assert hq.done == [0] * 40
+    assert mem.mem[:1 << 19] == image, "written data differs"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def read_latency_backpressure(dut):
+    """Buffer reads under client back-pressure: hq and ldr streams with random ready beside
+    reduce reads whose result writes are held back, then an ldr stream held off with its
+    chunks complete delivers one beat per cycle once its ready rises."""
+    loop = await start(dut)
+    mem = AxiMemory(dut, read_latency=40, write_latency=30, w_ready=0.3, seed=171)
+    fill(mem, 17, 0, 1 << 19)
+    loop.start(mem.step)
+    red = ReduceStandIn(dut, latency=8)
+    loop.start(red.step)
+
+    # reduce operands first, so that their chunks are in place
+    chunks = [await reserve(loop, dut, 6, 0x60000 + i * 2048, 2048) for i in range(8)]
+    hq = ReadClient(dut, "hq", ready_p=0.3, seed=172)
+    ldr = ReadClient(dut, "ldr", ready_p=0.6, seed=173)
+    rng = random.Random(174)
+    for _ in range(24):
+        hq.request(*random_read(rng, 0, 1 << 18))
+        ldr.request(*random_read(rng, 1 << 18, 1 << 19))
+    rxd = RxdSource(dut, seed=175)
+    expect = {}
+    for i, chunk in enumerate(chunks):
+        data = bytes(rng.getrandbits(8) for _ in range(2048))
+        dst = 0x80000 + i * 2048
+        rxd.response(dst, data, sched=6, ident=i, reduce=1, chunk=chunk)
+        for j in range(16):
+            src = 0x60000 + i * 2048 + j * BEAT
+            a = int.from_bytes(mem.mem[src:src + BEAT], "little")
+            b = int.from_bytes(data[j * BEAT:(j + 1) * BEAT], "little")
+            expect[dst + j * BEAT] = ReduceStandIn.combine(a, b)
+    # host queue writes beside the reduce results, so both take write tags
+    writer = HqWriter(dut, gap_p=0.2, seed=176)
+    written = {}
+    for i in range(24):
+        addr = 0x90000 + i * 2048
+        beats = [(rng.getrandbits(8 * BEAT), FULL_STRB) for _ in range(rng.randint(1, 4))]
+        writer.write(addr, beats)
+        for j, (data, _) in enumerate(beats):
+            written[addr + j * BEAT] = data
+    image = bytes(mem.mem[:1 << 19])
+    loop.start(hq.step, ldr.step, rxd.step, writer.step)
+    await loop.wait(lambda: hq.done() and ldr.done() and len(rxd.wdone) == 8
+                    and len(writer.done) == 24, 12000, "streams, reduce results and writes")
+    problems = mem.errors + hq.check(image) + ldr.check(image)
+    assert not problems, problems[:5]
+    assert writer.done == [0] * 24
+    for addr, want in written.items():
+        assert int.from_bytes(mem.mem[addr:addr + BEAT], "little") == want, hex(addr)
+    assert all(e == 0 for _, _, e in rxd.wdone)
+    for addr, want in expect.items():
+        assert int.from_bytes(mem.mem[addr:addr + BEAT], "little") == want, hex(addr)
+    dut._log.info("hq, ldr and 8 reduce pieces correct under back-pressure")
+
+    # hold ldr off until its chunks are complete, then take one beat a cycle
+    ldr.ready_p = 0.0
+    start_beats = len(ldr.beats)
+    for i in range(16):
+        ldr.request(0x40000 + i * 2048, 2048)
+    await loop.wait(lambda: ldr.sent == len(ldr.requests) and not mem.reads, 2000,
+                    "ldr chunks complete")
+    await loop.cycles(50)
+    held = len(ldr.beats) - start_beats
+    stamps = []
+    seen = [len(ldr.beats)]
+
+    def watch():
+        while seen[0] < len(ldr.beats):
+            stamps.append(mem.cycle)
+            seen[0] += 1
+
+    loop.start(watch)
+    ldr.ready_p = 1.0
+    await loop.wait(lambda: ldr.done(), 2000, "held ldr beats")
+    rate = (len(stamps) - 1) / (stamps[-1] - stamps[0])
+    dut._log.info("ldr rate after release %.3f beats per cycle (%d beats)", rate, len(stamps))
+    problems = ldr.check(mem.mem)
+    assert not problems, problems[:5]
+    assert held == 0, held
+    assert len(stamps) == 256, len(stamps)
+    assert rate >= 0.95, rate

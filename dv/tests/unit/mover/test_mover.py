@@ -22,7 +22,7 @@ SOURCES = rtl_files([
     "mdo_mover_rxd",
     "mdo_mover_write",
     "mdo_mover",
-]) + [ROOT / "dv" / "sva" / "mover_checker.sv"]
+]) + [ROOT / "dv" / "sva" / "mover_checker.sv", ROOT / "dv" / "sva" / "mover_cover.sv"]
 
 # One item per case on the shared build. The short cases that reach the most
 # of the unit come first, so that a run stopped at its first failure ends early.
@@ -41,6 +41,8 @@ CASES = mdo_build.ordered_cases(HERE / "mover_tests.py", [
     "writes_in_flight_64",
     "reads_in_flight_64",
     "reduce_rate",
+    "write_tags_reused",
+    "read_latency_backpressure",
     "read_rate_640",
     "chunk_leak_after_errors",
 ])
