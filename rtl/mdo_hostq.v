@@ -360,8 +360,14 @@ module mdo_hostq (
     endcase
   end
 
+  // A handle stays RUNNING from the end of its run until the completion is
+  // selected. Hold a RUN or UNLOAD of such a handle until then, so that it
+  // finds the handle LOADED, as an ABORT ahead of it already did.
+  wire cmd_run_ended = cmd_in_range && run_pending_q[cmd_slot];
+  wire decide_hold = (cmd_opcode_q == MDO_CMD_RUN || cmd_opcode_q == MDO_CMD_UNLOAD) && cmd_run_ended;
+
   wire in_decide = exec_state_q == EXEC_DECIDE;
-  wire decide_fire = in_decide && !(decide_now && now_valid_q);
+  wire decide_fire = in_decide && !decide_hold && !(decide_now && now_valid_q);
   wire start_load = decide_fire && cmd_opcode_q == MDO_CMD_LOAD && !decide_now;
   wire start_run = decide_fire && cmd_opcode_q == MDO_CMD_RUN && !decide_now;
   wire start_unload = decide_fire && cmd_opcode_q == MDO_CMD_UNLOAD && !decide_now;

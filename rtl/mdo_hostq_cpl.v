@@ -71,6 +71,7 @@ module mdo_hostq_cpl (
   localparam ENTRIES_PER_BEAT = MDO_BEAT_BYTES / MDO_CQ_ENTRY_BYTES;
   localparam WRITES_OUTSTANDING = 4;
   localparam UNREPORTED_W = 16;
+  localparam OWED_W = 3;
 
   // write sequencer states
   localparam WR_IDLE = 2'd0;
@@ -98,7 +99,7 @@ module mdo_hostq_cpl (
   reg [UNREPORTED_W-1:0] unreported_q;
   reg [MDO_IRQ_TIMER_W-1:0] timer_q;
   reg fatal_pending_q;
-  reg irq_outstanding_q;
+  reg [OWED_W-1:0] owed_q;
   reg irq_stop_q;
 
   wire [15:0] ring_mask = ~(16'hFFFF << csr_cq_size);
@@ -144,11 +145,16 @@ module mdo_hostq_cpl (
   assign cpl_cnt_completion = entry_passed;
   assign cpl_cnt_interrupt = irq_done && !mov_hq_wr_done_error;
 
-  // interrupt due by count, timer or a fatal error
+  // interrupt due by count or timer
   wire [UNREPORTED_W-1:0] threshold = (csr_irq_count == 0) ? 1 : {{(UNREPORTED_W - MDO_IRQ_COUNT_W) {1'b0}}, csr_irq_count};
   wire count_due = unreported_q >= threshold;
   wire timer_due = csr_irq_timer != 0 && unreported_q != 0 && timer_q >= csr_irq_timer;
-  wire irq_due = csr_irq_enable && !irq_outstanding_q && !irq_stop_q && (count_due || timer_due || fatal_pending_q);
+  wire irq_trigger = csr_irq_enable && !irq_stop_q && !entry_stop_q && (count_due || timer_due);
+
+  // A message is owed from the cycle it falls due until it starts, so a
+  // response that arrives while the writer is busy counts toward the next
+  // message. No message starts in the cycle of an interrupt write error.
+  wire irq_due = csr_irq_enable && !irq_stop_q && !cpl_irq_error && (irq_trigger || owed_q != 0 || fatal_pending_q);
 
   // start a write only with room to track it
   wire slot_free = wr_state_q == WR_IDLE && kind_count < WRITES_OUTSTANDING;
@@ -248,7 +254,6 @@ module mdo_hostq_cpl (
       done_tail_q <= 16'd0;
       entry_stop_q <= 1'b0;
       irq_stop_q <= 1'b0;
-      irq_outstanding_q <= 1'b0;
     end else begin
       if (entry_passed) begin
         done_tail_q <= (done_tail_q + 16'd1) & ring_mask;
@@ -258,11 +263,6 @@ module mdo_hostq_cpl (
       end
       if (cpl_irq_error) begin
         irq_stop_q <= 1'b1;
-      end
-      if (start_irq) begin
-        irq_outstanding_q <= 1'b1;
-      end else if (irq_done) begin
-        irq_outstanding_q <= 1'b0;
       end
     end
   end
@@ -275,17 +275,18 @@ module mdo_hostq_cpl (
       unreported_q <= {UNREPORTED_W{1'b0}};
       timer_q <= {MDO_IRQ_TIMER_W{1'b0}};
       fatal_pending_q <= 1'b0;
+      owed_q <= {OWED_W{1'b0}};
     end else begin
       // Count nothing after a fatal error, because the forced message must be
       // the last one. Entries written before the error can still be answered.
       if (!csr_irq_enable || entry_stop_q) begin
         unreported_q <= {UNREPORTED_W{1'b0}};
-      end else if (start_irq) begin
+      end else if (irq_trigger) begin
         unreported_q <= {{(UNREPORTED_W - 1) {1'b0}}, cpl_cnt_completion};
       end else if (cpl_cnt_completion && unreported_q != {UNREPORTED_W{1'b1}}) begin
         unreported_q <= unreported_q + 1'b1;
       end
-      if (start_irq || unreported_q == 0) begin
+      if (irq_trigger || unreported_q == 0) begin
         timer_q <= {MDO_IRQ_TIMER_W{1'b0}};
       end else if (timer_q != {MDO_IRQ_TIMER_W{1'b1}}) begin
         timer_q <= timer_q + 1'b1;
@@ -294,6 +295,15 @@ module mdo_hostq_cpl (
         fatal_pending_q <= 1'b1;
       end else if (start_irq) begin
         fatal_pending_q <= 1'b0;
+      end
+
+      // The forced message after a fatal error stands for every message owed.
+      if (!csr_irq_enable || irq_stop_q || (start_irq && fatal_pending_q)) begin
+        owed_q <= {OWED_W{1'b0}};
+      end else if (irq_trigger && !start_irq) begin
+        owed_q <= owed_q + 1'b1;
+      end else if (start_irq && !irq_trigger) begin
+        owed_q <= owed_q - 1'b1;
       end
     end
   end

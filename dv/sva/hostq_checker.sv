@@ -179,7 +179,8 @@ module hostq_cpl_checker (
     input wire cpl_valid,
     input wire cpl_ready,
     input wire start_irq,
-    input wire fatal_pending_q
+    input wire fatal_pending_q,
+    input wire [2:0] owed_q
 );
 
   a_no_overrun : assert property (@(posedge clk) disable iff (!rst_n) start_entry |-> !ring_full);
@@ -204,6 +205,9 @@ module hostq_cpl_checker (
   // the forced message is the last interrupt after a fatal error
   a_no_irq_after_forced :
   assert property (@(posedge clk) disable iff (!rst_n) fatal_seen_q && !fatal_pending_q |-> !start_irq);
+
+  // Entries wait while a message is owed, so only the writes in flight can add to it.
+  a_owed_bound : assert property (@(posedge clk) disable iff (!rst_n) owed_q <= 3'd5);
 
 endmodule
 
