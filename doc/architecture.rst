@@ -101,8 +101,18 @@ ignored, and the abort end closes the run, which counts as aborted and not as
 finished. This happens when an error is taken in the cycle in which the
 resolver counts the last vertex. The handle stays RUNNING until the drain
 ends, so a rerun cannot start on a schedule that is still aborting.
+
+A handle leaves RUNNING only when its run's completion is selected for the
+completion writer, which can be some cycles after the run ends. A RUN or
+UNLOAD of a handle whose run has ended waits in the executor until then, so
+it finds the handle LOADED, as an ABORT taken just before it did.
+
 Completion entries and interrupt messages leave through the mover's write
-engine.
+engine. The interrupt count and timer restart in the cycle a message falls
+due, and the message is owed until the writer can start it, so a completion
+answered in the meantime counts toward the next message. Owed messages go
+ahead of completion entries, and several messages can await their write
+responses at once.
 
 Loading
 -------
