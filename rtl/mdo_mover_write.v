@@ -316,25 +316,30 @@ module mdo_mover_write (
   assign mov_hq_wr_req_ready = hq_req_ready && wr_enable;
 
   // Pick the next burst only between bursts. Receive data goes first, and a
-  // burst is started only with its first beat at hand.
+  // burst is started only with its first beat at hand. Each source's grant
+  // is formed on its own and drives its ready directly, which keeps the
+  // readies of the receive and host queue ports short from xp_rxd_valid.
+  // A plain response never wants a reduce tag, so any free tag serves it.
+  wire grant_open = wr_enable && !w_busy_q && aw_ready && w_ready;
+  wire hq_burst_ready = hq_req_valid && hq_wr_valid && hq_order_ready;
+  wire plain_take = rxd_plain_valid && rxd_tag_any;
+  wire copy_take = copy_burst_valid && high_any && (!rr_q || !hq_burst_ready);
+  wire hq_take = hq_burst_ready && high_any;
+  wire grant_red = grant_open && red_burst_valid;
+  wire grant_plain = grant_open && !red_burst_valid && plain_take;
+  wire grant_copy = grant_open && !red_burst_valid && !plain_take && copy_take;
+  wire grant_hq = grant_open && !red_burst_valid && !plain_take && !copy_take && hq_take;
+
   always @(*) begin
-    grant = 1'b0;
-    grant_src = SRC_RED;
-    if (wr_enable && !w_busy_q && aw_ready && w_ready) begin
-      if (red_burst_valid) begin
-        grant = 1'b1;
-        grant_src = SRC_RED;
-      end else if (rxd_plain_valid && high_any) begin
-        grant = 1'b1;
-        grant_src = SRC_PLAIN;
-      end else if (copy_burst_valid && high_any && (!rr_q || !(hq_req_valid && hq_wr_valid &&
-                                                              hq_order_ready))) begin
-        grant = 1'b1;
-        grant_src = SRC_COPY;
-      end else if (hq_req_valid && hq_wr_valid && hq_order_ready && high_any) begin
-        grant = 1'b1;
-        grant_src = SRC_HQ;
-      end
+    grant = grant_red | grant_plain | grant_copy | grant_hq;
+    if (grant_plain) begin
+      grant_src = SRC_PLAIN;
+    end else if (grant_copy) begin
+      grant_src = SRC_COPY;
+    end else if (grant_hq) begin
+      grant_src = SRC_HQ;
+    end else begin
+      grant_src = SRC_RED;
     end
   end
 
@@ -408,10 +413,11 @@ module mdo_mover_write (
     end
   end
 
-  assign red_beat_ready  = active && (cur_src == SRC_RED) && w_ready;
-  assign rxd_plain_ready = active && (cur_src == SRC_PLAIN) && w_ready;
-  assign copy_beat_ready = active && (cur_src == SRC_COPY) && w_ready;
-  assign mov_hq_wr_ready = active && (cur_src == SRC_HQ) && w_ready;
+  // beat readies, from the burst in progress or the grant
+  assign red_beat_ready  = w_ready && (w_busy_q ? (w_src_q == SRC_RED) : grant_red);
+  assign rxd_plain_ready = w_ready && (w_busy_q ? (w_src_q == SRC_PLAIN) : grant_plain);
+  assign copy_beat_ready = w_ready && (w_busy_q ? (w_src_q == SRC_COPY) : grant_copy);
+  assign mov_hq_wr_ready = w_ready && (w_busy_q ? (w_src_q == SRC_HQ) : grant_hq);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

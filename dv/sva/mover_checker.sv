@@ -392,10 +392,14 @@ module mover_write_checker (
     input wire [1:0] grant_src,
     input wire [5:0] grant_tag,
     input wire [5:0] rxd_tag_id,
-    input wire [63:0] busy_q
+    input wire [63:0] busy_q,
+    input wire rxd_plain_valid
 );
 
   wire other_take = grant && grant_src != 2'd0;
+
+  // a plain response never wants a reduce tag, which the plain grant relies on
+  a_plain_no_want : assert property (@(posedge clk) disable iff (!rst_n) rxd_plain_valid |-> !rxd_tag_want);
 
   // offers are free and distinct
   a_low_free :
