@@ -40,6 +40,9 @@ SCRATCH_BASE = 0x6000_0000
 
 def top_test(cycles=200_000, **kwargs):
     """cocotb test with a cycle watchdog: the test fails after `cycles` clocks."""
+    # Stretch the watchdog for a slower host memory than the benches assume
+    slowest = max(memory_latency(0, 0))
+    cycles = cycles * (1 + slowest // 64)
     return cocotb.test(timeout_time=cycles * CLOCK_NS, timeout_unit="ns", **kwargs)
 
 
@@ -50,6 +53,13 @@ def scale():
 
 def variant():
     return int(os.environ.get("MDO_VARIANT", "0"))
+
+
+def memory_latency(read_latency, write_latency):
+    """Host memory latencies of a bench, replaced by MDO_READ_LATENCY and MDO_WRITE_LATENCY where set."""
+    read = int(os.environ.get("MDO_READ_LATENCY", read_latency))
+    write = int(os.environ.get("MDO_WRITE_LATENCY", write_latency))
+    return read, write
 
 
 class ProtocolError(AssertionError):
@@ -336,6 +346,8 @@ class TopEnv:
         for name in ("s_axil", "m_axi", "m_axis_wr", "m_axis_ctl", "s_axis_cpl", "s_axis_ctl", "s_axis_rxd"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
+        read_latency, write_latency = memory_latency(read_latency, write_latency)
+        self.log.info("host memory latency: %d cycles for reads, %d for writes", read_latency, write_latency)
         self.mem = HostMemory(dut, dut.clk, dut.rst_n, read_latency, write_latency)
 
         # Transport streams stay idle; sinks record anything the engine sends
