@@ -9,9 +9,11 @@ class InterruptCoalescing:
     Each completion counts as unreported from the cycle of its write
     response. A message is due when the unreported count reaches the COUNT
     threshold or when the timer has run since the first of them, and the
-    count and the timer restart at that point. A response within `slack`
-    cycles of a timer expiry may fall on either side of it, so the model
-    keeps every timeline that the rules allow.
+    count and the timer restart at that point. A response that arrives after
+    a due point therefore counts toward the next message, however long the
+    message takes to leave, and no two due points share a message. A
+    response within `slack` cycles of a timer expiry may fall on either side
+    of it, so the model keeps every timeline that the rules allow.
     """
 
     def __init__(self, threshold, timer, slack=1, limit=4096):
@@ -71,15 +73,41 @@ class InterruptCoalescing:
         return {(count, first, due)}
 
 
-def match_timeline(timelines, seen, latency):
+def match_timeline(timelines, seen, latency, until=None, answered=()):
     """The timeline that the message cycles in `seen` follow, or None.
 
-    A message may leave up to `latency` cycles after it is due, and one
-    cycle before, for the choice of sampling edge.
+    Every due point owes its own message, and messages leave in the order
+    they fall due. A message may leave one cycle before it is due, for the
+    choice of sampling edge. It must leave within `latency` cycles of the
+    later of its due point, the write of the message before it and that
+    message's write response (`answered`, in write order), because the
+    engine may hold one message until the one before it is answered. A
+    message whose bound lies past `until` may still be unwritten there.
     """
     for due in timelines:
-        if len(due) != len(seen):
-            continue
-        if all(-1 <= written - cycle <= latency for cycle, written in zip(due, seen)):
+        if _follows(due, seen, latency, until, answered):
             return due
     return None
+
+
+def _follows(due, seen, latency, until, answered):
+    if len(seen) > len(due):
+        return False
+    previous = None
+    for index, cycle in enumerate(due):
+        start = cycle
+        waiting = False
+        if previous is not None:
+            start = max(start, previous)
+            if index - 1 < len(answered):
+                start = max(start, answered[index - 1])
+            else:
+                waiting = True
+        if index == len(seen):
+            # Leave the rest unwritten only while the first of them is within its bound
+            return until is not None and (waiting or until < start + latency)
+        written = seen[index]
+        if not cycle - 1 <= written <= start + latency:
+            return False
+        previous = written
+    return True

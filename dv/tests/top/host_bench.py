@@ -19,7 +19,9 @@ from model.protocol import Completion as TransportCompletion
 IRQ_TARGET = IRQ_ADDR + 0x44
 IRQ_VALUE = 0x1EC0_0A5E
 
-# Cycles from the due point of an interrupt to its write address
+# Cycles from the due point of an interrupt to its write address, or from the
+# write response of the message before it. The specification gives no bound,
+# so this is the bench's own, to catch a message that is lost or held.
 IRQ_LATENCY = 64
 
 # Schedule data placed in a slow region of host memory
@@ -246,10 +248,11 @@ def check_irq_timeline(env, log, name, threshold, timer, since, until, slack=1):
     """Compare the interrupt writes in [since, until] with the coalescing model."""
     responses = log.cq_responses(since, until)
     seen = [cycle for cycle in log.irq_writes(since) if cycle <= until]
+    answered = [cycle for cycle in log.irq_responses(seen[0]) if cycle <= until] if seen else []
     model = InterruptCoalescing(threshold, timer, slack=slack)
-    timelines = model.timelines(responses, until=until - IRQ_LATENCY)
-    match = match_timeline(timelines, seen, IRQ_LATENCY)
-    env.log.info("%s: %d completion responses, %d interrupt writes at %s", name, len(responses), len(seen), seen)
+    timelines = model.timelines(responses, until=until)
+    match = match_timeline(timelines, seen, IRQ_LATENCY, until=until, answered=answered)
+    env.log.info("%s: %d completion responses at %s, %d interrupt writes at %s, due at %s", name, len(responses), responses, len(seen), seen, match)
     if match is None:
         env.soft(False, f"{name}: interrupt writes at {seen} follow no allowed timeline (responses {responses}, allowed {timelines[:4]})")
     return seen
@@ -297,6 +300,7 @@ async def irq_by_count(dut):
     # Complete commands with interrupts disabled
     await set_irq(env, False, 3, 0)
     await env.command(*[bad_handle(env) for _ in range(5)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 300)
     env.soft(not log.irq_writes(), f"interrupt written with ENABLE clear at {log.irq_writes()}")
 
@@ -306,6 +310,7 @@ async def irq_by_count(dut):
     for burst in (3, 1, 4, 2, 2):
         await env.command(*[bad_handle(env) for _ in range(burst)])
         await ClockCycles(dut.clk, rand.randint(1, 200))
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 300)
     seen = check_irq_timeline(env, log, "threshold 4", 4, 0, since, env.cycle)
     env.soft(len(seen) == 3, f"threshold 4: {len(seen)} interrupts for 12 completions, expected 3")
@@ -316,6 +321,7 @@ async def irq_by_count(dut):
     for _ in range(3):
         await env.command(bad_handle(env))
         await ClockCycles(dut.clk, 50)
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 200)
     seen = check_irq_timeline(env, log, "threshold 0", 1, 0, since, env.cycle)
     env.soft(len(seen) == 3, f"threshold 0: {len(seen)} interrupts for 3 completions, expected 3")
@@ -323,13 +329,16 @@ async def irq_by_count(dut):
     # Keep the count at 0 while ENABLE is clear
     await set_irq(env, False, 4, 0)
     await env.command(*[bad_handle(env) for _ in range(3)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 100)
     await set_irq(env, True, 4, 0)
     since = env.cycle
     await env.command(*[bad_handle(env) for _ in range(2)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 300)
     env.soft(not log.irq_writes(since), f"interrupt after 2 completions: completions counted while ENABLE was clear ({log.irq_writes(since)})")
     await env.command(*[bad_handle(env) for _ in range(2)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 300)
     seen = check_irq_timeline(env, log, "after enable", 4, 0, since, env.cycle)
     env.soft(len(seen) == 1, f"after enable: {len(seen)} interrupts for 4 completions, expected 1")
@@ -352,7 +361,9 @@ async def irq_by_timer(dut):
     log = PortLog(env)
     IrqContent(env)
     rand = rng("irq_by_timer")
-    timer = 300
+
+    # Stretch the timer by the extra fetch time, so the gaps fall on the same side of it at any read latency
+    timer = 300 + max(0, env.mem.read_latency - 16)
 
     # Coalesce by the timer alone, with gaps on both sides of it
     await set_irq(env, True, 255, timer)
@@ -360,9 +371,10 @@ async def irq_by_timer(dut):
     for gap in (20, 150, 400, 10, 280, 900, 60, 320):
         await env.command(*[bad_handle(env) for _ in range(rand.randint(1, 3))])
         await ClockCycles(dut.clk, gap)
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, timer + 200)
-    seen = check_irq_timeline(env, log, "timer 300", 255, timer, since, env.cycle)
-    env.soft(seen, "timer 300: no interrupt written")
+    seen = check_irq_timeline(env, log, f"timer {timer}", 255, timer, since, env.cycle)
+    env.soft(seen, f"timer {timer}: no interrupt written")
 
     # Combine a count of 3 with the timer
     await set_irq(env, True, 3, timer)
@@ -370,13 +382,15 @@ async def irq_by_timer(dut):
     for gap in (30, 500, 5, 250, 700, 100):
         await env.command(*[bad_handle(env) for _ in range(rand.randint(1, 4))])
         await ClockCycles(dut.clk, gap)
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, timer + 200)
-    check_irq_timeline(env, log, "count 3 and timer 300", 3, timer, since, env.cycle)
+    check_irq_timeline(env, log, f"count 3 and timer {timer}", 3, timer, since, env.cycle)
 
     # Run with no timer
     await set_irq(env, True, 255, 0)
     since = env.cycle
     await env.command(*[bad_handle(env) for _ in range(4)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 3000)
     env.soft(not log.irq_writes(since), f"interrupt written with no timer and 4 of 255 completions at {log.irq_writes(since)}")
     await expect_counters(env, {D.CNT_INTERRUPTS: len(log.irq_writes())}, "end")
