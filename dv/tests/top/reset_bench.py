@@ -665,12 +665,30 @@ async def abort_lost_then_rerun(dut):
         await wait_cq_settled(env)
         return f"{status_name(one.status)}/{status_name(two.status)}"
 
+    # Start earlier and step wider on a slow memory, where the ABORT's fetch and the completion's write response move the crossing back
+    lead = max(0, env.mem.read_latency + env.mem.write_latency - 24)
+    step = 8 + lead // 16
     outcomes = []
-    for delay in range(max(0, length - 160), length + 16, 8):
+    for delay in range(max(0, length - 160 - lead), length + 16, step):
         outcomes.append((delay, await attempt(delay)))
-    change = next((i for i in range(1, len(outcomes)) if outcomes[i][1].split("/")[0] != outcomes[i - 1][1].split("/")[0]), None)
+
+    def first_outcome(index):
+        return outcomes[index][1].split("/")[0]
+
+    change = next((i for i in range(1, len(outcomes)) if first_outcome(i) != first_outcome(i - 1)), None)
     if change is not None:
-        for delay in range(outcomes[change - 1][0] + 1, outcomes[change][0]):
+        low, high = outcomes[change - 1][0], outcomes[change][0]
+
+        # Halve a wide step down to 8 cycles, then try every delay in between
+        while high - low > 8:
+            middle = (low + high) // 2
+            outcome = await attempt(middle)
+            outcomes.append((middle, outcome))
+            if outcome.split("/")[0] == first_outcome(change - 1):
+                low = middle
+            else:
+                high = middle
+        for delay in range(low + 1, high):
             outcomes.append((delay, await attempt(delay)))
     outcomes.sort()
     dut._log.info("ABORT delay and outcomes (first RUN / rerun): %s", outcomes)
