@@ -53,3 +53,24 @@ def _params():
 @pytest.mark.parametrize("case", list(_params()))
 def test_top_host(case):
     run_top(0, "host_bench", BUILD / "verify_host" / case, case, label=f"verify_host/{case}")
+
+
+# Coalescing again with reads and writes of host memory taking 640 cycles, on both variants
+SLOW_MEMORY = {"MDO_READ_LATENCY": "640", "MDO_WRITE_LATENCY": "640"}
+SLOW_CASES = [("irq_by_count", 0), ("irq_by_count", 1), ("irq_by_timer", 0), ("irq_by_timer", 1)]
+
+# Cases that fail on the design with the slow memory, each with its reason
+SLOW_KNOWN = {}
+
+
+def _slow_params():
+    for case, variant in SLOW_CASES:
+        name = f"{case}_{'ah'[variant]}"
+        marks = [pytest.mark.xfail(strict=True, reason=SLOW_KNOWN[name])] if name in SLOW_KNOWN else []
+        yield pytest.param(case, variant, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("case, variant", list(_slow_params()))
+def test_top_host_slow_memory(case, variant):
+    name = f"{case}_{'ah'[variant]}"
+    run_top(variant, "host_bench", BUILD / "verify_host_slow" / name, case, extra_env=SLOW_MEMORY, label=f"verify_host_slow/{name}")

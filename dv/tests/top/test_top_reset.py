@@ -41,3 +41,24 @@ def _params():
 def test_top_reset(case, variant):
     name = f"{case}_{'ah'[variant]}"
     run_top(variant, "reset_bench", BUILD / "verify_reset" / name, case, label=f"verify_reset/{name}")
+
+
+# ABORT against the run's end again with reads and writes of host memory taking 640 cycles
+SLOW_MEMORY = {"MDO_READ_LATENCY": "640", "MDO_WRITE_LATENCY": "640"}
+SLOW_CASES = [("abort_lost_then_rerun", 0), ("abort_lost_then_rerun", 1)]
+
+# Cases that fail on the design with the slow memory, each with its reason
+SLOW_KNOWN = {}
+
+
+def _slow_params():
+    for case, variant in SLOW_CASES:
+        name = f"{case}_{'ah'[variant]}"
+        marks = [pytest.mark.xfail(strict=True, reason=SLOW_KNOWN[name])] if name in SLOW_KNOWN else []
+        yield pytest.param(case, variant, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("case, variant", list(_slow_params()))
+def test_top_reset_slow_memory(case, variant):
+    name = f"{case}_{'ah'[variant]}"
+    run_top(variant, "reset_bench", BUILD / "verify_reset_slow" / name, case, extra_env=SLOW_MEMORY, label=f"verify_reset_slow/{name}")
