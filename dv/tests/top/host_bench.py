@@ -268,6 +268,20 @@ async def expect_counters(env, want, what):
         env.soft(seen == value, f"{what}: counter {index} is {seen}, expected {value}")
 
 
+def polls(env, count=200):
+    """Polls of 8 cycles for an answer, with room for a round trip through a slow host memory."""
+    return count + (env.mem.read_latency + env.mem.write_latency) // 2
+
+
+async def wait_irq_answered(env, log, limit=5000):
+    """Wait until every interrupt write has its response, so counter 7 holds whichever of the two it counts."""
+    for _ in range(limit // 16):
+        if len(log.irq_responses()) >= len(log.irq_writes()):
+            return
+        await ClockCycles(env.dut.clk, 16)
+    raise AssertionError(f"{len(log.irq_writes()) - len(log.irq_responses())} interrupt writes unanswered after {limit} cycles")
+
+
 async def wait_cq_settled(env, limit=5000):
     for _ in range(limit // 16):
         if await env.read_reg(D.REG_CQ_TAIL) == env.cq_head:
@@ -349,6 +363,7 @@ async def irq_by_count(dut):
             env.soft(beats == 1, f"interrupt write of {beats} beats at cycle {cycle}")
     total = len(log.irq_writes())
     env.soft(content.count == total, f"{content.count} interrupt data beats for {total} interrupt writes")
+    await wait_irq_answered(env, log)
     await expect_counters(env, {D.CNT_INTERRUPTS: total}, "end")
     dut._log.info("irq_by_count: %d interrupts in all", total)
     env.finish()
@@ -393,6 +408,7 @@ async def irq_by_timer(dut):
     await wait_cq_settled(env)
     await ClockCycles(dut.clk, 3000)
     env.soft(not log.irq_writes(since), f"interrupt written with no timer and 4 of 255 completions at {log.irq_writes(since)}")
+    await wait_irq_answered(env, log)
     await expect_counters(env, {D.CNT_INTERRUPTS: len(log.irq_writes())}, "end")
     env.finish()
 
@@ -422,14 +438,22 @@ async def irq_timer_edge(dut):
         await env.post(bad_handle(env))
         mark = env.cycle
         await env.doorbell()
-        await env.collect(1)
-        first = await log.cq_response(mark)
-        await env.post(bad_handle(env))
-        target = first + timer + shift - delay
-        if env.cycle < target:
-            await ClockCycles(dut.clk, target - env.cycle)
-        await env.doorbell()
-        await env.collect(1)
+        if delay + 50 > timer:
+            # Ring the second doorbell before the first completion is back, which a slow host memory needs
+            await ClockCycles(dut.clk, max(1, timer + shift - (env.cycle - mark)))
+            await env.post(bad_handle(env))
+            await env.doorbell()
+            await env.collect(2)
+            first = await log.cq_response(mark)
+        else:
+            await env.collect(1)
+            first = await log.cq_response(mark)
+            await env.post(bad_handle(env))
+            target = first + timer + shift - delay
+            if env.cycle < target:
+                await ClockCycles(dut.clk, target - env.cycle)
+            await env.doorbell()
+            await env.collect(1)
         second = await log.cq_response(first + 1)
         offsets.append(second - first - timer)
         await ClockCycles(dut.clk, timer + 200)
@@ -440,6 +464,7 @@ async def irq_timer_edge(dut):
     seen = check_irq_timeline(env, log, "timer edge", 255, timer, since, until)
     last_response = log.cq_responses(since)[-1]
     env.soft(seen and seen[-1] > last_response, f"last completion response at {last_response} left unreported (interrupts {seen[-3:]})")
+    await wait_irq_answered(env, log)
     await expect_counters(env, {D.CNT_INTERRUPTS: len(log.irq_writes())}, "end")
     env.finish()
 
@@ -551,7 +576,7 @@ async def fatal_sq_read(dut):
         marker = len(log.read_errors)
         await env.post(bad_handle(env))
         await env.doorbell()
-        for _ in range(200):
+        for _ in range(polls(env)):
             if len(log.read_errors) > marker:
                 break
             await ClockCycles(dut.clk, 8)
@@ -580,7 +605,7 @@ async def fatal_cq_write(dut):
         await env.post(bad_handle(env))
         await env.doorbell()
         fault_cycle = None
-        for _ in range(200):
+        for _ in range(polls(env)):
             failed = [cycle for cycle, addr, code in log.responses[marker:] if code and addr == line]
             if failed:
                 fault_cycle = failed[0]
@@ -605,7 +630,7 @@ async def _irq_write_fault(env, log, rand, resp, run_end=False):
     marker = len(log.responses)
     await env.submit(bad_handle(env), bad_handle(env))
     fault_cycle = None
-    for _ in range(200):
+    for _ in range(polls(env)):
         failed = [(cycle, code) for cycle, addr, code in log.responses[marker:] if code and addr == log.irq_line]
         if failed:
             fault_cycle, code = failed[0]
@@ -627,7 +652,7 @@ async def _ring_fault(env, log, cause, resp):
     reads, responses = len(log.read_errors), len(log.responses)
     await env.post(bad_handle(env))
     await env.doorbell()
-    for _ in range(200):
+    for _ in range(polls(env)):
         if cause == D.FATAL_SQ_READ and len(log.read_errors) > reads:
             return log.read_errors[reads][0]
         failed = [cycle for cycle, addr, code in log.responses[responses:] if code and addr == line]
