@@ -986,6 +986,7 @@ class AbortedReduce:
         self.sends = 0
         # Sends posted at the peer and not yet matched, oldest first
         self.queued = []
+        await wait_cq_settled(self.env)
         self.base = await read_counters(self.env, range(4))
         self.expected = {index: 0 for index in range(4)}
         return self.env
