@@ -12,7 +12,7 @@ from mdo_compile import copy_chain
 from mdo_defs import D, error_name, status_name
 from mdo_env import DATA_BASE, IMAGE_BASE, SQ_BASE, start, top_test, variant
 from mdo_image import Buffer, ScheduleImage
-from mdo_ring import SQE_BYTES, run
+from mdo_ring import SQE_BYTES, load, run, unload
 from mdo_ring import abort as abort_command
 from model.protocol import ACK, FIN, FIN_ACK, RCV_RDY, SND_RDY, EngineScoreboard, FaultPlan, Message
 from model.protocol import Completion as TransportCompletion
@@ -709,6 +709,103 @@ async def abort_lost_then_rerun(dut):
     env.soft(aborted == tally["aborted"], f"counter 3 (ABORTS) is {aborted}, expected {tally['aborted']}")
     env.finish()
 
+
+
+# ABORT that loses against its run's end, then UNLOAD at once
+
+
+@top_test(cycles=600_000)
+async def abort_lost_then_unload(dut):
+    """ABORT swept over the end of its run with an UNLOAD of the same handle right behind it: the UNLOAD frees a finished run's handle."""
+    env = await start(dut, read_latency=16, write_latency=8)
+    log = PortLog(env)
+    rand = rng("abort_lost_then_unload")
+    source = Buffer(DATA_BASE, 4096)
+    dest = Buffer(DATA_BASE + 0x10_0000, 4096)
+    image = copy_chain([(source, 0, dest, 0, 2048), (source, 2048, dest, 2048, 2048)])
+    image_addr, image_bytes = env.place_image(image)
+    handle = await env.load(image)
+    tally = {"finished": 0, "aborted": 0}
+
+    # Time one run from its doorbell to its completion write
+    env.write_host(source.addr, fill(rand, source.size))
+    cookie = await _post_raw(env, run(handle, env.next_cookie()))
+    rung = env.cycle
+    seen = await _take(env, {cookie})
+    env.soft(seen[cookie].status == D.ST_OK, f"timing run: {seen[cookie]}")
+    tally["finished"] += 1
+    (end,) = await log.cq_response_of(cookie)
+    length = end - rung
+    dut._log.info("a run takes %d cycles from its doorbell to its completion response", length)
+
+    async def reload(what):
+        """LOAD the image again outside the model; the lowest free handle is the one just freed."""
+        cookie = await _post_raw(env, load(image_addr, image_bytes, env.next_cookie()))
+        loaded = (await _take(env, {cookie}, limit=40_000))[cookie]
+        env.soft(loaded.status == D.ST_OK and loaded.handle == handle, f"{what}: reload completed {loaded}, expected OK with handle {handle}")
+
+    async def attempt(delay):
+        """RUN, then ABORT `delay` cycles after its doorbell and an UNLOAD of the same handle behind one doorbell."""
+        data = fill(rand, source.size)
+        env.mem.write(source.addr, data)
+        env.mem.write(dest.addr, bytes(dest.size))
+        first = await _post_raw(env, run(handle, env.next_cookie()))
+        await ClockCycles(dut.clk, delay)
+        stop = abort_command(handle, env.next_cookie())
+        free = unload(handle, env.next_cookie())
+        for command in (stop, free):
+            await _post_raw(env, command, ring=False)
+        await env.doorbell()
+        outcome = await _take(env, {first, stop.cookie, free.cookie}, limit=40_000)
+        one, two = outcome[first], outcome[free.cookie]
+        what = f"delay {delay}"
+        env.soft(outcome[stop.cookie].status == D.ST_OK, f"{what}: ABORT completed {outcome[stop.cookie]}")
+        env.soft(one.status == D.ST_OK or (one.status, one.error) == (D.ST_ABORTED, D.ERR_HOST_ABORT), f"{what}: first RUN completed {one}")
+        if one.status == D.ST_OK:
+            tally["finished"] += 1
+            allowed = (D.ST_OK,)
+        else:
+            tally["aborted"] += 1
+            allowed = (D.ST_OK, D.ST_BUSY)
+        (first_written,) = await log.cq_response_of(first)
+        (written,) = await log.cq_response_of(free.cookie)
+        env.soft(
+            two.status in allowed,
+            f"{what}: first RUN {status_name(one.status)} (completion response at cycle {first_written}), "
+            f"UNLOAD {status_name(two.status)} at {written}; allowed {[status_name(code) for code in allowed]}",
+        )
+        if one.status == D.ST_OK:
+            seen = env.mem.read(dest.addr, dest.size)
+            env.soft(seen == data, f"{what}: the finished run's copy differs from its source")
+
+        # A freed handle takes no RUN until it is loaded again
+        if two.status == D.ST_OK:
+            probe = await _post_raw(env, run(handle, env.next_cookie()))
+            after = (await _take(env, {probe}))[probe]
+            env.soft(after.status == D.ST_BAD_HANDLE, f"{what}: RUN of the unloaded handle completed {after}, expected BAD_HANDLE")
+            await reload(what)
+        await wait_cq_settled(env)
+        return f"{status_name(one.status)}/{status_name(two.status)}"
+
+    # Sweep the ABORT over the run's end as the rerun case does
+    lead = max(0, env.mem.read_latency + env.mem.write_latency - 24)
+    step = 8 + lead // 16
+    outcomes = []
+    for delay in range(max(0, length - 160 - lead), length + 16, step):
+        outcomes.append((delay, await attempt(delay)))
+    firsts = [outcome.split("/")[0] for _, outcome in outcomes]
+    change = next((i for i in range(1, len(firsts)) if firsts[i] != firsts[i - 1]), None)
+    if change is not None:
+        for delay in range(outcomes[change - 1][0] + 1, outcomes[change][0], max(1, step // 8)):
+            outcomes.append((delay, await attempt(delay)))
+    outcomes.sort()
+    dut._log.info("ABORT delay and outcomes (first RUN / UNLOAD): %s", outcomes)
+    env.soft({outcome.split("/")[0] for _, outcome in outcomes} == {"OK", "ABORTED"}, "the sweep did not cross the end of the run")
+    finished = await env.read_counter(D.CNT_RUNS_FINISHED)
+    aborted = await env.read_counter(D.CNT_ABORTS)
+    env.soft(finished == tally["finished"], f"counter 2 (RUNS_FINISHED) is {finished}, expected {tally['finished']}")
+    env.soft(aborted == tally["aborted"], f"counter 3 (ABORTS) is {aborted}, expected {tally['aborted']}")
+    env.finish()
 
 
 # Register access in the first cycle after the synchronized release

@@ -21,13 +21,17 @@ CASES = [
     ("reset_mid_reduction", 1),
     ("reset_control_both_ways", 0),
     ("abort_lost_then_rerun", 0),
+    ("abort_lost_then_unload", 0),
     ("register_access_at_release", 0),
     ("reset_during_clear", 0),
     ("status_during_clear", 0),
 ]
 
 # Cases that fail on the design, each with its reason
-KNOWN = {}
+KNOWN = {
+    "abort_lost_then_unload_a": "An UNLOAD taken right behind an ABORT that lost against its run's end completes BUSY, "
+    "because the handle stays RUNNING from the run's end until its completion is written",
+}
 
 
 def _params():
