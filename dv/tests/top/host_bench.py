@@ -837,20 +837,40 @@ async def abort_race_sweep(dut):
         return name
 
     # Sweep coarsely, then cycle by cycle where the outcome changes
-    outcomes = []
-    for delay in range(max(0, length - 150), length + 10, 8):
-        outcomes.append((delay, await attempt(delay)))
-    change = next((index for index in range(1, len(outcomes)) if outcomes[index][1] != outcomes[index - 1][1]), None)
-    if change is not None:
-        for delay in range(outcomes[change - 1][0] + 1, outcomes[change][0]):
-            outcomes.append((delay, await attempt(delay)))
-    outcomes.sort()
+    lead = max(0, env.mem.read_latency - 16)
+    outcomes = await sweep_crossing(attempt, max(0, length - 150 - lead), length + 10, 8 + lead // 16, lambda outcome: outcome)
     dut._log.info("ABORT delay and RUN outcome: %s", outcomes)
     kinds = {outcome for _, outcome in outcomes}
     env.soft(kinds == {"OK", "ABORTED"}, f"the sweep did not cross the end of the run: outcomes {sorted(kinds)}")
     await wait_cq_settled(env)
     await expect_counters(env, {index: env.model.counter(index) for index in range(4)}, "end")
     env.finish()
+
+
+async def sweep_crossing(attempt, first, last, step, kind):
+    """(delay, outcome) of `attempt` from `first` to `last` by `step`, then at every delay where `kind` of the outcome changes.
+
+    A step wider than 8 is halved down to 8 around the change first, so a slow host memory costs few attempts more.
+    """
+    outcomes = []
+    for delay in range(first, last, step):
+        outcomes.append((delay, await attempt(delay)))
+    change = next((index for index in range(1, len(outcomes)) if kind(outcomes[index][1]) != kind(outcomes[index - 1][1])), None)
+    if change is not None:
+        low, high = outcomes[change - 1][0], outcomes[change][0]
+        before = kind(outcomes[change - 1][1])
+        while high - low > 8:
+            middle = (low + high) // 2
+            outcome = await attempt(middle)
+            outcomes.append((middle, outcome))
+            if kind(outcome) == before:
+                low = middle
+            else:
+                high = middle
+        for delay in range(low + 1, high):
+            outcomes.append((delay, await attempt(delay)))
+    outcomes.sort()
+    return outcomes
 
 
 async def _copy_load(env, rand, count=4, latency=1500):

@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
-from host_bench import PortLog, ReadyWatch, _post_raw, _take, fill, rng, wait_cq_settled
+from host_bench import PortLog, ReadyWatch, _post_raw, _take, fill, rng, sweep_crossing, wait_cq_settled
 from mdo_compile import copy_chain
 from mdo_defs import D, error_name, status_name
 from mdo_env import DATA_BASE, IMAGE_BASE, SQ_BASE, start, top_test, variant
@@ -668,29 +668,7 @@ async def abort_lost_then_rerun(dut):
     # Start earlier and step wider on a slow memory, where the ABORT's fetch and the completion's write response move the crossing back
     lead = max(0, env.mem.read_latency + env.mem.write_latency - 24)
     step = 8 + lead // 16
-    outcomes = []
-    for delay in range(max(0, length - 160 - lead), length + 16, step):
-        outcomes.append((delay, await attempt(delay)))
-
-    def first_outcome(index):
-        return outcomes[index][1].split("/")[0]
-
-    change = next((i for i in range(1, len(outcomes)) if first_outcome(i) != first_outcome(i - 1)), None)
-    if change is not None:
-        low, high = outcomes[change - 1][0], outcomes[change][0]
-
-        # Halve a wide step down to 8 cycles, then try every delay in between
-        while high - low > 8:
-            middle = (low + high) // 2
-            outcome = await attempt(middle)
-            outcomes.append((middle, outcome))
-            if outcome.split("/")[0] == first_outcome(change - 1):
-                low = middle
-            else:
-                high = middle
-        for delay in range(low + 1, high):
-            outcomes.append((delay, await attempt(delay)))
-    outcomes.sort()
+    outcomes = await sweep_crossing(attempt, max(0, length - 160 - lead), length + 16, step, lambda outcome: outcome.split("/")[0])
     dut._log.info("ABORT delay and outcomes (first RUN / rerun): %s", outcomes)
     firsts = {outcome.split("/")[0] for _, outcome in outcomes}
     env.soft(firsts == {"OK", "ABORTED"}, f"the sweep did not cross the end of the run: first RUN outcomes {sorted(firsts)}")
@@ -790,15 +768,7 @@ async def abort_lost_then_unload(dut):
     # Sweep the ABORT over the run's end as the rerun case does
     lead = max(0, env.mem.read_latency + env.mem.write_latency - 24)
     step = 8 + lead // 16
-    outcomes = []
-    for delay in range(max(0, length - 160 - lead), length + 16, step):
-        outcomes.append((delay, await attempt(delay)))
-    firsts = [outcome.split("/")[0] for _, outcome in outcomes]
-    change = next((i for i in range(1, len(firsts)) if firsts[i] != firsts[i - 1]), None)
-    if change is not None:
-        for delay in range(outcomes[change - 1][0] + 1, outcomes[change][0], max(1, step // 8)):
-            outcomes.append((delay, await attempt(delay)))
-    outcomes.sort()
+    outcomes = await sweep_crossing(attempt, max(0, length - 160 - lead), length + 16, step, lambda outcome: outcome.split("/")[0])
     dut._log.info("ABORT delay and outcomes (first RUN / UNLOAD): %s", outcomes)
     env.soft({outcome.split("/")[0] for _, outcome in outcomes} == {"OK", "ABORTED"}, "the sweep did not cross the end of the run")
     finished = await env.read_counter(D.CNT_RUNS_FINISHED)
