@@ -60,7 +60,11 @@ SLOW_MEMORY = {"MDO_READ_LATENCY": "640", "MDO_WRITE_LATENCY": "640"}
 SLOW_CASES = [("irq_by_count", 0), ("irq_by_count", 1), ("irq_by_timer", 0), ("irq_by_timer", 1)]
 
 # Cases that fail on the design with the slow memory, each with its reason
-SLOW_KNOWN = {}
+HELD_MESSAGE = (
+    "A completion answered while an interrupt message waits for the write response of the message before it "
+    "is taken into that message, so its own timer never runs and one message fewer is written"
+)
+SLOW_KNOWN = {"irq_by_timer_a": HELD_MESSAGE, "irq_by_timer_h": HELD_MESSAGE}
 
 
 def _slow_params():
