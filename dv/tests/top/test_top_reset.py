@@ -47,22 +47,26 @@ def test_top_reset(case, variant):
     run_top(variant, "reset_bench", BUILD / "verify_reset" / name, case, label=f"verify_reset/{name}")
 
 
-# ABORT against the run's end again with reads and writes of host memory taking 640 cycles
-SLOW_MEMORY = {"MDO_READ_LATENCY": "640", "MDO_WRITE_LATENCY": "640"}
-SLOW_CASES = [("abort_lost_then_rerun", 0), ("abort_lost_then_rerun", 1)]
+# ABORT against the run's end again with reads and writes of host memory taking 64 and 640 cycles
+SLOW_CASES = [(case, variant, latency) for latency in (64, 640) for case in ("abort_lost_then_rerun",) for variant in (0, 1)]
 
 # Cases that fail on the design with the slow memory, each with its reason
-SLOW_KNOWN = {}
+RUNNING_AFTER_END = (
+    "A RUN taken right behind an ABORT that lost against its run's end completes BUSY, "
+    "because the handle stays RUNNING from the run's end until its completion is written"
+)
+SLOW_KNOWN = {"abort_lost_then_rerun_a_64": RUNNING_AFTER_END, "abort_lost_then_rerun_h_64": RUNNING_AFTER_END}
 
 
 def _slow_params():
-    for case, variant in SLOW_CASES:
-        name = f"{case}_{'ah'[variant]}"
+    for case, variant, latency in SLOW_CASES:
+        name = f"{case}_{'ah'[variant]}_{latency}"
         marks = [pytest.mark.xfail(strict=True, reason=SLOW_KNOWN[name])] if name in SLOW_KNOWN else []
-        yield pytest.param(case, variant, marks=marks, id=name)
+        yield pytest.param(case, variant, latency, marks=marks, id=name)
 
 
-@pytest.mark.parametrize("case, variant", list(_slow_params()))
-def test_top_reset_slow_memory(case, variant):
-    name = f"{case}_{'ah'[variant]}"
-    run_top(variant, "reset_bench", BUILD / "verify_reset_slow" / name, case, extra_env=SLOW_MEMORY, label=f"verify_reset_slow/{name}")
+@pytest.mark.parametrize("case, variant, latency", list(_slow_params()))
+def test_top_reset_slow_memory(case, variant, latency):
+    name = f"{case}_{'ah'[variant]}_{latency}"
+    memory = {"MDO_READ_LATENCY": str(latency), "MDO_WRITE_LATENCY": str(latency)}
+    run_top(variant, "reset_bench", BUILD / "verify_reset_slow" / name, case, extra_env=memory, label=f"verify_reset_slow/{name}")
