@@ -59,6 +59,14 @@ Results are checked as follows.
   with softfloatpy (FP16, FP32, FP64).
 * Collectives on the four-rank top are compared with the collective model
   (``dv/model/collective.py``) and with NumPy.
+* Interrupt messages are compared with the due points that the coalescing
+  model (``dv/model/interrupts.py``) derives from the completion write
+  responses seen at the port. Every due point needs a message of its own,
+  written no earlier than one cycle before it. The bench also requires the
+  write within 64 cycles of the later of its due point, the write of the
+  message before it and that write's response. The specification gives no
+  such bound, so the 64 cycles are the bench's own, and they leave the engine
+  free to hold a message until the one before it is answered.
 
 Running
 =======
@@ -70,6 +78,14 @@ lines and branches of the shipped RTL and the hits of every cover point. It
 also writes the hits of each cover point to
 ``build/coverage/cover_points_<a or h>.txt`` and prints the points that were
 not hit.
+
+The host memory of every top-level bench answers reads and writes after a
+fixed number of cycles that the bench chooses. ``MDO_READ_LATENCY`` and
+``MDO_WRITE_LATENCY`` replace both, in cycles, and stretch the watchdog to
+match, so you can run any bench against a slower memory. The cases
+``test_top_host_slow_memory`` and ``test_top_reset_slow_memory`` run the
+coalescing cases at 640 cycles and the abort sweep of ``abort_lost_then_rerun``
+at 64 and 640 cycles, on both variants.
 
 To run one bench with coverage, set ``MDO_COVERAGE_DIR`` as ``make test``
 does:
