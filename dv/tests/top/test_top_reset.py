@@ -55,7 +55,7 @@ RUNNING_AFTER_END = (
     "A RUN taken right behind an ABORT that lost against its run's end completes BUSY, "
     "because the handle stays RUNNING from the run's end until its completion is written"
 )
-SLOW_KNOWN = {"abort_lost_then_rerun_a_64": RUNNING_AFTER_END, "abort_lost_then_rerun_h_64": RUNNING_AFTER_END}
+SLOW_KNOWN = {f"abort_lost_then_rerun_{letter}_{latency}": RUNNING_AFTER_END for letter in "ah" for latency in (64, 640)}
 
 
 def _slow_params():
