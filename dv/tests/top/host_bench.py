@@ -19,7 +19,9 @@ from model.protocol import Completion as TransportCompletion
 IRQ_TARGET = IRQ_ADDR + 0x44
 IRQ_VALUE = 0x1EC0_0A5E
 
-# Cycles from the due point of an interrupt to its write address
+# Cycles from the due point of an interrupt to its write address, or from the
+# write response of the message before it. The specification gives no bound,
+# so this is the bench's own, to catch a message that is lost or held.
 IRQ_LATENCY = 64
 
 # Schedule data placed in a slow region of host memory
@@ -246,10 +248,11 @@ def check_irq_timeline(env, log, name, threshold, timer, since, until, slack=1):
     """Compare the interrupt writes in [since, until] with the coalescing model."""
     responses = log.cq_responses(since, until)
     seen = [cycle for cycle in log.irq_writes(since) if cycle <= until]
+    answered = [cycle for cycle in log.irq_responses(seen[0]) if cycle <= until] if seen else []
     model = InterruptCoalescing(threshold, timer, slack=slack)
-    timelines = model.timelines(responses, until=until - IRQ_LATENCY)
-    match = match_timeline(timelines, seen, IRQ_LATENCY)
-    env.log.info("%s: %d completion responses, %d interrupt writes at %s", name, len(responses), len(seen), seen)
+    timelines = model.timelines(responses, until=until)
+    match = match_timeline(timelines, seen, IRQ_LATENCY, until=until, answered=answered)
+    env.log.info("%s: %d completion responses at %s, %d interrupt writes at %s, due at %s", name, len(responses), responses, len(seen), seen, match)
     if match is None:
         env.soft(False, f"{name}: interrupt writes at {seen} follow no allowed timeline (responses {responses}, allowed {timelines[:4]})")
     return seen
@@ -263,6 +266,20 @@ async def expect_counters(env, want, what):
     for index, value in want.items():
         seen = await env.read_counter(index)
         env.soft(seen == value, f"{what}: counter {index} is {seen}, expected {value}")
+
+
+def polls(env, count=200):
+    """Polls of 8 cycles for an answer, with room for a round trip through a slow host memory."""
+    return count + (env.mem.read_latency + env.mem.write_latency) // 2
+
+
+async def wait_irq_answered(env, log, limit=5000):
+    """Wait until every interrupt write has its response, so counter 7 holds whichever of the two it counts."""
+    for _ in range(limit // 16):
+        if len(log.irq_responses()) >= len(log.irq_writes()):
+            return
+        await ClockCycles(env.dut.clk, 16)
+    raise AssertionError(f"{len(log.irq_writes()) - len(log.irq_responses())} interrupt writes unanswered after {limit} cycles")
 
 
 async def wait_cq_settled(env, limit=5000):
@@ -297,6 +314,7 @@ async def irq_by_count(dut):
     # Complete commands with interrupts disabled
     await set_irq(env, False, 3, 0)
     await env.command(*[bad_handle(env) for _ in range(5)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 300)
     env.soft(not log.irq_writes(), f"interrupt written with ENABLE clear at {log.irq_writes()}")
 
@@ -306,6 +324,7 @@ async def irq_by_count(dut):
     for burst in (3, 1, 4, 2, 2):
         await env.command(*[bad_handle(env) for _ in range(burst)])
         await ClockCycles(dut.clk, rand.randint(1, 200))
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 300)
     seen = check_irq_timeline(env, log, "threshold 4", 4, 0, since, env.cycle)
     env.soft(len(seen) == 3, f"threshold 4: {len(seen)} interrupts for 12 completions, expected 3")
@@ -316,6 +335,7 @@ async def irq_by_count(dut):
     for _ in range(3):
         await env.command(bad_handle(env))
         await ClockCycles(dut.clk, 50)
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 200)
     seen = check_irq_timeline(env, log, "threshold 0", 1, 0, since, env.cycle)
     env.soft(len(seen) == 3, f"threshold 0: {len(seen)} interrupts for 3 completions, expected 3")
@@ -323,13 +343,16 @@ async def irq_by_count(dut):
     # Keep the count at 0 while ENABLE is clear
     await set_irq(env, False, 4, 0)
     await env.command(*[bad_handle(env) for _ in range(3)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 100)
     await set_irq(env, True, 4, 0)
     since = env.cycle
     await env.command(*[bad_handle(env) for _ in range(2)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 300)
     env.soft(not log.irq_writes(since), f"interrupt after 2 completions: completions counted while ENABLE was clear ({log.irq_writes(since)})")
     await env.command(*[bad_handle(env) for _ in range(2)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 300)
     seen = check_irq_timeline(env, log, "after enable", 4, 0, since, env.cycle)
     env.soft(len(seen) == 1, f"after enable: {len(seen)} interrupts for 4 completions, expected 1")
@@ -340,6 +363,7 @@ async def irq_by_count(dut):
             env.soft(beats == 1, f"interrupt write of {beats} beats at cycle {cycle}")
     total = len(log.irq_writes())
     env.soft(content.count == total, f"{content.count} interrupt data beats for {total} interrupt writes")
+    await wait_irq_answered(env, log)
     await expect_counters(env, {D.CNT_INTERRUPTS: total}, "end")
     dut._log.info("irq_by_count: %d interrupts in all", total)
     env.finish()
@@ -352,7 +376,9 @@ async def irq_by_timer(dut):
     log = PortLog(env)
     IrqContent(env)
     rand = rng("irq_by_timer")
-    timer = 300
+
+    # Stretch the timer by the extra fetch time, so the gaps fall on the same side of it at any read latency
+    timer = 300 + max(0, env.mem.read_latency - 16)
 
     # Coalesce by the timer alone, with gaps on both sides of it
     await set_irq(env, True, 255, timer)
@@ -360,9 +386,10 @@ async def irq_by_timer(dut):
     for gap in (20, 150, 400, 10, 280, 900, 60, 320):
         await env.command(*[bad_handle(env) for _ in range(rand.randint(1, 3))])
         await ClockCycles(dut.clk, gap)
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, timer + 200)
-    seen = check_irq_timeline(env, log, "timer 300", 255, timer, since, env.cycle)
-    env.soft(seen, "timer 300: no interrupt written")
+    seen = check_irq_timeline(env, log, f"timer {timer}", 255, timer, since, env.cycle)
+    env.soft(seen, f"timer {timer}: no interrupt written")
 
     # Combine a count of 3 with the timer
     await set_irq(env, True, 3, timer)
@@ -370,15 +397,18 @@ async def irq_by_timer(dut):
     for gap in (30, 500, 5, 250, 700, 100):
         await env.command(*[bad_handle(env) for _ in range(rand.randint(1, 4))])
         await ClockCycles(dut.clk, gap)
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, timer + 200)
-    check_irq_timeline(env, log, "count 3 and timer 300", 3, timer, since, env.cycle)
+    check_irq_timeline(env, log, f"count 3 and timer {timer}", 3, timer, since, env.cycle)
 
     # Run with no timer
     await set_irq(env, True, 255, 0)
     since = env.cycle
     await env.command(*[bad_handle(env) for _ in range(4)])
+    await wait_cq_settled(env)
     await ClockCycles(dut.clk, 3000)
     env.soft(not log.irq_writes(since), f"interrupt written with no timer and 4 of 255 completions at {log.irq_writes(since)}")
+    await wait_irq_answered(env, log)
     await expect_counters(env, {D.CNT_INTERRUPTS: len(log.irq_writes())}, "end")
     env.finish()
 
@@ -408,14 +438,22 @@ async def irq_timer_edge(dut):
         await env.post(bad_handle(env))
         mark = env.cycle
         await env.doorbell()
-        await env.collect(1)
-        first = await log.cq_response(mark)
-        await env.post(bad_handle(env))
-        target = first + timer + shift - delay
-        if env.cycle < target:
-            await ClockCycles(dut.clk, target - env.cycle)
-        await env.doorbell()
-        await env.collect(1)
+        if delay + 50 > timer:
+            # Ring the second doorbell before the first completion is back, which a slow host memory needs
+            await ClockCycles(dut.clk, max(1, timer + shift - (env.cycle - mark)))
+            await env.post(bad_handle(env))
+            await env.doorbell()
+            await env.collect(2)
+            first = await log.cq_response(mark)
+        else:
+            await env.collect(1)
+            first = await log.cq_response(mark)
+            await env.post(bad_handle(env))
+            target = first + timer + shift - delay
+            if env.cycle < target:
+                await ClockCycles(dut.clk, target - env.cycle)
+            await env.doorbell()
+            await env.collect(1)
         second = await log.cq_response(first + 1)
         offsets.append(second - first - timer)
         await ClockCycles(dut.clk, timer + 200)
@@ -426,6 +464,7 @@ async def irq_timer_edge(dut):
     seen = check_irq_timeline(env, log, "timer edge", 255, timer, since, until)
     last_response = log.cq_responses(since)[-1]
     env.soft(seen and seen[-1] > last_response, f"last completion response at {last_response} left unreported (interrupts {seen[-3:]})")
+    await wait_irq_answered(env, log)
     await expect_counters(env, {D.CNT_INTERRUPTS: len(log.irq_writes())}, "end")
     env.finish()
 
@@ -537,7 +576,7 @@ async def fatal_sq_read(dut):
         marker = len(log.read_errors)
         await env.post(bad_handle(env))
         await env.doorbell()
-        for _ in range(200):
+        for _ in range(polls(env)):
             if len(log.read_errors) > marker:
                 break
             await ClockCycles(dut.clk, 8)
@@ -566,7 +605,7 @@ async def fatal_cq_write(dut):
         await env.post(bad_handle(env))
         await env.doorbell()
         fault_cycle = None
-        for _ in range(200):
+        for _ in range(polls(env)):
             failed = [cycle for cycle, addr, code in log.responses[marker:] if code and addr == line]
             if failed:
                 fault_cycle = failed[0]
@@ -591,7 +630,7 @@ async def _irq_write_fault(env, log, rand, resp, run_end=False):
     marker = len(log.responses)
     await env.submit(bad_handle(env), bad_handle(env))
     fault_cycle = None
-    for _ in range(200):
+    for _ in range(polls(env)):
         failed = [(cycle, code) for cycle, addr, code in log.responses[marker:] if code and addr == log.irq_line]
         if failed:
             fault_cycle, code = failed[0]
@@ -613,7 +652,7 @@ async def _ring_fault(env, log, cause, resp):
     reads, responses = len(log.read_errors), len(log.responses)
     await env.post(bad_handle(env))
     await env.doorbell()
-    for _ in range(200):
+    for _ in range(polls(env)):
         if cause == D.FATAL_SQ_READ and len(log.read_errors) > reads:
             return log.read_errors[reads][0]
         failed = [cycle for cycle, addr, code in log.responses[responses:] if code and addr == line]
@@ -798,20 +837,40 @@ async def abort_race_sweep(dut):
         return name
 
     # Sweep coarsely, then cycle by cycle where the outcome changes
-    outcomes = []
-    for delay in range(max(0, length - 150), length + 10, 8):
-        outcomes.append((delay, await attempt(delay)))
-    change = next((index for index in range(1, len(outcomes)) if outcomes[index][1] != outcomes[index - 1][1]), None)
-    if change is not None:
-        for delay in range(outcomes[change - 1][0] + 1, outcomes[change][0]):
-            outcomes.append((delay, await attempt(delay)))
-    outcomes.sort()
+    lead = max(0, env.mem.read_latency - 16)
+    outcomes = await sweep_crossing(attempt, max(0, length - 150 - lead), length + 10, 8 + lead // 16, lambda outcome: outcome)
     dut._log.info("ABORT delay and RUN outcome: %s", outcomes)
     kinds = {outcome for _, outcome in outcomes}
     env.soft(kinds == {"OK", "ABORTED"}, f"the sweep did not cross the end of the run: outcomes {sorted(kinds)}")
     await wait_cq_settled(env)
     await expect_counters(env, {index: env.model.counter(index) for index in range(4)}, "end")
     env.finish()
+
+
+async def sweep_crossing(attempt, first, last, step, kind):
+    """(delay, outcome) of `attempt` from `first` to `last` by `step`, then at every delay where `kind` of the outcome changes.
+
+    A step wider than 8 is halved down to 8 around the change first, so a slow host memory costs few attempts more.
+    """
+    outcomes = []
+    for delay in range(first, last, step):
+        outcomes.append((delay, await attempt(delay)))
+    change = next((index for index in range(1, len(outcomes)) if kind(outcomes[index][1]) != kind(outcomes[index - 1][1])), None)
+    if change is not None:
+        low, high = outcomes[change - 1][0], outcomes[change][0]
+        before = kind(outcomes[change - 1][1])
+        while high - low > 8:
+            middle = (low + high) // 2
+            outcome = await attempt(middle)
+            outcomes.append((middle, outcome))
+            if kind(outcome) == before:
+                low = middle
+            else:
+                high = middle
+        for delay in range(low + 1, high):
+            outcomes.append((delay, await attempt(delay)))
+    outcomes.sort()
+    return outcomes
 
 
 async def _copy_load(env, rand, count=4, latency=1500):
@@ -947,6 +1006,7 @@ class AbortedReduce:
         self.sends = 0
         # Sends posted at the peer and not yet matched, oldest first
         self.queued = []
+        await wait_cq_settled(self.env)
         self.base = await read_counters(self.env, range(4))
         self.expected = {index: 0 for index in range(4)}
         return self.env
