@@ -131,7 +131,7 @@ and per variant:
 The cover points of the test plan (`doc/verification.rst`) are in
 `dv/sva/<unit>_cover.sv`, built into the unit benches of the registers, the
 matcher, the reduce datapath, the resolver, the hashed index (also the send
-engine bench) and the transport interface, and in `dv/sva/top_cover.sv` and
+engine bench), the transport interface and the operand mover, and in `dv/sva/top_cover.sv` and
 `dv/sva/engine_cover.sv`, bound to `mdo_coe_top` in both single-engine top
 builds. `test_top_cover_h.py` runs 20 of the COE-A protocol, host queue,
 ring and error cases on COE-H in 7 simulations, each kept because it reaches
@@ -417,6 +417,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
 | Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.394 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
+| Mover unit bench: reduce results with R beats interleaved at full rate; a held load stream once released | (no target) | 0.938 beats per cycle (1.000 before the reorder buffer's bank ports were registered, because a read of the bank that an R beat writes now waits a cycle); 1.000 | `make test`, `dv/tests/unit/mover` (`reduce_rate`, `read_latency_backpressure`) |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
@@ -490,8 +491,8 @@ found by a test, a probe or by reading. None of them fails CI.
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
-| Host queue | With the operand mover's latencies changed (a copy of the tree with the reorder buffer's bank ports and read data registered and the write tags offered from registers), `test_top_reset.py` `abort_lost_then_rerun_a` saw a RUN taken right behind an ABORT that lost against its run's end complete BUSY, where the specification allows only OK, and `test_top_host.py` `irq_by_timer` saw interrupt writes about six cycles later than the coalescing model allows, with one message fewer. The current tree passes both | Found by that changed design and not analysed. The cause may be in the host queue's run-end bookkeeping, in the bench's coalescing model or in the changed mover, which was therefore not taken into the tree |
-| Timing | The whole engine misses 533 MHz before placement: -1,280.7 ps on COE-A in the last completed `make synth`, on commit b754c19 (see Measured results), the best figure so far against -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. The failing paths are in the receive engine (1,760 end points, 87 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the abort unit (-56.2 ps in the engine against +295.3 ps alone, because the engine's area mapping kept a 64-step search chain that the block's speed mapping rebalanced; the pick is now one-hot with log2 depth, +1,152.3 ps alone with the engine's mapping options, not yet timed in a whole-engine run) and the mover (-107.0 ps, from the copy engine's read pointer to a reorder-buffer bank enable, the array rule's case listed below). COE-H was not synthesized on that tree, and the changes that follow it have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's read data to another's address flops within one cycle, against the array rule |
+| Host queue | With reads and writes of host memory at 640 cycles, a coalescing timer window that opens while the message of a count due point is still owed fires only at a later completion response, so its message is written 370 and 454 cycles after IRQ_TIMER has passed (`test_top_host.py` `test_top_host_slow_memory[irq_by_timer_a]`, expected failure; `irq_by_timer_h` is marked the same way) | Found with the slow-memory cases that were added with the fixes of the interrupt count and of a RUN right behind a losing ABORT, and not analysed yet |
+| Timing | The whole engine misses 533 MHz before placement: -1,280.7 ps on COE-A in the last completed `make synth`, on commit b754c19 (see Measured results), the best figure so far against -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. The failing paths are in the receive engine (1,760 end points, 87 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the abort unit (-56.2 ps in the engine against +295.3 ps alone, because the engine's area mapping kept a 64-step search chain that the block's speed mapping rebalanced; the pick is now one-hot with log2 depth, +1,152.3 ps alone with the engine's mapping options, not yet timed in a whole-engine run) and the mover (-107.0 ps, from the copy engine's read pointer to a reorder-buffer bank enable; the reorder buffer's bank ports and read data are now registered, and that path ends at a bank's address flop with +496.1 ps in the mover timed alone with the engine's settings). COE-H was not synthesized on that tree, and the changes that follow it have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's read data to another's address flops within one cycle, against the array rule |
 | Timing | `mdo_recv` alone misses by 35.1 ps (the abort walk's pick into `u_list.walk_ptr_q`, from the `abt_aborting` port against the standard input budget, 13 failing end points), with +16.0 ps register to register (`u_slots.write2_addr_q` to `u_list.tail_q`). `mdo_recv_list` alone shows -247.7 ps on its input-to-output path `list_remove_sched_s4` to `walk_valid`, which inside the engine starts at flops of the receive pipeline. The slot table's read data still reaches the list's head, tail and walk flops in the same cycle | The walk pick is a 64-way rotating priority search followed by a head lookup in one cycle, and registering it a cycle ahead is the next step. The link writes now reach the link tables from flops, which removes the path that failed in the whole engine, but no whole-engine synthesis has run since |
 | Timing | `make synth` of the whole engine took 129 minutes for COE-A on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
@@ -499,10 +500,11 @@ found by a test, a probe or by reading. None of them fails CI.
 | Dispatcher | Before placement the ready link RAM's read address (`p2_entry_q`), write data (`r4_entry_q`) and write address (`r4_tail_q`) flops each drive all 136 of its macros (about 680 fF), and `repair_design` buffers none. The operation RAM's write data now has flops per group | Not reworked yet; a copy per bank group is needed. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
 | Timing | The send engine's descriptor RAM (`u_descriptor`) still takes its address from logic and feeds its read data into logic, and its free slot stack (`u_free_stack`, two `fakeram7_2048x39` macros) takes its address, write data and enable from logic, against the rule for arrays that span more than one macro | Not reworked yet. The stack was moved into `mdo_send_stack` for its proof with no change of behaviour |
-| Timing | The reorder buffer's banks take their read address and enable from the client arbitration in the same cycle, and their read data passes the 16-to-1 bank multiplexer before the clients register it, so the buffer does not yet follow the rule for arrays that span several macros | Registering both sides adds two cycles to every client's read, which the stream clients' three-beat FIFOs and the reduce feed do not absorb yet |
-| Timing | The mover's client FIFOs (`u_hq_stream`, `u_ldr_stream`) stay in flops at three beats of 1,026 bits each, under the flow's 4,096-bit memory limit, rather than behind the RAM wrappers | Four words would need 17 register-file macros each |
+| Timing | `make synth BLOCK=mdo_mover` with the flat block flow did not finish within 45 minutes, twice, on the shared machine. The block was timed with the whole engine's settings (`syn/run.sh mdo_mover 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`): in2out +138.3 ps, reg2reg +470.1 ps, in2reg +231.8 ps, reg2out +381.4 ps, and the copy engine's path to the reorder buffer now ends at a bank's address flop (+496.1 ps) | abc's speed script on the flat mover |
 | Mutants | The eqy proof of row 7 (`mdo_xport_table`) runs close to its 300 s limit and timed out twice on a loaded machine | It proves the row equivalent when run alone |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
+| Mover | A read of the bank that an R beat is writing waits one cycle, so the unit bench's `reduce_rate` with R interleaved at full rate falls from 1.000 to 0.938 beats per cycle. The top-level rates are unchanged | Two writes in one cycle would need a second write data source per bank, which the array rule does not allow |
+| RAM macros | The mover's client FIFOs add 50 `fakeregfile_64x64` (17 for each stream, 16 for copies), and the banks' read registers add 16,384 flops | A 4-cycle buffer read needs at least 6 beats per client, past the flow's 4,096-bit limit for flops |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
