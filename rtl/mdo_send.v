@@ -105,7 +105,7 @@ module mdo_send (
     end
   end
 
-  wire phase_view = (snd_phase_q == PH_VIEW);
+  wire phase_desc = (snd_phase_q == PH_DESC);
 
   wire env_init_done;
   wire peer_init_done;
@@ -122,11 +122,14 @@ module mdo_send (
   wire [MDO_SCHED_COUNT-1:0] sched_occupied;
   reg [MDO_SLOT_W:0] stack_count_q;
   wire [3:0] cpl_count;
-  wire iss_read_valid;
-  wire [MDO_SLOT_W-1:0] iss_read_slot;
+  wire iss_prefetch_valid;
+  wire [MDO_SLOT_W-1:0] iss_prefetch_slot;
   wire iss_pop;
-  wire [MDO_SLOT_W-1:0] stack_rdata;
-  wire [DW_W-1:0] dw_rdata;
+  wire [MDO_SLOT_W-1:0] stack_top;
+  wire dw_write;
+  wire [MDO_SLOT_W-1:0] dw_addr;
+  reg [DW_W-1:0] desc_data_q;
+  wire [DW_W-1:0] iss_a_desc;
   wire op_a_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_W-1:0] op_a_rec;
@@ -182,11 +185,14 @@ module mdo_send (
       .iss_sched_occupied(sched_occupied),
       .iss_free_count(stack_count_q),
       .iss_cpl_count(cpl_count),
-      .iss_read_valid(iss_read_valid),
-      .iss_read_slot(iss_read_slot),
+      .iss_prefetch_valid(iss_prefetch_valid),
+      .iss_prefetch_slot(iss_prefetch_slot),
       .iss_pop(iss_pop),
-      .iss_stack_slot(stack_rdata),
-      .iss_desc_rdata(dw_rdata),
+      .iss_stack_slot(stack_top),
+      .iss_desc_rdata(desc_data_q),
+      .iss_desc_write(dw_write),
+      .iss_desc_write_slot(dw_addr),
+      .iss_a_desc(iss_a_desc),
       .op_a_valid(op_a_valid),
       .op_a_rec(op_a_rec),
       .op_a_desc(op_a_desc),
@@ -236,9 +242,9 @@ module mdo_send (
   wire a_abort_find = (a_type == MDO_SOP_ABORT_FIND);
   wire a_abort_slot = (a_type == MDO_SOP_ABORT_SLOT);
 
-  // a post brings its own descriptor, other ops read their slot's
+  // a post brings its own descriptor, other ops their slot's
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DW_W-1:0] a_desc = a_post ? op_a_desc : dw_rdata;
+  wire [DW_W-1:0] a_desc = iss_a_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MDO_COMM_W-1:0] a_rec_comm = op_a_rec[MDO_SREC_COMM_LSB+:MDO_COMM_W];
   wire [MDO_PEER_W-1:0] a_rec_peer = op_a_rec[MDO_SREC_PEER_LSB+:MDO_PEER_W];
@@ -582,6 +588,7 @@ module mdo_send (
   wire [MDO_SLOT_W-1:0] dr_slot;
   wire [SW_W-1:0] dr_st_wdata;
   wire dr_desc_read_valid;
+  wire [MDO_SLOT_W-1:0] dr_desc_slot;
   wire dr_free_valid;
   wire [MDO_SCHED_W-1:0] dr_free_sched;
   wire dr_ctl_loaded;
@@ -658,7 +665,8 @@ module mdo_send (
       .dr_st_rdata(st_rdata),
       .dr_st_wdata(dr_st_wdata),
       .dr_desc_read_valid(dr_desc_read_valid),
-      .dr_desc_rdata(dw_rdata),
+      .dr_desc_slot(dr_desc_slot),
+      .dr_desc_rdata(desc_data_q),
       .dr_free_valid(dr_free_valid),
       .dr_free_sched(dr_free_sched),
       .dr_hold_slot_valid(hold_valid),
@@ -681,8 +689,8 @@ module mdo_send (
   // Slot, descriptor and free slot RAMs
   // ---------------------------------------------------------------
 
-  // Each RAM serves one user per phase: the drain in phases 0 and 1, the
-  // commit stage in phases 2 and 3, and the issue stage in phase 0.
+  // The slot RAM serves the drain in phases 0 and 1 and the commit stage in
+  // phases 2 and 3.
   reg st_en;
   reg st_we;
   reg [MDO_SLOT_W-1:0] st_addr;
@@ -728,10 +736,40 @@ module mdo_send (
       .ram_rdata(st_rdata)
   );
 
-  wire dw_write = phase_view & op_a_valid & a_post;
-  wire dw_en = iss_read_valid | dr_desc_read_valid | dw_write;
-  wire [MDO_SLOT_W-1:0] dw_addr = dw_write ? op_a_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] :
-      dr_desc_read_valid ? dr_slot : iss_read_slot;
+  // The descriptor RAM spans twelve macros, so its port is driven from
+  // flops and its read word is registered. Each user asks a cycle ahead of
+  // its access: the drain in phase 3 for phase 0, a post in phase 1 for its
+  // write in phase 2, and the issue prefetch in phase 2 for phase 3. The
+  // write data is op A's descriptor, which a post holds from phase 0 on.
+  wire [DW_W-1:0] dw_rdata;
+  wire desc_post = phase_desc & op_a_valid & a_post;
+  reg desc_en_q;
+  reg desc_we_q;
+  reg desc_read_q;
+  reg [MDO_SLOT_W-1:0] desc_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_en_q   <= 1'b0;
+      desc_we_q   <= 1'b0;
+      desc_read_q <= 1'b0;
+    end else begin
+      desc_en_q   <= desc_post | dr_desc_read_valid | iss_prefetch_valid;
+      desc_we_q   <= desc_post;
+      desc_read_q <= desc_en_q & ~desc_we_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    desc_addr_q <= desc_post ? op_a_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] :
+        dr_desc_read_valid ? dr_desc_slot : iss_prefetch_slot;
+    if (desc_read_q) begin
+      desc_data_q <= dw_rdata;
+    end
+  end
+
+  assign dw_write = desc_en_q & desc_we_q;
+  assign dw_addr  = desc_addr_q;
 
   mdo_ram_sp #(
       .WIDTH (DW_W),
@@ -739,21 +777,62 @@ module mdo_send (
       .ADDR_W(MDO_SLOT_W)
   ) u_descriptor (
       .clk(clk),
-      .ram_en(dw_en),
-      .ram_we(dw_write),
-      .ram_addr(dw_addr),
+      .ram_en(desc_en_q),
+      .ram_we(desc_we_q),
+      .ram_addr(desc_addr_q),
       .ram_wdata(op_a_desc),
       .ram_rdata(dw_rdata)
   );
 
-  // free slot stack: pop in phase 0, drain frees in phase 1, aborts in phase 3
+  // The free slot stack spans two macros, so its port is driven from flops
+  // and its top entry waits in flops, where a post pops it in phase 0. A
+  // pop refills the top from the RAM in phase 1. A freed slot goes to the
+  // top when it is empty and no refill is on its way, and into the RAM
+  // otherwise: drain frees (phase 1) are written in phase 2, commit frees
+  // (phase 3) in phase 0.
   wire stack_push = dr_free_valid | cm_free_valid;
   wire [MDO_SLOT_W-1:0] stack_push_slot = dr_free_valid ? dr_slot : cm_free_slot;
-  wire stack_en = init_active_q | iss_pop | stack_push;
-  wire stack_we = init_active_q | stack_push;
-  wire [MDO_SLOT_W-1:0] stack_addr = init_active_q ? init_index_q :
-      stack_push ? stack_count_q[MDO_SLOT_W-1:0] : stack_count_q[MDO_SLOT_W-1:0] - 1'b1;
-  wire [MDO_SLOT_W-1:0] stack_wdata = init_active_q ? init_index_q : stack_push_slot;
+  wire [MDO_SLOT_W-1:0] stack_rdata;
+  reg top_valid_q;
+  reg top_from_ram_q;
+  reg [MDO_SLOT_W-1:0] top_slot_q;
+  reg [MDO_SLOT_W:0] stored_count_q;
+  reg stack_en_q;
+  reg stack_we_q;
+  reg [MDO_SLOT_W-1:0] stack_addr_q;
+  reg [MDO_SLOT_W-1:0] stack_wdata_q;
+  reg stack_read_q;
+  reg stack_fill_q;
+  reg [MDO_SLOT_W-1:0] stack_data_q;
+
+  assign stack_top = top_from_ram_q ? stack_data_q : top_slot_q;
+
+  wire refill = iss_pop & (stored_count_q != {(MDO_SLOT_W + 1) {1'b0}});
+  wire push_top = stack_push & ~top_valid_q & ~stack_read_q & ~stack_fill_q;
+  wire push_store = stack_push & ~push_top;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stack_en_q   <= 1'b0;
+      stack_we_q   <= 1'b0;
+      stack_read_q <= 1'b0;
+      stack_fill_q <= 1'b0;
+    end else begin
+      stack_en_q   <= init_active_q | refill | push_store;
+      stack_we_q   <= init_active_q | push_store;
+      stack_read_q <= refill;
+      stack_fill_q <= stack_read_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    stack_addr_q <= init_active_q ? init_index_q :
+        refill ? stored_count_q[MDO_SLOT_W-1:0] - 1'b1 : stored_count_q[MDO_SLOT_W-1:0];
+    stack_wdata_q <= init_active_q ? init_index_q : stack_push_slot;
+    if (stack_fill_q) begin
+      stack_data_q <= stack_rdata;
+    end
+  end
 
   mdo_ram_sp #(
       .WIDTH (MDO_SLOT_W),
@@ -761,12 +840,49 @@ module mdo_send (
       .ADDR_W(MDO_SLOT_W)
   ) u_free_stack (
       .clk(clk),
-      .ram_en(stack_en),
-      .ram_we(stack_we),
-      .ram_addr(stack_addr),
-      .ram_wdata(stack_wdata),
+      .ram_en(stack_en_q),
+      .ram_we(stack_we_q),
+      .ram_addr(stack_addr_q),
+      .ram_wdata(stack_wdata_q),
       .ram_rdata(stack_rdata)
   );
+
+  // The sweep leaves slot 4095 on top and 0 to 4094 in the RAM, so slots
+  // are handed out in the same order as from a stack of all 4,096.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_valid_q <= 1'b0;
+      top_from_ram_q <= 1'b0;
+      stored_count_q <= {(MDO_SLOT_W + 1) {1'b0}};
+    end else if (init_active_q) begin
+      top_valid_q <= 1'b1;
+      top_from_ram_q <= 1'b0;
+      stored_count_q <= {1'b0, init_index_q};
+    end else begin
+      if (stack_fill_q) begin
+        top_valid_q <= 1'b1;
+        top_from_ram_q <= 1'b1;
+      end else if (push_top) begin
+        top_valid_q <= 1'b1;
+        top_from_ram_q <= 1'b0;
+      end else if (iss_pop) begin
+        top_valid_q <= 1'b0;
+      end
+      if (push_store && !refill) begin
+        stored_count_q <= stored_count_q + 1'b1;
+      end else if (refill && !push_store) begin
+        stored_count_q <= stored_count_q - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (init_active_q) begin
+      top_slot_q <= init_index_q;
+    end else if (push_top) begin
+      top_slot_q <= stack_push_slot;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,6 +13,7 @@ module mdo_send_drain (
     dr_st_rdata,
     dr_st_wdata,
     dr_desc_read_valid,
+    dr_desc_slot,
     dr_desc_rdata,
     dr_free_valid,
     dr_free_sched,
@@ -52,6 +53,7 @@ module mdo_send_drain (
   input wire [SW_W-1:0] dr_st_rdata;
   output reg [SW_W-1:0] dr_st_wdata;
   output wire dr_desc_read_valid;
+  output wire [MDO_SLOT_W-1:0] dr_desc_slot;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [DW_W-1:0] dr_desc_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -91,14 +93,73 @@ module mdo_send_drain (
   reg requeue_q;
   wire ctl_taken;
 
-  wire requeue = phase_send & requeue_q;
-  wire push = (phase_issue & dr_queue_valid) | requeue;
-  wire [MDO_SLOT_W-1:0] push_slot = requeue ? dr_slot : dr_queue_slot;
-  wire ctl_free = ~ctl_valid_q | ctl_taken;
-  wire start = phase_start & dr_enable & (count_q != {(MDO_SLOT_W + 1) {1'b0}}) & ctl_free;
-  wire pop = phase_issue & start_q;
+  // The RAM spans two macros, so its port is driven from flops and the
+  // oldest entry waits in flops ahead of it. A push goes straight to that
+  // entry when nothing else is queued. A pop in phase 0 refills it from the
+  // RAM in phase 1, in time for the next start. Pushes of the commit stage
+  // are written in phase 2 and requeued slots in phase 3.
+  reg first_valid_q;
+  reg first_from_ram_q;
+  reg [MDO_SLOT_W-1:0] first_slot_q;
+  reg [MDO_SLOT_W:0] stored_count_q;
+  reg defer_push_q;
+  reg [MDO_SLOT_W-1:0] defer_slot_q;
+  reg queue_en_q;
+  reg queue_we_q;
+  reg [MDO_SLOT_W-1:0] queue_addr_q;
+  reg [MDO_SLOT_W-1:0] queue_wdata_q;
+  reg queue_read_q;
+  reg queue_fill_q;
+  reg [MDO_SLOT_W-1:0] queue_data_q;
 
   wire [MDO_SLOT_W-1:0] queue_rdata;
+  wire [MDO_SLOT_W-1:0] first_slot = first_from_ram_q ? queue_data_q : first_slot_q;
+
+  wire requeue = phase_send & requeue_q;
+  wire queue_push = phase_issue & dr_queue_valid;
+  wire push = queue_push | requeue;
+  wire ctl_free = ~ctl_valid_q | ctl_taken;
+  wire start = phase_start & dr_enable & first_valid_q & ctl_free;
+  wire pop = phase_issue & start_q;
+
+  // where each push goes
+  wire refill_busy = queue_read_q | queue_fill_q;
+  wire stored_empty = (stored_count_q == {(MDO_SLOT_W + 1) {1'b0}});
+  wire refill = pop & ~stored_empty;
+  wire push_first = (queue_push & (~first_valid_q | pop) & stored_empty & ~refill_busy)
+      | (requeue & ~first_valid_q & stored_empty & ~refill_busy);
+  wire defer_push = queue_push & ~push_first;
+  wire write_deferred = defer_push_q;
+  wire write_requeue = requeue & ~push_first;
+  wire queue_store = defer_push | write_requeue;
+
+  // RAM port, one access a cycle in fixed phases
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_push_q  <= 1'b0;
+      queue_en_q   <= 1'b0;
+      queue_we_q   <= 1'b0;
+      queue_read_q <= 1'b0;
+      queue_fill_q <= 1'b0;
+    end else begin
+      defer_push_q  <= defer_push;
+      queue_en_q   <= refill | write_deferred | write_requeue;
+      queue_we_q   <= write_deferred | write_requeue;
+      queue_read_q <= refill;
+      queue_fill_q <= queue_read_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (defer_push) begin
+      defer_slot_q <= dr_queue_slot;
+    end
+    queue_addr_q  <= refill ? head_q : tail_q;
+    queue_wdata_q <= write_deferred ? defer_slot_q : dr_slot;
+    if (queue_fill_q) begin
+      queue_data_q <= queue_rdata;
+    end
+  end
 
   mdo_ram_sp #(
       .WIDTH (MDO_SLOT_W),
@@ -106,24 +167,53 @@ module mdo_send_drain (
       .ADDR_W(MDO_SLOT_W)
   ) u_queue (
       .clk(clk),
-      .ram_en(push | start),
-      .ram_we(push),
-      .ram_addr(push ? tail_q : head_q),
-      .ram_wdata(push_slot),
+      .ram_en(queue_en_q),
+      .ram_we(queue_we_q),
+      .ram_addr(queue_addr_q),
+      .ram_wdata(queue_wdata_q),
       .ram_rdata(queue_rdata)
   );
 
+  // oldest entry
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= {MDO_SLOT_W{1'b0}};
-      tail_q  <= {MDO_SLOT_W{1'b0}};
+      first_valid_q <= 1'b0;
+      first_from_ram_q <= 1'b0;
+    end else if (queue_fill_q) begin
+      first_valid_q <= 1'b1;
+      first_from_ram_q <= 1'b1;
+    end else if (push_first) begin
+      first_valid_q <= 1'b1;
+      first_from_ram_q <= 1'b0;
+    end else if (pop) begin
+      first_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_first) begin
+      first_slot_q <= requeue ? dr_slot : dr_queue_slot;
+    end
+  end
+
+  // pointers and counts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= {MDO_SLOT_W{1'b0}};
+      tail_q <= {MDO_SLOT_W{1'b0}};
+      stored_count_q <= {(MDO_SLOT_W + 1) {1'b0}};
       count_q <= {(MDO_SLOT_W + 1) {1'b0}};
     end else begin
-      if (push) begin
+      if (write_deferred || write_requeue) begin
         tail_q <= tail_q + 1'b1;
       end
-      if (pop) begin
+      if (refill) begin
         head_q <= head_q + 1'b1;
+      end
+      if (queue_store && !refill) begin
+        stored_count_q <= stored_count_q + 1'b1;
+      end else if (refill && !queue_store) begin
+        stored_count_q <= stored_count_q - 1'b1;
       end
       if (push && !pop) begin
         count_q <= count_q + 1'b1;
@@ -144,12 +234,16 @@ module mdo_send_drain (
   reg ctl_announce_q;
   always @(posedge clk) begin
     if (pop) begin
-      slot_q <= queue_rdata;
+      slot_q <= first_slot;
     end
   end
 
-  assign dr_slot = pop ? queue_rdata : slot_q;
+  assign dr_slot = pop ? first_slot : slot_q;
   assign dr_st_read_valid = pop;
+
+  // read the descriptor at the start, in time for the message register
+  assign dr_desc_read_valid = start;
+  assign dr_desc_slot = first_slot;
 
   wire [1:0] word_state = dr_st_rdata[MDO_SSW_STATE_LSB+:2];
   wire [2:0] word_pend = dr_st_rdata[MDO_SSW_PEND_LSB+:3];
@@ -204,7 +298,6 @@ module mdo_send_drain (
   end
 
   assign dr_st_write_valid = phase_desc & read_q;
-  assign dr_desc_read_valid = phase_desc & read_q & (pick != 3'b000);
   assign dr_free_valid = phase_desc & read_q & free;
   assign dr_free_sched = dr_st_rdata[MDO_SSW_SCHED_LSB+:MDO_SCHED_W];
 

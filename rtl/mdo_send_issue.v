@@ -17,11 +17,14 @@ module mdo_send_issue (
     iss_sched_occupied,
     iss_free_count,
     iss_cpl_count,
-    iss_read_valid,
-    iss_read_slot,
+    iss_prefetch_valid,
+    iss_prefetch_slot,
     iss_pop,
     iss_stack_slot,
     iss_desc_rdata,
+    iss_desc_write,
+    iss_desc_write_slot,
+    iss_a_desc,
     op_a_valid,
     op_a_rec,
     op_a_desc,
@@ -91,11 +94,14 @@ module mdo_send_issue (
   input wire [MDO_SCHED_COUNT-1:0] iss_sched_occupied;
   input wire [MDO_SLOT_W:0] iss_free_count;
   input wire [3:0] iss_cpl_count;
-  output wire iss_read_valid;
-  output wire [MDO_SLOT_W-1:0] iss_read_slot;
+  output wire iss_prefetch_valid;
+  output wire [MDO_SLOT_W-1:0] iss_prefetch_slot;
   output wire iss_pop;
   input wire [MDO_SLOT_W-1:0] iss_stack_slot;
   input wire [DW_W-1:0] iss_desc_rdata;
+  input wire iss_desc_write;
+  input wire [MDO_SLOT_W-1:0] iss_desc_write_slot;
+  output wire [DW_W-1:0] iss_a_desc;
   output reg op_a_valid;
   output reg [REC_W-1:0] op_a_rec;
   output reg [DW_W-1:0] op_a_desc;
@@ -130,6 +136,7 @@ module mdo_send_issue (
 
   wire phase_issue = (iss_phase == 2'd0);
   wire phase_desc = (iss_phase == 2'd1);
+  wire phase_view = (iss_phase == 2'd2);
   wire phase_commit = (iss_phase == 2'd3);
 
   // Record fields
@@ -299,6 +306,52 @@ module mdo_send_issue (
   );
 
   // ---------------------------------------------------------------
+  // Descriptor prefetch
+  // ---------------------------------------------------------------
+
+  // The descriptor RAM takes its address from flops and its word is
+  // registered, so a word asked for in cycle 2 is ready in cycle 1 of the
+  // next window, when the lists send their keys. Read the slot of the op
+  // most likely to issue next: the follow-up at the head of the queue, else
+  // the message at the port. An op that names another slot waits for the
+  // next window. A post writes its descriptor in cycle 2, before the read.
+  assign iss_prefetch_valid = phase_view & (fu_out_valid ? rec_slot_known(
+      fu_out_rec
+  ) : (xp_snd_msg_valid & rec_slot_known(
+      msg_rec
+  )));
+  assign iss_prefetch_slot = fu_out_valid ? fu_out_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] :
+      msg_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W];
+
+  reg prefetch_valid_q;
+  reg [MDO_SLOT_W-1:0] prefetch_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_valid_q <= 1'b0;
+    end else if (phase_view) begin
+      prefetch_valid_q <= iss_prefetch_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase_view) begin
+      prefetch_slot_q <= iss_prefetch_slot;
+    end
+  end
+
+  // an op that names its slot issues only with that slot's word at hand
+  function desc_ready;
+    input [REC_W-1:0] rec;
+    input prefetched;
+    input [MDO_SLOT_W-1:0] prefetched_slot;
+    begin
+      desc_ready = ~rec_slot_known(rec)
+          | (prefetched & (rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] == prefetched_slot));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------
   // Issue choice, one op in every fourth cycle
   // ---------------------------------------------------------------
 
@@ -324,7 +377,9 @@ module mdo_send_issue (
   endfunction
 
   wire issue_slot = phase_issue & iss_enable;
-  wire take_followup = issue_slot & fu_out_valid;
+  wire take_followup = issue_slot & fu_out_valid & desc_ready(
+      fu_out_rec, prefetch_valid_q, prefetch_slot_q
+  );
   wire replay_ok = replay_valid_q & allowed(
       replay_rec_q, chain_q, chain_all_q, chain_peer_q
   ) & cpl_room(
@@ -338,6 +393,8 @@ module mdo_send_issue (
       msg_rec, chain_q, chain_all_q, chain_peer_q
   ) & cpl_room(
       msg_rec, iss_cpl_count
+  ) & desc_ready(
+      msg_rec, prefetch_valid_q, prefetch_slot_q
   );
   assign request[SRC_POST] = dsp_snd_valid & allowed(
       post_rec, chain_q, chain_all_q, chain_peer_q
@@ -395,10 +452,9 @@ module mdo_send_issue (
 
   wire issue_valid = take_followup | take_replay | take_msg | take_post | take_abort;
   wire issue_post = issue_valid & (rec_type(issue_rec) == MDO_SOP_POST);
+  wire issue_prefetched = issue_valid & rec_slot_known(issue_rec) & ~take_replay;
 
-  // fetch the named slot's descriptor, or pop a free slot for a post
-  assign iss_read_valid = issue_valid & rec_slot_known(issue_rec);
-  assign iss_read_slot = issue_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W];
+  // pop a free slot for a post
   assign iss_pop = issue_post & ~issue_rec[MDO_SREC_HELD_BIT];
 
   // ---------------------------------------------------------------
@@ -408,6 +464,7 @@ module mdo_send_issue (
   reg op_a_followup;
   reg op_b_followup;
   reg op_a_squash;
+  reg op_a_prefetched;
 
   // Squash the op behind a new chain if it could see the chain's work.
   wire squash_a = phase_commit & cm_confirm & op_a_valid & ~op_a_followup
@@ -421,6 +478,7 @@ module mdo_send_issue (
     if (!rst_n) begin
       op_a_valid <= 1'b0;
       op_b_valid <= 1'b0;
+      op_a_prefetched <= 1'b0;
       op_a_followup <= 1'b0;
       op_b_followup <= 1'b0;
       op_a_squash <= 1'b0;
@@ -428,6 +486,7 @@ module mdo_send_issue (
     end else begin
       if (phase_issue) begin
         op_a_valid <= issue_valid;
+        op_a_prefetched <= issue_prefetched;
         op_a_followup <= take_followup;
         op_a_squash <= 1'b0;
         op_b_valid <= op_a_valid;
@@ -445,21 +504,21 @@ module mdo_send_issue (
       op_a_rec  <= issue_rec;
       op_b_rec  <= op_a_rec;
       op_b_desc <= op_a_desc;
-      if (issue_post) begin
+      if (iss_pop) begin
+        op_a_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] <= iss_stack_slot;
+        op_a_rec[MDO_SREC_HELD_BIT] <= 1'b1;
+      end
+      if (issue_post || take_replay) begin
         op_a_desc <= issue_desc;
       end
     end
-    if (phase_desc && op_a_valid) begin
-      if (rec_type(op_a_rec) == MDO_SOP_POST) begin
-        if (!op_a_rec[MDO_SREC_HELD_BIT]) begin
-          op_a_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] <= iss_stack_slot;
-          op_a_rec[MDO_SREC_HELD_BIT] <= 1'b1;
-        end
-      end else if (rec_slot_known(op_a_rec)) begin
-        op_a_desc <= iss_desc_rdata;
-      end
+    if (phase_desc && op_a_prefetched) begin
+      op_a_desc <= iss_desc_rdata;
     end
   end
+
+  // The lists send their keys in cycle 1, before op A holds a prefetched word.
+  assign iss_a_desc = op_a_prefetched ? iss_desc_rdata : op_a_desc;
 
   // ---------------------------------------------------------------
   // Replay of a squashed op
@@ -475,9 +534,17 @@ module mdo_send_issue (
     end
   end
 
+  // A post can take the slot that a held stale op names, so its write
+  // reaches the held word as it reaches the RAM.
+  wire replay_write = replay_valid_q & rec_slot_known(
+      replay_rec_q
+  ) & iss_desc_write & (iss_desc_write_slot == replay_rec_q[MDO_SREC_SLOT_LSB+:MDO_SLOT_W]);
+
   always @(posedge clk) begin
     if (squash_a) begin
       replay_rec_q  <= op_a_rec;
+      replay_desc_q <= op_a_desc;
+    end else if (replay_write) begin
       replay_desc_q <= op_a_desc;
     end
   end

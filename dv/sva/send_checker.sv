@@ -416,3 +416,209 @@ bind mdo_send_list send_list_checker u_send_list_checker (
     .next_we(next_we),
     .next_addr(next_addr)
 );
+
+// Send engine arrays behind registered ports
+module send_array_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] snd_phase_q,
+    input logic init_active_q,
+    input logic [11:0] init_index_q,
+    input logic desc_post,
+    input logic dr_desc_read_valid,
+    input logic iss_prefetch_valid,
+    input logic dw_write,
+    input logic [11:0] dw_addr,
+    input logic [210:0] op_a_desc,
+    input logic op_a_valid,
+    input logic [132:0] op_a_rec,
+    input logic [210:0] iss_a_desc,
+    input logic replay_valid_q,
+    input logic [132:0] replay_rec_q,
+    input logic [210:0] replay_desc_q,
+    input logic drain_load,
+    input logic [11:0] drain_slot,
+    input logic [210:0] desc_data_q,
+    input logic [12:0] stack_count_q,
+    input logic [12:0] stored_count_q,
+    input logic top_valid_q,
+    input logic stack_read_q,
+    input logic stack_fill_q,
+    input logic iss_pop,
+    input logic [11:0] stack_top,
+    input logic stack_push,
+    input logic [11:0] stack_push_slot,
+    input logic [12:0] dr_queue_count,
+    input logic [12:0] queue_stored_count_q,
+    input logic queue_first_valid_q,
+    input logic queue_read_q,
+    input logic queue_fill_q,
+    input logic queue_pop,
+    input logic [11:0] queue_first_slot,
+    input logic queue_push,
+    input logic [11:0] queue_push_slot,
+    input logic queue_requeue,
+    input logic [11:0] queue_requeue_slot
+);
+
+  localparam int SLOTS = 4096;
+
+  // ops that name their slot when issued
+  function automatic logic names_slot(logic [132:0] rec);
+    return rec[3:0] inside {4'd4, 4'd5, 4'd7, 4'd8, 4'd10};
+  endfunction
+
+  // one descriptor request a cycle, each in its own phase
+  a_desc_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {desc_post, dr_desc_read_valid, iss_prefetch_valid}
+  ));
+
+  a_desc_phases :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!desc_post || snd_phase_q == 2'd1) && (!iss_prefetch_valid || snd_phase_q == 2'd2)
+      && (!dr_desc_read_valid || snd_phase_q == 2'd3));
+
+  // Keep the last word written to every slot, to compare what the
+  // registered reads and the held copies deliver.
+  logic [210:0] desc_shadow_q[SLOTS];
+  logic [SLOTS-1:0] desc_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_written_q <= '0;
+    end else if (dw_write) begin
+      desc_written_q[dw_addr] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dw_write) desc_shadow_q[dw_addr] <= op_a_desc;
+  end
+
+  wire [11:0] a_slot = op_a_rec[15:4];
+  wire [11:0] replay_slot = replay_rec_q[15:4];
+
+  // an op that names a slot sends the keys of that slot's last descriptor
+  a_desc_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snd_phase_q == 2'd1 && op_a_valid && names_slot(op_a_rec) && desc_written_q[a_slot]
+      |-> iss_a_desc == desc_shadow_q[a_slot]);
+
+  // a held op's copy follows every later write to its slot
+  a_desc_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid_q && names_slot(replay_rec_q) && desc_written_q[replay_slot]
+      |-> replay_desc_q == desc_shadow_q[replay_slot]);
+
+  // the drain builds its message from the slot's last descriptor
+  a_desc_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_load && desc_written_q[drain_slot] |-> desc_data_q == desc_shadow_q[drain_slot]);
+
+  c_desc_replay_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      replay_valid_q && names_slot(replay_rec_q) && dw_write && dw_addr == replay_slot);
+
+  // Free slot stack: every slot counted once, the top ready for each issue
+  a_stack_count :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active_q)
+      stack_count_q == stored_count_q + top_valid_q + stack_read_q + stack_fill_q);
+
+  a_stack_top_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active_q)
+      snd_phase_q == 2'd0 && stack_count_q != 0 |-> top_valid_q);
+
+  logic [SLOTS-1:0] free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '0;
+    end else if (init_active_q) begin
+      free_q[init_index_q] <= 1'b1;
+    end else begin
+      if (iss_pop) free_q[stack_top] <= 1'b0;
+      if (stack_push) free_q[stack_push_slot] <= 1'b1;
+    end
+  end
+
+  // a pop hands out a free slot, and a push returns a slot in use
+  a_stack_pop_free :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active_q) iss_pop |-> free_q[stack_top]);
+
+  a_stack_push_used :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active_q)
+      stack_push |-> !free_q[stack_push_slot]);
+
+  // Pending queue: every slot counted once, popped in the order pushed
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dr_queue_count == queue_stored_count_q + queue_first_valid_q + queue_read_q + queue_fill_q);
+
+  a_queue_first_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snd_phase_q == 2'd3 && dr_queue_count != 0 |-> queue_first_valid_q);
+
+  logic [11:0] order_q[$];
+  logic [11:0] expect_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q.delete();
+    end else begin
+      if (queue_pop && order_q.size() != 0) void'(order_q.pop_front());
+      if (queue_push) order_q.push_back(queue_push_slot);
+      if (queue_requeue) order_q.push_back(queue_requeue_slot);
+    end
+  end
+
+  assign expect_slot = (order_q.size() != 0) ? order_q[0] : 12'd0;
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop |-> order_q.size() != 0 && queue_first_slot == expect_slot);
+
+endmodule
+
+bind mdo_send send_array_checker u_send_array_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .snd_phase_q(snd_phase_q),
+    .init_active_q(init_active_q),
+    .init_index_q(init_index_q),
+    .desc_post(desc_post),
+    .dr_desc_read_valid(dr_desc_read_valid),
+    .iss_prefetch_valid(iss_prefetch_valid),
+    .dw_write(dw_write),
+    .dw_addr(dw_addr),
+    .op_a_desc(op_a_desc),
+    .op_a_valid(op_a_valid),
+    .op_a_rec(op_a_rec),
+    .iss_a_desc(iss_a_desc),
+    .replay_valid_q(u_issue.replay_valid_q),
+    .replay_rec_q(u_issue.replay_rec_q),
+    .replay_desc_q(u_issue.replay_desc_q),
+    .drain_load(u_drain.phase_send && u_drain.send_q),
+    .drain_slot(u_drain.slot_q),
+    .desc_data_q(desc_data_q),
+    .stack_count_q(stack_count_q),
+    .stored_count_q(stored_count_q),
+    .top_valid_q(top_valid_q),
+    .stack_read_q(stack_read_q),
+    .stack_fill_q(stack_fill_q),
+    .iss_pop(iss_pop),
+    .stack_top(stack_top),
+    .stack_push(stack_push),
+    .stack_push_slot(stack_push_slot),
+    .dr_queue_count(dr_queue_count),
+    .queue_stored_count_q(u_drain.stored_count_q),
+    .queue_first_valid_q(u_drain.first_valid_q),
+    .queue_read_q(u_drain.queue_read_q),
+    .queue_fill_q(u_drain.queue_fill_q),
+    .queue_pop(u_drain.pop),
+    .queue_first_slot(u_drain.first_slot),
+    .queue_push(u_drain.queue_push),
+    .queue_push_slot(u_drain.dr_queue_slot),
+    .queue_requeue(u_drain.requeue),
+    .queue_requeue_slot(u_drain.slot_q)
+);
