@@ -105,7 +105,7 @@ module mdo_send (
     end
   end
 
-  wire phase_desc = (snd_phase_q == PH_DESC);
+  wire phase_view = (snd_phase_q == PH_VIEW);
 
   wire env_init_done;
   wire peer_init_done;
@@ -124,11 +124,17 @@ module mdo_send (
   wire [3:0] cpl_count;
   wire iss_prefetch_valid;
   wire [MDO_SLOT_W-1:0] iss_prefetch_slot;
+  wire guess_valid;
+  wire guess_exact;
+  wire [MDO_SLOT_W-1:0] guess_slot;
+  wire iss_post_write;
+  wire [MDO_SLOT_W-1:0] iss_post_slot;
   wire iss_pop;
   wire [MDO_SLOT_W-1:0] stack_top;
   wire dw_write;
   wire [MDO_SLOT_W-1:0] dw_addr;
   reg [DW_W-1:0] desc_data_q;
+  reg [DW_W-1:0] desc_second_q;
   wire [DW_W-1:0] iss_a_desc;
   wire op_a_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -187,9 +193,15 @@ module mdo_send (
       .iss_cpl_count(cpl_count),
       .iss_prefetch_valid(iss_prefetch_valid),
       .iss_prefetch_slot(iss_prefetch_slot),
+      .iss_guess_valid(guess_valid),
+      .iss_guess_exact(guess_exact),
+      .iss_guess_slot(guess_slot),
+      .iss_post_write(iss_post_write),
+      .iss_post_slot(iss_post_slot),
       .iss_pop(iss_pop),
       .iss_stack_slot(stack_top),
       .iss_desc_rdata(desc_data_q),
+      .iss_desc_second(desc_second_q),
       .iss_desc_write(dw_write),
       .iss_desc_write_slot(dw_addr),
       .iss_a_desc(iss_a_desc),
@@ -578,6 +590,24 @@ module mdo_send (
   );
 
   // ---------------------------------------------------------------
+  // Follow-up that op B may leave, for the descriptor prefetch
+  // ---------------------------------------------------------------
+
+  // A live wildcard head or schedule head always leaves a take or an abort
+  // of that slot. An answer may leave a take of the send it found, and a
+  // finish or an abort of a held slot may leave an op on their own slot.
+  wire [MDO_SOP_W-1:0] guess_type = op_b_rec[MDO_SREC_TYPE_LSB+:MDO_SOP_W];
+  wire guess_op = op_b_valid & ~op_b_squash;
+
+  assign guess_exact = guess_op & (((guess_type == MDO_SOP_FIND) & peer_view_live)
+      | ((guess_type == MDO_SOP_ABORT_FIND) & sched_view_live));
+  assign guess_valid = guess_exact | (guess_op & (((guess_type == MDO_SOP_ANSWER) & env_view_live)
+      | (guess_type == MDO_SOP_FIN) | (guess_type == MDO_SOP_ABORT_SLOT)));
+  assign guess_slot = (guess_type == MDO_SOP_FIND) ? peer_view_head :
+      (guess_type == MDO_SOP_ANSWER) ? env_view_head :
+      (guess_type == MDO_SOP_ABORT_FIND) ? sched_view_head : op_b_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W];
+
+  // ---------------------------------------------------------------
   // Pending work and control messages
   // ---------------------------------------------------------------
 
@@ -738,33 +768,44 @@ module mdo_send (
 
   // The descriptor RAM spans twelve macros, so its port is driven from
   // flops and its read word is registered. Each user asks a cycle ahead of
-  // its access: the drain in phase 3 for phase 0, a post in phase 1 for its
-  // write in phase 2, and the issue prefetch in phase 2 for phase 3. The
-  // write data is op A's descriptor, which a post holds from phase 0 on.
+  // its access: the drain in phase 3 for phase 0, a post in phase 0 for its
+  // write in phase 1, and the issue prefetch in phases 1 and 2 for phases 2
+  // and 3. The write data is op A's descriptor, which a post loads in
+  // phase 0. The second prefetch has a register of its own, because the
+  // drain's word arrives before the first one is used.
   wire [DW_W-1:0] dw_rdata;
-  wire desc_post = phase_desc & op_a_valid & a_post;
+  wire desc_post = iss_post_write;
+  wire desc_second = phase_view & iss_prefetch_valid;
   reg desc_en_q;
   reg desc_we_q;
+  reg desc_later_q;
   reg desc_read_q;
+  reg desc_read_second_q;
   reg [MDO_SLOT_W-1:0] desc_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_en_q   <= 1'b0;
-      desc_we_q   <= 1'b0;
+      desc_en_q <= 1'b0;
+      desc_we_q <= 1'b0;
+      desc_later_q <= 1'b0;
       desc_read_q <= 1'b0;
+      desc_read_second_q <= 1'b0;
     end else begin
-      desc_en_q   <= desc_post | dr_desc_read_valid | iss_prefetch_valid;
-      desc_we_q   <= desc_post;
-      desc_read_q <= desc_en_q & ~desc_we_q;
+      desc_en_q <= desc_post | dr_desc_read_valid | iss_prefetch_valid;
+      desc_we_q <= desc_post;
+      desc_later_q <= desc_second;
+      desc_read_q <= desc_en_q & ~desc_we_q & ~desc_later_q;
+      desc_read_second_q <= desc_en_q & desc_later_q;
     end
   end
 
   always @(posedge clk) begin
-    desc_addr_q <= desc_post ? op_a_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] :
-        dr_desc_read_valid ? dr_desc_slot : iss_prefetch_slot;
+    desc_addr_q <= desc_post ? iss_post_slot : dr_desc_read_valid ? dr_desc_slot : iss_prefetch_slot;
     if (desc_read_q) begin
       desc_data_q <= dw_rdata;
+    end
+    if (desc_read_second_q) begin
+      desc_second_q <= dw_rdata;
     end
   end
 

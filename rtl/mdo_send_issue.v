@@ -19,9 +19,15 @@ module mdo_send_issue (
     iss_cpl_count,
     iss_prefetch_valid,
     iss_prefetch_slot,
+    iss_guess_valid,
+    iss_guess_exact,
+    iss_guess_slot,
+    iss_post_write,
+    iss_post_slot,
     iss_pop,
     iss_stack_slot,
     iss_desc_rdata,
+    iss_desc_second,
     iss_desc_write,
     iss_desc_write_slot,
     iss_a_desc,
@@ -96,9 +102,15 @@ module mdo_send_issue (
   input wire [3:0] iss_cpl_count;
   output wire iss_prefetch_valid;
   output wire [MDO_SLOT_W-1:0] iss_prefetch_slot;
+  input wire iss_guess_valid;
+  input wire iss_guess_exact;
+  input wire [MDO_SLOT_W-1:0] iss_guess_slot;
+  output wire iss_post_write;
+  output wire [MDO_SLOT_W-1:0] iss_post_slot;
   output wire iss_pop;
   input wire [MDO_SLOT_W-1:0] iss_stack_slot;
   input wire [DW_W-1:0] iss_desc_rdata;
+  input wire [DW_W-1:0] iss_desc_second;
   input wire iss_desc_write;
   input wire [MDO_SLOT_W-1:0] iss_desc_write_slot;
   output wire [DW_W-1:0] iss_a_desc;
@@ -152,6 +164,13 @@ module mdo_send_issue (
     input [REC_W-1:0] rec;
     begin
       rec_peer = rec[MDO_SREC_PEER_LSB+:MDO_PEER_W];
+    end
+  endfunction
+
+  function [MDO_SLOT_W-1:0] rec_slot;
+    input [REC_W-1:0] rec;
+    begin
+      rec_slot = rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -310,44 +329,80 @@ module mdo_send_issue (
   // ---------------------------------------------------------------
 
   // The descriptor RAM takes its address from flops and its word is
-  // registered, so a word asked for in cycle 2 is ready in cycle 1 of the
-  // next window, when the lists send their keys. Read the slot of the op
-  // most likely to issue next: the follow-up at the head of the queue, else
-  // the message at the port. An op that names another slot waits for the
-  // next window. A post writes its descriptor in cycle 2, before the read.
-  assign iss_prefetch_valid = phase_view & (fu_out_valid ? rec_slot_known(
-      fu_out_rec
-  ) : (xp_snd_msg_valid & rec_slot_known(
-      msg_rec
-  )));
-  assign iss_prefetch_slot = fu_out_valid ? fu_out_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] :
-      msg_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W];
+  // registered, so a word read in cycle 2 or 3 is ready in cycle 1 of the
+  // next window, when the lists send their keys. The first read takes the
+  // follow-up at the head of the queue, else the message at the port. The
+  // second read takes what the first missed: a follow-up queued since, the
+  // follow-up that op B is sure to leave, a message that arrived since, or
+  // a follow-up that op B may leave. An op that names a slot read for
+  // neither waits for the next window. A post writes its descriptor in
+  // cycle 1, before both reads.
+  reg first_valid_q;
+  reg second_valid_q;
+  reg [MDO_SLOT_W-1:0] first_slot_q;
+  reg [MDO_SLOT_W-1:0] second_slot_q;
 
-  reg prefetch_valid_q;
-  reg [MDO_SLOT_W-1:0] prefetch_slot_q;
+  wire head_known = fu_out_valid & rec_slot_known(fu_out_rec);
+  wire msg_known = ~fu_out_valid & xp_snd_msg_valid & rec_slot_known(msg_rec);
+  wire head_read = first_valid_q & (rec_slot(fu_out_rec) == first_slot_q);
+  wire msg_read = first_valid_q & (rec_slot(msg_rec) == first_slot_q);
+
+  reg second_read;
+  reg [MDO_SLOT_W-1:0] second_slot;
+  always @(*) begin
+    second_read = 1'b1;
+    second_slot = iss_guess_slot;
+    if (head_known && !head_read) begin
+      second_slot = rec_slot(fu_out_rec);
+    end else if (iss_guess_exact) begin
+      second_slot = iss_guess_slot;
+    end else if (msg_known && !msg_read) begin
+      second_slot = rec_slot(msg_rec);
+    end else begin
+      second_read = iss_guess_valid;
+    end
+  end
+
+  assign iss_prefetch_valid = (phase_desc & (head_known | msg_known)) | (phase_view & second_read);
+  assign iss_prefetch_slot = phase_view ? second_slot : fu_out_valid ? rec_slot(
+      fu_out_rec
+  ) : rec_slot(
+      msg_rec
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefetch_valid_q <= 1'b0;
-    end else if (phase_view) begin
-      prefetch_valid_q <= iss_prefetch_valid;
+      first_valid_q  <= 1'b0;
+      second_valid_q <= 1'b0;
+    end else begin
+      if (phase_desc) begin
+        first_valid_q <= iss_prefetch_valid;
+      end
+      if (phase_view) begin
+        second_valid_q <= iss_prefetch_valid;
+      end
     end
   end
 
   always @(posedge clk) begin
+    if (phase_desc) begin
+      first_slot_q <= iss_prefetch_slot;
+    end
     if (phase_view) begin
-      prefetch_slot_q <= iss_prefetch_slot;
+      second_slot_q <= iss_prefetch_slot;
     end
   end
 
   // an op that names its slot issues only with that slot's word at hand
   function desc_ready;
     input [REC_W-1:0] rec;
-    input prefetched;
-    input [MDO_SLOT_W-1:0] prefetched_slot;
+    input read_first;
+    input [MDO_SLOT_W-1:0] read_first_slot;
+    input read_second;
+    input [MDO_SLOT_W-1:0] read_second_slot;
     begin
-      desc_ready = ~rec_slot_known(rec)
-          | (prefetched & (rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] == prefetched_slot));
+      desc_ready = ~rec_slot_known(rec) | (read_first & (rec_slot(rec) == read_first_slot))
+          | (read_second & (rec_slot(rec) == read_second_slot));
     end
   endfunction
 
@@ -378,7 +433,7 @@ module mdo_send_issue (
 
   wire issue_slot = phase_issue & iss_enable;
   wire take_followup = issue_slot & fu_out_valid & desc_ready(
-      fu_out_rec, prefetch_valid_q, prefetch_slot_q
+      fu_out_rec, first_valid_q, first_slot_q, second_valid_q, second_slot_q
   );
   wire replay_ok = replay_valid_q & allowed(
       replay_rec_q, chain_q, chain_all_q, chain_peer_q
@@ -394,7 +449,7 @@ module mdo_send_issue (
   ) & cpl_room(
       msg_rec, iss_cpl_count
   ) & desc_ready(
-      msg_rec, prefetch_valid_q, prefetch_slot_q
+      msg_rec, first_valid_q, first_slot_q, second_valid_q, second_slot_q
   );
   assign request[SRC_POST] = dsp_snd_valid & allowed(
       post_rec, chain_q, chain_all_q, chain_peer_q
@@ -453,9 +508,12 @@ module mdo_send_issue (
   wire issue_valid = take_followup | take_replay | take_msg | take_post | take_abort;
   wire issue_post = issue_valid & (rec_type(issue_rec) == MDO_SOP_POST);
   wire issue_prefetched = issue_valid & rec_slot_known(issue_rec) & ~take_replay;
+  wire issue_second = ~(first_valid_q & (rec_slot(issue_rec) == first_slot_q));
 
-  // pop a free slot for a post
+  // pop a free slot for a post, whose descriptor is written next cycle
   assign iss_pop = issue_post & ~issue_rec[MDO_SREC_HELD_BIT];
+  assign iss_post_write = issue_post;
+  assign iss_post_slot = iss_pop ? iss_stack_slot : rec_slot(issue_rec);
 
   // ---------------------------------------------------------------
   // Operation windows
@@ -465,6 +523,7 @@ module mdo_send_issue (
   reg op_b_followup;
   reg op_a_squash;
   reg op_a_prefetched;
+  reg op_a_second;
 
   // Squash the op behind a new chain if it could see the chain's work.
   wire squash_a = phase_commit & cm_confirm & op_a_valid & ~op_a_followup
@@ -479,6 +538,7 @@ module mdo_send_issue (
       op_a_valid <= 1'b0;
       op_b_valid <= 1'b0;
       op_a_prefetched <= 1'b0;
+      op_a_second <= 1'b0;
       op_a_followup <= 1'b0;
       op_b_followup <= 1'b0;
       op_a_squash <= 1'b0;
@@ -487,6 +547,7 @@ module mdo_send_issue (
       if (phase_issue) begin
         op_a_valid <= issue_valid;
         op_a_prefetched <= issue_prefetched;
+        op_a_second <= issue_second;
         op_a_followup <= take_followup;
         op_a_squash <= 1'b0;
         op_b_valid <= op_a_valid;
@@ -498,6 +559,8 @@ module mdo_send_issue (
       end
     end
   end
+
+  wire [DW_W-1:0] prefetched_desc = op_a_second ? iss_desc_second : iss_desc_rdata;
 
   always @(posedge clk) begin
     if (phase_issue) begin
@@ -513,12 +576,12 @@ module mdo_send_issue (
       end
     end
     if (phase_desc && op_a_prefetched) begin
-      op_a_desc <= iss_desc_rdata;
+      op_a_desc <= prefetched_desc;
     end
   end
 
   // The lists send their keys in cycle 1, before op A holds a prefetched word.
-  assign iss_a_desc = op_a_prefetched ? iss_desc_rdata : op_a_desc;
+  assign iss_a_desc = op_a_prefetched ? prefetched_desc : op_a_desc;
 
   // ---------------------------------------------------------------
   // Replay of a squashed op

@@ -476,7 +476,7 @@ module send_array_checker (
 
   a_desc_phases :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!desc_post || snd_phase_q == 2'd1) && (!iss_prefetch_valid || snd_phase_q == 2'd2)
+      (!desc_post || snd_phase_q == 2'd0) && (!iss_prefetch_valid || snd_phase_q inside {2'd1, 2'd2})
       && (!dr_desc_read_valid || snd_phase_q == 2'd3));
 
   // Keep the last word written to every slot, to compare what the
