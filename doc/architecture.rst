@@ -373,16 +373,22 @@ are in flight at once.
      - Operation
      - Other users
    * - 0
-     - Issue: pick the operation, read the descriptor of the slot it names,
-       or pop a free slot for a post
-     - Drain reads the slot word of the next pending slot
+     - Issue: pick the operation, whose slot's descriptor has been read
+       ahead, or pop a free slot for a post
+     - Drain reads the slot word and the descriptor of the next pending slot
    * - 1
      - Each list it uses sends its key to its hashed index, as a lookup, or
-       as an insert of an empty entry for a list it may append to
-     - Drain writes the slot word and reads the descriptor
+       as an insert of an empty entry for a list it may append to. A post
+       writes its descriptor
+     - Drain writes the slot word
    * - 2
-     - A post writes its descriptor
-     - Drain loads the control message register
+     -
+     - Drain loads the control message register. First descriptor read for
+       the next issue
+   * - 3
+     -
+     - Second descriptor read for the next issue. Drain picks the next
+       pending slot
    * - 6
      - The index answers. The head found, or the named slot, is read from
        the slot RAM and from each list's link RAMs
@@ -411,6 +417,34 @@ already on its way, stays true, and that operation removes the key if the
 list is still empty. Back-to-back messages on one key are therefore handled
 by forwarding, and on one slot by the fixed windows.
 
+The descriptor RAM, the free slot stack and the pending queue follow the
+array rule of the timing section. Their ports are driven from flops loaded a
+cycle ahead of each access, and their read words are registered before any
+logic uses them. The lists send their keys in cycle 1, so the descriptor of
+an operation that names its slot is read before the operation issues. In
+cycle 2 the issue stage reads the slot of the follow-up at the head of its
+queue, or else of the message at the port. In cycle 3 it reads what the first
+read missed, in this order: a follow-up queued since, the follow-up that
+operation B always leaves (the take after a live wildcard head, the abort of
+a live schedule head), a message that arrived since, or the follow-up that
+operation B may leave (the take of another peer's send, a re-answer, an abort
+of a held slot). An operation that names a slot read by neither waits for
+the next window. A post writes its descriptor in cycle 1, before both reads,
+so a word read ahead is always the last one written. An operation held for
+replay keeps its descriptor, and a later write to its slot reaches that copy
+too. The second read is chosen in cycle 2, so a message that first shows at
+the port in cycle 3 or 0 waits one window more than it would if the
+descriptor were read in the issue cycle.
+
+The stack keeps its top entry in flops, where a post pops it in the issue
+cycle, and refills it from the RAM in the next cycle. A freed slot goes to
+the top when the top is empty and no refill is on its way, and into the RAM
+otherwise, so slots are not handed out strictly in last-freed order. The
+pending queue keeps its oldest entry in flops in the same way, so the drain
+reads the slot word and the descriptor of a popped slot with addresses from
+flops. The slot RAM, the link RAMs of the four lists and the ways of the
+hashed indexes do not follow the rule yet.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -420,7 +454,8 @@ by forwarding, and on one slot by the fixed windows.
    * - ``mdo_send``
      - Phase counter, slot, descriptor and free slot RAMs, the list requests
    * - ``mdo_send_issue``
-     - Issue choice, follow-up queue, held and replayed operations, walker
+     - Issue choice, descriptor reads ahead of issue, follow-up queue, held
+       and replayed operations, walker
    * - ``mdo_send_list``
      - One list: its index requests, forwarding and link RAMs (four
        instances: envelope, peer, matched, schedule)

@@ -331,6 +331,13 @@ Control messages and protocol rules
        ``random_traffic_shifted``, ``random_traffic_shifted_twice``
        (expected to fail, see the README's known issues)
      - ``send_checker.sv`` ``c_take_matched``
+   * - The send engine's descriptor read ahead of issue, and its free slot
+       stack and pending queue behind registered ports (checked in every
+       cycle by ``send_checker.sv`` ``a_desc_issued``, ``a_desc_drain``,
+       ``a_desc_replay``, ``a_stack_pop_free``, ``a_stack_push_used`` and
+       ``a_queue_order``)
+     - ``unit/send/test_send.py`` (all cases)
+     - ``send_checker.sv`` ``c_desc_replay_write``
 
 Tag matcher
 -----------
