@@ -640,7 +640,7 @@ module mdo_send_commit (
       cm_push_valid = fin_reanswer & ~fin_rest_live;
       cm_push_rec = cm_walk_after_rec;
       cm_confirm = fin_rest_live | fin_reanswer;
-      cm_confirm_all = (fin_rest_live & cross_live) | (fin_reanswer & (word_peer != op_peer));
+      cm_confirm_all = (fin_rest_live & cross_live) | fin_reanswer;
     end
 
     // cancel of a receive that left the matcher

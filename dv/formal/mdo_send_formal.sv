@@ -79,43 +79,52 @@ module mdo_send_formal (
   wire pop = u_send.iss_pop;
   wire push = u_send.stack_push;
   wire [MDO_SLOT_W-1:0] push_slot = u_send.stack_push_slot;
-  wire [MDO_SLOT_W-1:0] pop_slot = u_send.stack_rdata;
+  wire [MDO_SLOT_W-1:0] pop_slot = u_send.stack_top;
   wire [MDO_SLOT_W:0] count = u_send.stack_count_q;
   wire sweep = u_send.init_active_q;
 
-  // The issue stage takes the popped slot in the next cycle, and it is held
-  // until the engine frees it.
-  logic taken;
+  // The issue stage takes the popped slot in the cycle of the pop, and it is
+  // held until the engine frees it.
   logic [MDO_SLOT_COUNT-1:0] held;
   logic [MDO_SLOT_W:0] owned;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      taken <= 1'b0;
       held  <= '0;
       owned <= '0;
     end else begin
-      taken <= pop;
-      if (taken) held[pop_slot] <= 1'b1;
+      if (pop) held[pop_slot] <= 1'b1;
       if (push) held[push_slot] <= 1'b0;
       owned <= owned + pop - push;
     end
   end
 
-  // copies of one slot in the stack RAM below the count
+  // Copies of one slot in the stack: the RAM entries below the stored count
+  // (with a write on its way taken as done), the top, and a refill on its way.
   function automatic int copies(input int slot);
     int found = 0;
     for (int i = 0; i < MDO_SLOT_COUNT; i++) begin
-      if (i < count && u_send.u_free_stack.u_ram.mem[i] == slot) found++;
+      if (i < u_send.u_free_stack.stored_count_q) begin
+        if (u_send.u_free_stack.ram_en_q && u_send.u_free_stack.ram_we_q
+            && u_send.u_free_stack.ram_addr_q == i) begin
+          if (u_send.u_free_stack.ram_wdata_q == slot) found++;
+        end else if (u_send.u_free_stack.u_ram.mem[i] == slot) begin
+          found++;
+        end
+      end
     end
+    if (u_send.u_free_stack.top_valid_q && pop_slot == slot) found++;
+    if (u_send.u_free_stack.read_q
+        && u_send.u_free_stack.u_ram.mem[u_send.u_free_stack.ram_addr_q] == slot) found++;
+    if (u_send.u_free_stack.fill_q && u_send.u_free_stack.ram_rdata == slot) found++;
     return found;
   endfunction
 
   // check the ownership
   always_comb begin
     if (rst_n) begin
-      // a slot is given out only from the stack, never while it is held
-      if (taken) assert (!held[pop_slot] && copies(pop_slot) == 0);
+      // a slot is given out only from the top of the stack, never while it is held
+      if (pop) assert (u_send.u_free_stack.top_valid_q && !held[pop_slot]);
 
       // a free returns a held slot, alone and never in the cycle of a pop
       if (push) assert (held[push_slot] && copies(push_slot) == 0);
@@ -123,10 +132,10 @@ module mdo_send_formal (
       assert (!(u_send.dr_free_valid && u_send.cm_free_valid));
       if (sweep) assert (!pop && !push);
 
-      // every slot is held, on its way out or in the stack, exactly once
+      // every slot is held or in the stack, exactly once
       if (!sweep) assert (count + owned == MDO_SLOT_COUNT);
       for (int s = 0; s < MDO_SLOT_COUNT; s++) begin
-        if (!sweep) assert (held[s] + (taken && pop_slot == s) + copies(s) == 1);
+        if (!sweep) assert (held[s] + copies(s) == 1);
       end
     end
   end
