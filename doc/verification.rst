@@ -382,6 +382,13 @@ Control messages and protocol rules
      - ``unit/send/test_send.py`` ``request_right_behind_cross_peer_restart``;
        ``top/test_top_races.py`` ``request_right_behind_cross_peer_restart``
      - ``top_cover.sv`` ``c_in_rcv_cancel``
+   * - The send engine's descriptor read ahead of issue, and its free slot
+       stack and pending queue behind registered ports (checked in every
+       cycle by ``send_checker.sv`` ``a_desc_issued``, ``a_desc_drain``,
+       ``a_desc_replay``, ``a_stack_pop_free``, ``a_stack_push_used`` and
+       ``a_queue_order``)
+     - ``unit/send/test_send.py`` (all cases)
+     - ``send_checker.sv`` ``c_desc_replay_write``
 
 Tag matcher
 -----------
@@ -751,8 +758,9 @@ A send slot belongs to the post that took it from the free slot stack
 (``mdo_send_stack``) until the engine frees it. Two proofs check that a slot
 is handed out only while it is in the stack and not held, that a free names
 a held slot that is not in the stack, and that after the clearing sweep
-every slot is held, on its way to the issue stage, or in the stack exactly
-once.
+every slot is held or in the stack exactly once. A slot in the stack is a
+RAM entry below the stored count, the top entry in flops, or a refill of the
+top on its way from the RAM.
 
 * ``send_slot_owner`` runs the whole send engine for 32 cycles from reset,
   with every input free. It uses 4 slots, 2 schedules, 1-bit communicators,
@@ -781,8 +789,9 @@ once.
      - ``a_stack_push``, ``a_free_single``
    * - A free only of a held slot, and never more frees than slots held
      - ``a_free_held``, ``a_free_once``, ``a_free_push_held``
-   * - The issue stage takes the popped slot in the next cycle
-     - ``a_pop_phase``
+   * - Pops at least four cycles apart, so the top is refilled before the
+       next pop
+     - ``a_pop_phase``, ``a_stack_top_ready``
 
 The ownership itself is checked in simulation by ``a_pop_from_stack`` and
 ``a_stack_held_total``, from the checker's own record of the slots in the

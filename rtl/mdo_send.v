@@ -122,11 +122,20 @@ module mdo_send (
   wire [MDO_SCHED_COUNT-1:0] sched_occupied;
   wire [MDO_SLOT_W:0] stack_count_q;
   wire [3:0] cpl_count;
-  wire iss_read_valid;
-  wire [MDO_SLOT_W-1:0] iss_read_slot;
+  wire iss_prefetch_valid;
+  wire [MDO_SLOT_W-1:0] iss_prefetch_slot;
+  wire guess_valid;
+  wire guess_exact;
+  wire [MDO_SLOT_W-1:0] guess_slot;
+  wire iss_post_write;
+  wire [MDO_SLOT_W-1:0] iss_post_slot;
   wire iss_pop;
-  wire [MDO_SLOT_W-1:0] stack_rdata;
-  wire [DW_W-1:0] dw_rdata;
+  wire [MDO_SLOT_W-1:0] stack_top;
+  wire dw_write;
+  wire [MDO_SLOT_W-1:0] dw_addr;
+  reg [DW_W-1:0] desc_data_q;
+  reg [DW_W-1:0] desc_second_q;
+  wire [DW_W-1:0] iss_a_desc;
   wire op_a_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REC_W-1:0] op_a_rec;
@@ -182,11 +191,20 @@ module mdo_send (
       .iss_sched_occupied(sched_occupied),
       .iss_free_count(stack_count_q),
       .iss_cpl_count(cpl_count),
-      .iss_read_valid(iss_read_valid),
-      .iss_read_slot(iss_read_slot),
+      .iss_prefetch_valid(iss_prefetch_valid),
+      .iss_prefetch_slot(iss_prefetch_slot),
+      .iss_guess_valid(guess_valid),
+      .iss_guess_exact(guess_exact),
+      .iss_guess_slot(guess_slot),
+      .iss_post_write(iss_post_write),
+      .iss_post_slot(iss_post_slot),
       .iss_pop(iss_pop),
-      .iss_stack_slot(stack_rdata),
-      .iss_desc_rdata(dw_rdata),
+      .iss_stack_slot(stack_top),
+      .iss_desc_rdata(desc_data_q),
+      .iss_desc_second(desc_second_q),
+      .iss_desc_write(dw_write),
+      .iss_desc_write_slot(dw_addr),
+      .iss_a_desc(iss_a_desc),
       .op_a_valid(op_a_valid),
       .op_a_rec(op_a_rec),
       .op_a_desc(op_a_desc),
@@ -237,9 +255,9 @@ module mdo_send (
   wire a_abort_slot = (a_type == MDO_SOP_ABORT_SLOT);
   wire a_seek = (a_type == MDO_SOP_SEEK);
 
-  // a post brings its own descriptor, other ops read their slot's
+  // a post brings its own descriptor, other ops their slot's
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DW_W-1:0] a_desc = a_post ? op_a_desc : dw_rdata;
+  wire [DW_W-1:0] a_desc = iss_a_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MDO_COMM_W-1:0] a_rec_comm = op_a_rec[MDO_SREC_COMM_LSB+:MDO_COMM_W];
   wire [MDO_PEER_W-1:0] a_rec_peer = op_a_rec[MDO_SREC_PEER_LSB+:MDO_PEER_W];
@@ -605,6 +623,26 @@ module mdo_send (
   );
 
   // ---------------------------------------------------------------
+  // Follow-up that op B may leave, for the descriptor prefetch
+  // ---------------------------------------------------------------
+
+  // A live wildcard head or schedule head always leaves a take or an abort
+  // of that slot. An answer may leave a take of the send it found. A
+  // finish, a step, a seek or an abort of a held slot may leave an op on
+  // its own slot (a reanswer, a seek, the next seek, the held abort).
+  wire [MDO_SOP_W-1:0] guess_type = op_b_rec[MDO_SREC_TYPE_LSB+:MDO_SOP_W];
+  wire guess_op = op_b_valid & ~op_b_squash;
+
+  assign guess_exact = guess_op & (((guess_type == MDO_SOP_FIND) & peer_view_live)
+      | ((guess_type == MDO_SOP_ABORT_FIND) & sched_view_live));
+  assign guess_valid = guess_exact | (guess_op & (((guess_type == MDO_SOP_ANSWER) & env_view_live)
+      | (guess_type == MDO_SOP_FIN) | (guess_type == MDO_SOP_STEP) | (guess_type == MDO_SOP_SEEK)
+      | (guess_type == MDO_SOP_ABORT_SLOT)));
+  assign guess_slot = (guess_type == MDO_SOP_FIND) ? peer_view_head :
+      (guess_type == MDO_SOP_ANSWER) ? env_view_head :
+      (guess_type == MDO_SOP_ABORT_FIND) ? sched_view_head : op_b_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W];
+
+  // ---------------------------------------------------------------
   // Pending work and control messages
   // ---------------------------------------------------------------
 
@@ -615,6 +653,7 @@ module mdo_send (
   wire [MDO_SLOT_W-1:0] dr_slot;
   wire [SW_W-1:0] dr_st_wdata;
   wire dr_desc_read_valid;
+  wire [MDO_SLOT_W-1:0] dr_desc_slot;
   wire dr_free_valid;
   wire [MDO_SCHED_W-1:0] dr_free_sched;
   wire dr_ctl_loaded;
@@ -691,7 +730,8 @@ module mdo_send (
       .dr_st_rdata(st_rdata),
       .dr_st_wdata(dr_st_wdata),
       .dr_desc_read_valid(dr_desc_read_valid),
-      .dr_desc_rdata(dw_rdata),
+      .dr_desc_slot(dr_desc_slot),
+      .dr_desc_rdata(desc_data_q),
       .dr_free_valid(dr_free_valid),
       .dr_free_sched(dr_free_sched),
       .dr_hold_slot_valid(hold_valid),
@@ -714,8 +754,8 @@ module mdo_send (
   // Slot, descriptor and free slot RAMs
   // ---------------------------------------------------------------
 
-  // Each RAM serves one user per phase: the drain in phases 0 and 1, the
-  // commit stage in phases 2 and 3, and the issue stage in phase 0.
+  // The slot RAM serves the drain in phases 0 and 1 and the commit stage in
+  // phases 2 and 3.
   reg st_en;
   reg st_we;
   reg [MDO_SLOT_W-1:0] st_addr;
@@ -761,10 +801,51 @@ module mdo_send (
       .ram_rdata(st_rdata)
   );
 
-  wire dw_write = phase_view & op_a_valid & a_post;
-  wire dw_en = iss_read_valid | dr_desc_read_valid | dw_write;
-  wire [MDO_SLOT_W-1:0] dw_addr = dw_write ? op_a_rec[MDO_SREC_SLOT_LSB+:MDO_SLOT_W] :
-      dr_desc_read_valid ? dr_slot : iss_read_slot;
+  // The descriptor RAM spans twelve macros, so its port is driven from
+  // flops and its read word is registered. Each user asks a cycle ahead of
+  // its access: the drain in phase 3 for phase 0, a post in phase 0 for its
+  // write in phase 1, and the issue prefetch in phases 1 and 2 for phases 2
+  // and 3. The write data is op A's descriptor, which a post loads in
+  // phase 0. The second prefetch has a register of its own, because the
+  // drain's word arrives before the first one is used.
+  wire [DW_W-1:0] dw_rdata;
+  wire desc_post = iss_post_write;
+  wire desc_second = phase_view & iss_prefetch_valid;
+  reg desc_en_q;
+  reg desc_we_q;
+  reg desc_later_q;
+  reg desc_read_q;
+  reg desc_read_second_q;
+  reg [MDO_SLOT_W-1:0] desc_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_en_q <= 1'b0;
+      desc_we_q <= 1'b0;
+      desc_later_q <= 1'b0;
+      desc_read_q <= 1'b0;
+      desc_read_second_q <= 1'b0;
+    end else begin
+      desc_en_q <= desc_post | dr_desc_read_valid | iss_prefetch_valid;
+      desc_we_q <= desc_post;
+      desc_later_q <= desc_second;
+      desc_read_q <= desc_en_q & ~desc_we_q & ~desc_later_q;
+      desc_read_second_q <= desc_en_q & desc_later_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    desc_addr_q <= desc_post ? iss_post_slot : dr_desc_read_valid ? dr_desc_slot : iss_prefetch_slot;
+    if (desc_read_q) begin
+      desc_data_q <= dw_rdata;
+    end
+    if (desc_read_second_q) begin
+      desc_second_q <= dw_rdata;
+    end
+  end
+
+  assign dw_write = desc_en_q & desc_we_q;
+  assign dw_addr  = desc_addr_q;
 
   mdo_ram_sp #(
       .WIDTH (DW_W),
@@ -772,9 +853,9 @@ module mdo_send (
       .ADDR_W(MDO_SLOT_W)
   ) u_descriptor (
       .clk(clk),
-      .ram_en(dw_en),
-      .ram_we(dw_write),
-      .ram_addr(dw_addr),
+      .ram_en(desc_en_q),
+      .ram_we(desc_we_q),
+      .ram_addr(desc_addr_q),
       .ram_wdata(op_a_desc),
       .ram_rdata(dw_rdata)
   );
@@ -789,7 +870,7 @@ module mdo_send (
       .stk_init_active(init_active_q),
       .stk_init_index(init_index_q),
       .stk_pop(iss_pop),
-      .stk_pop_slot(stack_rdata),
+      .stk_pop_slot(stack_top),
       .stk_push(stack_push),
       .stk_push_slot(stack_push_slot),
       .stk_count(stack_count_q)

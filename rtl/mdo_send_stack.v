@@ -24,15 +24,53 @@ module mdo_send_stack (
   input wire [MDO_SLOT_W-1:0] stk_push_slot;
   output wire [MDO_SLOT_W:0] stk_count;
 
+  // The RAM spans two macros, so its port is driven from flops and the top
+  // entry waits in flops, where a pop takes it in the same cycle. The top
+  // is refilled from the RAM three cycles after a pop, so the next pop must
+  // not come sooner. A freed slot goes to the top when it is empty and no
+  // refill is on its way, and into the RAM a cycle later otherwise. A pop
+  // and a push never meet, because the engine gives them different phases.
+  reg top_valid_q;
+  reg top_from_ram_q;
+  reg [MDO_SLOT_W-1:0] top_slot_q;
+  reg [MDO_SLOT_W:0] stored_count_q;
   reg [MDO_SLOT_W:0] count_q;
+  reg ram_en_q;
+  reg ram_we_q;
+  reg [MDO_SLOT_W-1:0] ram_addr_q;
+  reg [MDO_SLOT_W-1:0] ram_wdata_q;
+  reg read_q;
+  reg fill_q;
+  reg [MDO_SLOT_W-1:0] fill_slot_q;
+  wire [MDO_SLOT_W-1:0] ram_rdata;
 
-  // The popped slot arrives in the cycle after the pop. A pop and a push
-  // never meet, because the engine gives them different phases.
-  wire stack_en = stk_init_active | stk_pop | stk_push;
-  wire stack_we = stk_init_active | stk_push;
-  wire [MDO_SLOT_W-1:0] stack_addr = stk_init_active ? stk_init_index :
-      stk_push ? count_q[MDO_SLOT_W-1:0] : count_q[MDO_SLOT_W-1:0] - 1'b1;
-  wire [MDO_SLOT_W-1:0] stack_wdata = stk_init_active ? stk_init_index : stk_push_slot;
+  wire refill = stk_pop & (stored_count_q != {(MDO_SLOT_W + 1) {1'b0}});
+  wire push_top = stk_push & ~top_valid_q & ~read_q & ~fill_q;
+  wire push_store = stk_push & ~push_top;
+
+  // RAM port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_en_q <= 1'b0;
+      ram_we_q <= 1'b0;
+      read_q   <= 1'b0;
+      fill_q   <= 1'b0;
+    end else begin
+      ram_en_q <= stk_init_active | refill | push_store;
+      ram_we_q <= stk_init_active | push_store;
+      read_q   <= refill;
+      fill_q   <= read_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    ram_addr_q <= stk_init_active ? stk_init_index :
+        refill ? stored_count_q[MDO_SLOT_W-1:0] - 1'b1 : stored_count_q[MDO_SLOT_W-1:0];
+    ram_wdata_q <= stk_init_active ? stk_init_index : stk_push_slot;
+    if (fill_q) begin
+      fill_slot_q <= ram_rdata;
+    end
+  end
 
   mdo_ram_sp #(
       .WIDTH (MDO_SLOT_W),
@@ -40,12 +78,51 @@ module mdo_send_stack (
       .ADDR_W(MDO_SLOT_W)
   ) u_ram (
       .clk(clk),
-      .ram_en(stack_en),
-      .ram_we(stack_we),
-      .ram_addr(stack_addr),
-      .ram_wdata(stack_wdata),
-      .ram_rdata(stk_pop_slot)
+      .ram_en(ram_en_q),
+      .ram_we(ram_we_q),
+      .ram_addr(ram_addr_q),
+      .ram_wdata(ram_wdata_q),
+      .ram_rdata(ram_rdata)
   );
+
+  // The sweep leaves the last slot on top and the others in the RAM, so
+  // slots are handed out in the same order as from a stack of them all.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_valid_q <= 1'b0;
+      top_from_ram_q <= 1'b0;
+      stored_count_q <= {(MDO_SLOT_W + 1) {1'b0}};
+    end else if (stk_init_active) begin
+      top_valid_q <= 1'b1;
+      top_from_ram_q <= 1'b0;
+      stored_count_q <= {1'b0, stk_init_index};
+    end else begin
+      if (fill_q) begin
+        top_valid_q <= 1'b1;
+        top_from_ram_q <= 1'b1;
+      end else if (push_top) begin
+        top_valid_q <= 1'b1;
+        top_from_ram_q <= 1'b0;
+      end else if (stk_pop) begin
+        top_valid_q <= 1'b0;
+      end
+      if (push_store && !refill) begin
+        stored_count_q <= stored_count_q + 1'b1;
+      end else if (refill && !push_store) begin
+        stored_count_q <= stored_count_q - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stk_init_active) begin
+      top_slot_q <= stk_init_index;
+    end else if (push_top) begin
+      top_slot_q <= stk_push_slot;
+    end
+  end
+
+  assign stk_pop_slot = top_from_ram_q ? fill_slot_q : top_slot_q;
 
   // count the slots in the stack
   always @(posedge clk or negedge rst_n) begin
