@@ -28,10 +28,7 @@ CASES = [
 ]
 
 # Cases that fail on the design, each with its reason
-KNOWN = {
-    "abort_lost_then_unload_a": "An UNLOAD taken right behind an ABORT that lost against its run's end completes BUSY, "
-    "because the handle stays RUNNING from the run's end until its completion is written",
-}
+KNOWN = {}
 
 
 def _params():
@@ -51,11 +48,7 @@ def test_top_reset(case, variant):
 SLOW_CASES = [(case, variant, latency) for latency in (64, 640) for case in ("abort_lost_then_rerun",) for variant in (0, 1)]
 
 # Cases that fail on the design with the slow memory, each with its reason
-RUNNING_AFTER_END = (
-    "A RUN taken right behind an ABORT that lost against its run's end completes BUSY, "
-    "because the handle stays RUNNING from the run's end until its completion is written"
-)
-SLOW_KNOWN = {f"abort_lost_then_rerun_{letter}_{latency}": RUNNING_AFTER_END for letter in "ah" for latency in (64, 640)}
+SLOW_KNOWN = {}
 
 
 def _slow_params():

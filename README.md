@@ -378,12 +378,12 @@ with the properties.
 | `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk. | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.8 s |
 | `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.1 s |
 | `recv_slot_owner` | A free slot is given to a receive only while it is in the stack and not held, the stack never holds a slot twice, and after the initial pass every slot is at all times exactly one of held by a receive or in the stack once (flop ring, RAM, or a fill in flight) | `mdo_recv_stack`, 16 slots, 8-entry flop ring | prove (k-induction, bitwuzla), 28 | A pop only while the top is valid. A push only of a slot that is held, never the slot popped in the same cycle, and never more slots than are held | `recv_checker`: `a_post_from_free`, `a_post_top_valid`, `a_free_once`, `a_free_push_held`, `a_free_held_total`, `a_free_top_counted` (membership and count, not the stack's contents) | PASS | 14.5 s |
-| `send_slot_owner` | A free slot is handed out only while it is in the stack and not held, a free returns a held slot that is not in the stack, a pop never meets a free and two frees never meet, and after the clearing sweep every slot is at all times exactly one of held, on its way to the issue stage, or in the stack once | `mdo_send`, whole engine, 4 slots, 2 schedules, 1-bit communicators, ranks, peers and tags, 2 sets per hashed index | bmc, 32 cycles | None. Every input is free after reset | `send_checker`: `a_pop_from_stack`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_stack_push`, `a_free_single`, `a_stack_quiet`, `a_stack_held_total` | PASS | 46.4 s |
-| `send_stack_owner` | The same ownership for the free slot stack alone, held against its RAM contents below the count | `mdo_send_stack`, 16 slots | prove (k-induction), 28 | The sweep writes every slot once in order. No pop or push during it. A pop only while the stack is not empty, never with a push. A push only of a held slot, and never more pushes than slots held. The popped slot is taken in the next cycle | `send_checker`: `a_sweep_step`, `a_sweep_end`, `a_stack_quiet`, `a_stack_pop`, `a_stack_push`, `a_free_single`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_pop_phase` | PASS | 9.7 s |
+| `send_slot_owner` | A free slot is handed out only while it is in the stack and not held, a free returns a held slot that is not in the stack, a pop never meets a free and two frees never meet, and after the clearing sweep every slot is at all times exactly one of held or in the stack once (RAM below the stored count, the top entry, or a refill on its way) | `mdo_send`, whole engine, 4 slots, 2 schedules, 1-bit communicators, ranks, peers and tags, 2 sets per hashed index | bmc, 32 cycles | None. Every input is free after reset | `send_checker`: `a_pop_from_stack`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_stack_push`, `a_free_single`, `a_stack_quiet`, `a_stack_held_total` | PASS | 52.4 s |
+| `send_stack_owner` | The same ownership for the free slot stack alone, held against its RAM contents below the count | `mdo_send_stack`, 16 slots | prove (k-induction), 28 | The sweep writes every slot once in order. No pop or push during it. A pop only while the stack is not empty, never with a push. A push only of a held slot, and never more pushes than slots held. A pop at most once in four cycles, taken in the cycle of the pop | `send_checker`: `a_sweep_step`, `a_sweep_end`, `a_stack_quiet`, `a_stack_pop`, `a_stack_push`, `a_free_single`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_pop_phase`, `a_stack_top_ready` | PASS | 18.2 s |
 
 The proofs took 288.6 s of processor time in all, with `matcher_order` the
 longest at 160.0 s (`make formal`, on a machine at a load of about 25; the
-times in the table for the two send proofs are from that run, the others
+times in the table for the two send proofs are from a later run of those two alone, the others
 from an earlier run on a loaded machine). With
 the bound set to 19 cycles the `matcher_latency` harness also passes, and
 with 18 its induction fails, so the matcher's worst case is 19 cycles.
@@ -458,6 +458,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +495.2 ps `mdo_abort`, input to register; +942.2 ps register to register; 13,033 cells; no net buffered. With the whole engine's mapping options: +1,152.3 ps register to register and +612.6 ps input to register, against -81.7 ps (194 failing end points, depth 50) before the one-hot pick | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, link writes registered in stage 5 | at least 0 | -35.1 ps `mdo_recv` (missed; input to register, `abt_aborting` to `u_list.walk_ptr_q`, depth 31, 13 failing end points, all in `u_list`); +16.0 ps register to register; +408.9 ps register to output; 195,922 cells, 31,394 registers, 80 `fakeram7_2048x39`; 1,327 s, 1.25 GB. `mdo_recv_list` alone: -247.7 ps input to output, +555.6 ps register to register (-259.0 ps and +606.9 ps before the change) | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `NUM_CORES=2 make synth BLOCK=mdo_recv_list VARIANT=0` |
+| Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -484,7 +485,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Send engine | While a send is matched for another peer's request, a FIN or RCV_CANCEL that walks a matched list holds every peer's requests until its walk ends | This keeps a request of the restarted send's own peer behind the restart. Only a rank map that changed between loads reaches it |
 | Send engine | Two live sends 2^47 posts apart compare in the wrong order | The posting count is 48 bits wide, about 12 days of posts at one every 4 cycles |
 | Send engine | For a send taken on behalf of another peer's RCV_RDY, the ACK goes to the send's own peer, while the specification sends a reply to the peer given by `s_axis_ctl_tuser` (Normal exchange). The two agree under a consistent rank map, and no case checks the difference | Found by the send ordering cases; the specification or the engine must change |
-| Send engine | The slot RAM `u_state` and the link RAMs of `mdo_send_list` each span two macros and take their addresses from logic, like `u_descriptor` | Not reworked yet |
+| Send engine | When a later operation in a running FIN or RCV_CANCEL chain confirms, the chain's hold-every-peer flag (`chain_all_q`) is overwritten, so a FIND inside a re-answer chain can clear it while that chain's work is still pending | Found by reading while merging the descriptor rework; a flag that stays set for the rest of a running chain is the fix, not made yet |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
 | Resolver | While another schedule loads, runs go at half rate; vertices of an aborting schedule can still be released for a few cycles after the abort starts (8 in `abort_during_wide_walk`) | Loader writes share the counter banks. The walker's copy of the aborting flags is one register behind, and the counter pipeline holds four updates |
 | Resolver | The vertex table (18 macros) and the two completion link RAMs (5 macros each) do not follow the array rule of the architecture's timing section: their addresses come from the dequeue logic in the cycle of the access, and the link RAM's read data addresses the next dequeue | A registered address adds a cycle to the release latency, which now meets n + 8 with no cycle to spare |
@@ -499,7 +500,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Dispatcher | Before placement the ready link RAM's read address (`p2_entry_q`), write data (`r4_entry_q`) and write address (`r4_tail_q`) flops each drive all 136 of its macros (about 680 fF), and `repair_design` buffers none. The operation RAM's write data now has flops per group | Not reworked yet; a copy per bank group is needed. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
-| Timing | The send engine's descriptor RAM (`u_descriptor`) still takes its address from logic and feeds its read data into logic, and its free slot stack (`u_free_stack`, two `fakeram7_2048x39` macros) takes its address, write data and enable from logic, against the rule for arrays that span more than one macro | Not reworked yet. The stack was moved into `mdo_send_stack` for its proof with no change of behaviour |
+| Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of its hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. The descriptor RAM, the free slot stack and the drain's pending queue now follow the rule | Not reworked yet. The hashed index is shared with the receive engine |
 | Timing | `make synth BLOCK=mdo_mover` with the flat block flow did not finish within 45 minutes, twice, on the shared machine. The block was timed with the whole engine's settings (`syn/run.sh mdo_mover 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`): in2out +138.3 ps, reg2reg +470.1 ps, in2reg +231.8 ps, reg2out +381.4 ps, and the copy engine's path to the reorder buffer now ends at a bank's address flop (+496.1 ps) | abc's speed script on the flat mover |
 | Mutants | The eqy proof of row 7 (`mdo_xport_table`) runs close to its 300 s limit and timed out twice on a loaded machine | It proves the row equivalent when run alone |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
