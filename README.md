@@ -250,11 +250,16 @@ Through the top level (`dv/tests/top`, against the reference model in
   interrupt write, runs that end after a fatal error of each cause (no
   completion is written and the handle still returns), and a RUN right behind
   an ABORT of the same handle, in the same doorbell and swept across the
-  drain's end.
+  drain's end. The coalescing and the RUN or UNLOAD behind an ABORT swept
+  over its run's end also run with host memory at 64 and 640 cycles
+  (`MDO_READ_LATENCY` and `MDO_WRITE_LATENCY` set the host memory latency of
+  every top-level bench).
 - Every counterexample of the protocol model (`test_top_races.py`, listed in
   `dv/protocol/rules.rst`), and same-cycle sweeps of a peer's SND_RDY against
   the local post of the matching receive, exact and wildcard, and of a peer's
-  RCV_RDY against the local post of a send.
+  RCV_RDY against the local post of a send. Restarts by FIN and by
+  RCV_CANCEL keep a send's posting place, and RCV_CANCEL and FIN of the peer
+  that sent the request, not the send's own peer, find a matched send.
 - Receive errors (`test_top_errors.py`): the DR-08 case, with pieces waiting
   for bulk credit over more than 64 chunks, SLVERR and DECERR on R and B of
   plain and reduce receives, and TRANSPORT completions, each aborting only its
@@ -430,6 +435,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1 tag, 1-bit generations | no error, within five minutes | no error, 366,616 states, 7 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 1 tag, 1-bit generations | no error, within five minutes | no error, 3,561,665 states, 100 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 2 tags, 1-bit generations | no error, within five minutes | no error, 14,457,685 states, 426 s with 4 threads (past five minutes, so not in `make model`) | `dv/protocol/run.sh build/protocol three` |
+| `.ci/run` on 8 cores, empty HOME, fresh clone, commit 0c74899, no other build on the machine | under 30 minutes | 2,744 s (45.7 minutes, missed): `make ci` 2,724 s, of it lint 108 s, elab 134 s and formal 250 s beside test 1,869 s (468 passed, 2 expected failures), coverage 10 s, then mutants 845 s (28 killed, 5 equivalent, 1 waived); 255 processor-minutes (245 user, 10 system). The new host queue cases at 640 cycles of host memory and the slower polls of the reworked host benches are among the longest cases (383 s for `abort_lost_then_rerun_a_640`, 435 s for `irq_write_run_end`) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit e66e195, no other build on the machine | under 30 minutes | 1,889 s (31.5 minutes, missed): `make ci` 1,863 s, of it lint 119 s, elab 155 s and formal 196 s beside test 1,279 s (445 passed), coverage 10 s, then mutants 574 s; 221 processor-minutes (211 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit 6039368, no other build on the machine | under 30 minutes | 1,975 s (32.9 minutes, missed), the run before it: `make ci` 1,948 s, of it lint 114 s, elab 141 s and formal 190 s beside test 1,416 s (445 passed), coverage 10 s, then mutants 522 s; 230 processor-minutes (220 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, no other load on the machine, an earlier tree | under 30 minutes | 1,772 s (29.5 minutes): `make ci` 1,740 s, of it formal 106 s, lint 140 s and elab 169 s beside test 1,128 s (402 passed, 11 xpassed that are now unmarked), coverage 8 s, then mutants 603 s; 187 processor-minutes (178 user, 9 system) | `.ci/run` |
@@ -450,8 +456,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
-| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (5,706 of 5,734) and 98.9% of branches (5,521 of 5,582); COE-H 99.2% (5,726 of 5,772) and 97.8% (6,412 of 6,557); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit e66e195 |
-| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 179 of 179, COE-H 170 of 170. The run before it, on commit 6039368, counted 170 of 179 and 161 of 170, because the two transport interface benches wrote one data file and the second overwrote the first | `make coverage`, in the `.ci/run` on commit e66e195 |
+| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (6,109 of 6,138) and 98.4% of branches (5,970 of 6,070); COE-H 99.2% (6,129 of 6,176) and 97.4% (6,861 of 7,045); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit 0c74899 |
+| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 192 of 194, COE-H 180 of 185 (missed). Not hit: `c_seek_taken` and `c_desc_replay_write` of the send checker (both variants' counts include the send unit bench), and on COE-H also `c_weighted_share` (`engine_cover.sv`), `c_fin_after_slot_reuse` and `c_local_pick_other_schedule` (`top_cover.sv`). On commit e66e195 every point was hit, 179 of 179 and 170 of 170 | `make coverage`, in the `.ci/run` on commit 0c74899 |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 574 s on 8 jobs | `make mutants`, in the `.ci/run` on commit e66e195 |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +109.7 ps `mdo_send` (input to output, `dsp_snd_desc` to `snd_msg_ready`; +834.7 ps register to register; 54,669 cells, after the send list fix); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
@@ -509,8 +515,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| CI | `.ci/run` on 8 cores took 31.5 minutes on commit e66e195 and 32.9 minutes on 6039368 against the 30-minute target, after 40 and 29.5 minutes on earlier trees (see Measured results). `make test` took 1,279 s of it, against 1,128 s in the 29.5-minute run | The tree now runs 445 cases instead of 413, and the four-rank engine library compiles its per-cycle code at `-O1`, which adds about 350 processor-seconds of build per variant at the start of the run in exchange for shorter four-rank cases |
+| CI | `.ci/run` on 8 cores took 45.7 minutes on commit 0c74899 against the 30-minute target, after 31.5 and 32.9 minutes on the two commits before it and 29.5 minutes on an earlier, smaller tree (see Measured results). `make test` took 1,869 s of it and the mutants 845 s | The tree now runs 470 cases instead of 445, among them host queue cases with a 640-cycle host memory, and the reworked host benches poll longer so that a slow memory fits. Past the attempts at this figure, so the miss is listed with its best figure |
 | CI | `.ci/run` restricted to two cores missed the 100-minute target in both attempts: 103.5 minutes on commit 0d33835 (the best figure) and 119.9 minutes on commit b754c19, a minute inside CI's 120-minute limit (see Measured results). In the second, make test took 89.2 minutes and the mutants 30.0 minutes, with 226 processor-minutes against 167 in the first | Both runs shared the machine's memory and caches with a whole-engine synthesis and other builds on the other six cores, at a load average of 20 and of 25 to 35, and the processor time rose with the load, so a quiet two-core machine may be faster, which was not measured. The builds of the two single-engine tops and the two four-rank engine libraries and the four-rank cases dominate, and the tree now runs 445 cases against 413 in the first attempt. A two-core machine has no margin to CI's limit until the processor time comes down |
+| Coverage | Two new cover points of the send checker are not hit by any case: `c_seek_taken` (a seek of a restarted send that finds the send taken by another request) and `c_desc_replay_write` (a replayed operation whose slot's descriptor is written while it is held). On COE-H, `c_weighted_share`, `c_fin_after_slot_reuse` and `c_local_pick_other_schedule`, all hit on commit e66e195, are no longer hit | The send points came with the posting order and the descriptor rework and have no directed case yet. The COE-H points are hit by COE-A cases run on COE-H, and the changed timing of the mover, host queue and send engine moved those cases off them; not analysed |
 | Coverage | No cover point of its own for a pick held back at its schedule's LIMIT, the weighted share on the send, receive and RDMA ports, INCARNATION in SND_RDY and ACK, or the inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points) |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
