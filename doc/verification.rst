@@ -135,7 +135,7 @@ bench runs in full on both.
        ``wildcard_first_sends_later``, ``any_tag_one_peer``,
        ``wildcard_abort_after_copies_left``,
        ``late_ack_after_receive_slot_reused``
-     - ``c_fin_after_slot_reuse``, ``c_fin_ack_after_slot_reuse``,
+     - ``c_fin_ack_after_slot_reuse``,
        ``c_ack_after_slot_reuse``, ``c_abort_truncated``,
        ``c_out_rcv_rdy_any_source``, ``c_out_rcv_rdy_any_tag``,
        ``c_out_rcv_cancel``, ``c_wildcard_before_specific``
@@ -158,8 +158,9 @@ bench runs in full on both.
      - ``c_vertex_4096_successors``, ``c_release_walk_4096``,
        ``c_abort_beside_running``
    * - ``stale``
-     - ``stale_after_reset``
-     - ``c_stale_incarnation``, ``c_rxd_not_outstanding``
+     - ``stale_after_reset``, ``stale_with_new_traffic``
+     - ``c_stale_incarnation``, ``c_rxd_not_outstanding``,
+       ``c_fin_after_slot_reuse``
    * - ``index``
      - ``index_full_send``
      - ``c_abort_index_full``

@@ -197,12 +197,14 @@ def build(name, toplevel, sources, parameters=None, extra_build_args=(), public_
             build_dir=str(build_dir),
             always=True,
         )
+        # Name the coverage group before the stamp, so that a run waiting on the
+        # lock never finds the build without it and writes its data elsewhere
+        group = build_dir / "mdo_coverage_group"
+        if coverage:
+            group.write_text(_coverage_group(toplevel, sources, parameters))
+        else:
+            group.unlink(missing_ok=True)
         stamp.write_text(key)
-    group = build_dir / "mdo_coverage_group"
-    if coverage:
-        group.write_text(_coverage_group(toplevel, sources, parameters))
-    else:
-        group.unlink(missing_ok=True)
     return build_dir
 
 

@@ -36,7 +36,7 @@ GROUPS = {
     "rings": ("top_bench", ["fetch_error", "rerun_epoch_wrap", "completion_ring_wrap", "run_timeout"]),
     "enable": ("ring_bench", ["enable_cleared_with_fetched_commands"]),
     "walk": ("errors_bench", ["dr06_abort_rerun_during_long_walk"]),
-    "stale": ("reset_bench", ["stale_after_reset"]),
+    "stale": ("reset_bench", ["stale_after_reset", "stale_with_new_traffic"]),
     "index": ("closure_bench", ["index_full_send"]),
 }
 
