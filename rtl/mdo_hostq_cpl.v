@@ -69,7 +69,8 @@ module mdo_hostq_cpl (
   output wire cpl_cnt_interrupt;
 
   localparam ENTRIES_PER_BEAT = MDO_BEAT_BYTES / MDO_CQ_ENTRY_BYTES;
-  localparam WRITES_OUTSTANDING = 4;
+  localparam ENTRY_WRITES = 4;
+  localparam WRITES_OUTSTANDING = ENTRY_WRITES + 1;
   localparam UNREPORTED_W = 16;
   localparam OWED_W = 3;
 
@@ -111,13 +112,13 @@ module mdo_hostq_cpl (
   wire kind_in_ready;
   wire kind_out_valid;
   wire kind_out;
-  wire [2:0] kind_count;
+  wire [3:0] kind_count;
   wire request_fire = hq_wr_req_valid && mov_hq_wr_req_ready;
 
   mdo_fifo #(
       .WIDTH (1),
       .DEPTH (WRITES_OUTSTANDING),
-      .ADDR_W(2)
+      .ADDR_W(3)
   ) u_kind_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -156,10 +157,12 @@ module mdo_hostq_cpl (
   // message. No message starts in the cycle of an interrupt write error.
   wire irq_due = csr_irq_enable && !irq_stop_q && !cpl_irq_error && (irq_trigger || owed_q != 0 || fatal_pending_q);
 
-  // start a write only with room to track it
-  wire slot_free = wr_state_q == WR_IDLE && kind_count < WRITES_OUTSTANDING;
-  wire start_irq = slot_free && irq_due;
-  wire start_entry = slot_free && !irq_due && cpl_valid && !ring_full && !entry_stop_q;
+  // Keep the last tracking slot for a message. Entry writes can fill the
+  // others for a whole write latency, and a timer message must not wait for
+  // their responses.
+  wire writer_idle = wr_state_q == WR_IDLE;
+  wire start_irq = writer_idle && kind_count < WRITES_OUTSTANDING && irq_due;
+  wire start_entry = writer_idle && kind_count < ENTRY_WRITES && !irq_due && cpl_valid && !ring_full && !entry_stop_q;
 
   // Drop every entry after a fatal error, full ring or not, so that run ends
   // still move their handles out of RUNNING.

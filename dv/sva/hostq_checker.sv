@@ -172,7 +172,7 @@ module hostq_cpl_checker (
     input wire rst_n,
     input wire start_entry,
     input wire ring_full,
-    input wire [2:0] kind_count,
+    input wire [3:0] kind_count,
     input wire mov_hq_wr_done_valid,
     input wire kind_out_valid,
     input wire fatal_raise,
@@ -180,11 +180,19 @@ module hostq_cpl_checker (
     input wire cpl_ready,
     input wire start_irq,
     input wire fatal_pending_q,
-    input wire [2:0] owed_q
+    input wire [2:0] owed_q,
+    input wire [1:0] wr_state_q,
+    input wire wr_kind_q,
+    input wire request_fire,
+    input wire irq_due,
+    input wire irq_done
 );
 
+  localparam WR_IDLE = 2'd0;
+  localparam KIND_IRQ = 1'b1;
+
   a_no_overrun : assert property (@(posedge clk) disable iff (!rst_n) start_entry |-> !ring_full);
-  a_kind_bound : assert property (@(posedge clk) disable iff (!rst_n) kind_count <= 3'd4);
+  a_kind_bound : assert property (@(posedge clk) disable iff (!rst_n) kind_count <= 4'd5);
   a_done_expected : assert property (@(posedge clk) disable iff (!rst_n) mov_hq_wr_done_valid |-> kind_out_valid);
 
   // remember the first fatal error
@@ -208,6 +216,24 @@ module hostq_cpl_checker (
 
   // Entries wait while a message is owed, so only the writes in flight can add to it.
   a_owed_bound : assert property (@(posedge clk) disable iff (!rst_n) owed_q <= 3'd5);
+
+  // count messages between their request and their done
+  reg [2:0] messages_in_flight_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      messages_in_flight_q <= 3'd0;
+    end else begin
+      messages_in_flight_q <= messages_in_flight_q + {2'd0, request_fire && wr_kind_q == KIND_IRQ} - {2'd0, irq_done};
+    end
+  end
+
+  // A due message waits only for the write in progress or for another message,
+  // never for entry writes alone.
+  a_message_behind_message :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_due && !start_irq |-> wr_state_q != WR_IDLE || messages_in_flight_q != 3'd0);
+  a_messages_bound : assert property (@(posedge clk) disable iff (!rst_n) messages_in_flight_q <= 3'd5);
 
 endmodule
 

@@ -60,11 +60,7 @@ SLOW_MEMORY = {"MDO_READ_LATENCY": "640", "MDO_WRITE_LATENCY": "640"}
 SLOW_CASES = [("irq_by_count", 0), ("irq_by_count", 1), ("irq_by_timer", 0), ("irq_by_timer", 1)]
 
 # Cases that fail on the design with the slow memory, each with its reason
-LATE_TIMER = (
-    "A timer window that opens while the message of a count due point is still owed fires only at a later "
-    "completion response, so its message is written hundreds of cycles after IRQ_TIMER has passed"
-)
-SLOW_KNOWN = {"irq_by_timer_a": LATE_TIMER, "irq_by_timer_h": LATE_TIMER}
+SLOW_KNOWN = {}
 
 
 def _slow_params():

@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from mdo_defs import D
+from model.interrupts import InterruptCoalescing, match_timeline
 
 SQ_BASE = 0x10_0000_0000
 CQ_BASE = 0x20_0000_3000
@@ -71,6 +72,7 @@ class HostqBench:
         self.write_errors = []
         self.rd_requests = []
         self.irq_writes = []
+        self.irq_answers = []
         self.cq_write_cycles = []
         self.cq_responses = []
         self.violations = []
@@ -183,6 +185,14 @@ class HostqBench:
                 self.cq_phase ^= 1
             dut.csr_cq_head.value = self.cq_head
 
+    async def wait_answered(self, count, limit=20000):
+        """Wait until `count` completion write responses have been counted."""
+        for _ in range(limit):
+            if self.done_count >= count:
+                return self.done_cycles[count - 1]
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"only {self.done_count} of {count} completion responses arrived")
+
     async def wait_completions(self, count, limit=20000):
         for step in range(limit):
             if step % 2000 == 1999:
@@ -257,6 +267,8 @@ class HostqBench:
             dut.mov_hq_wr_done_error.value = int(done is not None and done[1])
             if done is not None and done[2] is not None:
                 self.cq_responses.append((self.cycle, done[2], done[1]))
+            if done is not None and done[3]:
+                self.irq_answers.append(self.cycle)
             await ReadOnly()
             if int(dut.hq_wr_req_valid.value) and int(dut.mov_hq_wr_req_ready.value):
                 addr = int(dut.hq_wr_req_addr.value)
@@ -276,7 +288,8 @@ class HostqBench:
                 lanes = [lane for lane in range(BEAT) if strobe >> lane & 1]
                 low, high = addr + lanes[0], addr + lanes[-1] + 1
                 slot = None
-                if low == IRQ_ADDR and high == IRQ_ADDR + 4:
+                message = low == IRQ_ADDR and high == IRQ_ADDR + 4
+                if message:
                     self.irq_writes.append((int.from_bytes(data[lanes[0] : lanes[0] + 4], "little"), self.done_count))
                 elif high - low == 32 and low % 32 == 0 and CQ_BASE <= low < CQ_BASE + (32 << self.cq_log2):
                     slot = (low - CQ_BASE) // 32
@@ -292,7 +305,7 @@ class HostqBench:
                 if not error:
                     for lane in lanes:
                         self.mem.data[addr + lane] = data[lane]
-                dones.append([self.rng.randrange(*self.write_done_delay), error, slot])
+                dones.append([self.rng.randrange(*self.write_done_delay), error, slot, message])
 
     # loader, resolver, abort
 
@@ -693,6 +706,62 @@ async def interrupt_coalescing(dut):
     expected = {0x60 + index: status(0, D.ST_BAD_COMMAND) for index in range(8)}
     expected.update({cookie: status(0, D.ST_BAD_COMMAND) for cookie in (0x70, 0x71, 0x72, 0x73)})
     bench.check(expected)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def timer_behind_slow_entries(dut):
+    """A timer window that opens while a count message is owed expires with four entry writes awaiting slow responses."""
+    bench = HostqBench(dut, seed=19)
+    await bench.start()
+    latency = 640
+    timer = 1000
+    threshold = 3
+    bench.write_done_delay = (latency, latency + 1)
+    dut.csr_irq_count.value = threshold
+    dut.csr_irq_timer.value = timer
+    dut.csr_irq_enable.value = 1
+
+    dut._log.info("count message held by a write stall until the fourth response opens a timer window")
+    await bench.submit([command(0, 0, 0x80 + index) for index in range(4)])
+    await bench.wait_answered(2)
+    bench.write_stall = True
+    opened = await bench.wait_answered(4)
+    await ClockCycles(dut.clk, 4)
+    assert not bench.irq_cycles, f"count message requested at {bench.irq_cycles}, before the fourth response at {opened}"
+    bench.write_stall = False
+
+    # Wait for the count message's response, so only entry writes are in flight at the expiry
+    for _ in range(2 * latency):
+        if bench.irq_answers:
+            break
+        await RisingEdge(dut.clk)
+    assert bench.irq_answers, "the count message was never answered"
+
+    dut._log.info("four entries written before the timer expires")
+    await bench.submit([command(0, 0, 0x90 + index) for index in range(4)])
+    await bench.wait_answered(8)
+    await bench.wait_completions(8)
+    await ClockCycles(dut.clk, timer + 200)
+
+    # Check that the case reached the slow writes
+    expiry = opened + timer
+    writes = bench.cq_write_cycles[4:8]
+    answers = bench.done_cycles[4:8]
+    spanning = [write for write, answer in zip(writes, answers) if write < expiry < answer]
+    assert len(spanning) == 4, f"entries written at {writes} and answered at {answers} do not span the expiry at {expiry}"
+
+    assert len(bench.irq_cycles) >= 2, f"messages requested at {bench.irq_cycles}"
+    delay = bench.irq_cycles[1] - opened
+    dut._log.info(f"timer message requested {delay} cycles after its window opened, IRQ_TIMER {timer}")
+    assert timer <= delay <= timer + 40, f"timer message requested {delay} cycles after its window opened, IRQ_TIMER {timer}"
+
+    # Compare every message with the coalescing rules
+    until = bench.cycle
+    timelines = InterruptCoalescing(threshold, timer).timelines(bench.done_cycles, until=until)
+    due = match_timeline(timelines, bench.irq_cycles, 64, until=until, answered=bench.irq_answers)
+    assert due is not None, f"messages at {bench.irq_cycles} for responses at {bench.done_cycles} follow no allowed timeline {timelines[:4]}"
+    dut._log.info(f"messages at {bench.irq_cycles}, due at {due}")
+    bench.check({cookie: status(0, D.ST_BAD_COMMAND) for cookie in [0x80 + index for index in range(4)] + [0x90 + index for index in range(4)]})
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
