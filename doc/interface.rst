@@ -824,16 +824,17 @@ responses of every completion it reports have arrived. It is one beat at IRQ_ADD
 with the strobes of its four bytes set. While ENABLE is clear
 no message is written and the unreported count stays at 0.
 
-The cycle in which the count reaches the threshold or the timer expires is
-the due point of a message. Every due point has a message of its own, and
-messages are written in the order they fall due. A completion answered after
-a due point counts toward the next message, even if the message of that due
-point has not been written yet. Completion writes that await their write
-responses never hold a message back. A message can wait for the writes queued
-ahead of it and, when several fall due close together, for the write response
-of the message before it. Outside that case the delay from the due point to
-the message does not grow with the host memory latency, which is what a
-driver that sets IRQ_TIMER expects. After a fatal error, due points that have
+The cycle in which the count reaches the threshold or the timer expires is the
+due point of a message. Every due point has a message of its own, and messages
+are written in the order they fall due. A completion answered after a due
+point counts toward the next message, even if the message of that due point
+has not been written yet. Completion writes that await their write responses
+never hold a message back, because the engine keeps room for a message among
+its outstanding writes to host memory. A driver that sets IRQ_TIMER expects
+the message soon after the timer expires, also with a slow host memory. A
+message can still wait for the other writes that the engine has ready for host
+memory and, when several messages fall due close together, for the write
+response of the message before it. After a fatal error, due points that have
 not yet been given a message get none, and the forced message is the last.
 
 Note that the completions answered between a due point and the write of its
