@@ -112,7 +112,10 @@ engine. The interrupt count and timer restart in the cycle a message falls
 due, and the message is owed until the writer can start it, so a completion
 answered in the meantime counts toward the next message. Owed messages go
 ahead of completion entries, and several messages can await their write
-responses at once.
+responses at once. The writer tracks five writes awaiting responses, of
+which entries may take four, so the fifth is kept for a message. Without it,
+four entry writes at a 640-cycle host memory held a timer message back until
+the first of their responses returned.
 
 Loading
 -------
