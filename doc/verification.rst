@@ -530,6 +530,27 @@ Execution
        back.
      - ``top/test_top_cover.py`` ``limit_held_receives``
      - ``engine_cover.sv`` ``c_schedule_at_limit``
+   * - A pick held back at its schedule's LIMIT. A send or receive starts
+       within 64 cycles after a FIN or FIN_ACK that arrived while exactly
+       LIMIT of them were open. The cover module counts a send as open from
+       its first SND_RDY or ACK until its FIN arrives, and a receive from its
+       first message until its FIN_ACK arrives. It takes LIMIT from the LOAD
+       entry in the submission ring reads, and only while a single LOAD has
+       been read since reset. The ports do not show whether the transfer that
+       starts was ready before the FIN, so the cases release every operation
+       at the start of the run.
+     - ``top/test_top_cover.py`` ``limit_held_sends``,
+       ``limit_held_receives``
+     - ``top_cover.sv`` ``c_limit_refill_send``, ``c_limit_refill_receive``
+   * - Weighted round-robin on the send, receive and RDMA ports. Three or
+       more new sends, receives with a specific source or RDMA writes in a
+       row go to one peer, between transfers with other peers. The ports do
+       not name the schedule, so each schedule of the case has a peer of its
+       own, with WEIGHT 4 and 1, and the schedule of weight 4 has a backlog
+       in every class when the other's operations are released.
+     - ``top/test_top_cover.py`` ``weighted_transfers``
+     - ``top_cover.sv`` ``c_send_share``, ``c_receive_share``,
+       ``c_rdma_share``
    * - Dispatch order by credit rounds in every class, checked pick by pick
        against the model, with the picks that a busy schedule may pass over
      - ``unit/dispatch/dispatch_tb.py`` ``weighted_round_robin``,
@@ -657,9 +678,20 @@ Reset
      - ``top/test_top.py`` ``reset_in_mid_traffic``
      - ``top_cover.sv`` ``c_reset_with_reads_out``
    * - A FIN or FIN_ACK after a reset that names a generation of the
-       earlier INCARNATION (dropped)
+       earlier INCARNATION (dropped). The point also counts the accepted FIN
+       and FIN_ACK of a slot taken before an INCARNATION write.
      - ``top/test_top_reset.py`` ``stale_after_reset``
      - ``engine_cover.sv`` ``c_stale_incarnation``
+   * - INCARNATION written while slots are held. A send slot taken before
+       the write carries the old value in the SND_RDY and ACK that it sends
+       after it. An ACK that names a receive slot of the old value starts
+       that receive, because the receive slot in an ACK is only a hint, and
+       the FIN and FIN_ACK of these slots are accepted. Slots taken after the
+       write carry the new value. The cover module follows INCARNATION from
+       the writes on ``s_axil``.
+     - ``top/test_top_cover.py`` ``incarnation_written_mid_run``
+     - ``top_cover.sv`` ``c_snd_rdy_earlier_incarnation``,
+       ``c_ack_earlier_incarnation``, ``c_ack_hint_earlier_incarnation``
    * - A register access in the first cycle after reset, and before the
        tables are clear
      - ``top/test_top_host.py`` ``reset_first_cycle_write``;
@@ -727,17 +759,20 @@ Features without cover points
 
 The cover modules see only the ports of ``mdo_coe_top`` and of its units,
 so the following are reached by the tests named above but have no cover
-point of their own.
+point of their own, or one that shows less than the feature.
 
-* A pick held back because its schedule is at its LIMIT. The point
-  ``c_schedule_at_limit`` shows that the limit is reached, but a transfer
-  that waits behind it is queued inside the dispatcher.
-* The weighted round-robin share on the send, receive and RDMA ports. Each
-  kind leaves the dispatcher through an output buffer of its own, so only
-  the hand-outs on one port show the order of the picks, and
-  ``c_weighted_share`` follows the mover port.
-* INCARNATION in a SND_RDY or ACK. The engine checks the generation of a
-  FIN and a FIN_ACK only, so ``c_stale_incarnation`` watches those two.
+* The operation that a pick holds back at LIMIT. ``c_limit_refill_send``
+  and ``c_limit_refill_receive`` see a transfer start right after one ended
+  at the limit, which a transfer released by that completion would also
+  show, and ``c_schedule_at_limit`` sees the count reach the limit. The
+  waiting operation itself is queued inside the dispatcher.
+* The schedule of a transfer on the send, receive and RDMA ports.
+  ``c_send_share``, ``c_receive_share`` and ``c_rdma_share`` follow the peer
+  instead. Owed messages leave in any order, so the order at the port need
+  not be the order of the picks.
+* INCARNATION in a SND_RDY from a peer. Its generation names the peer's own
+  slot, which the engine only echoes and compares to find a repeated
+  announcement.
 * The inside of the dispatcher, the send and receive engines, the mover, the
   loader, the host queue and the abort unit, which have no cover module of
   their own. Their unit benches check them against their models, and

@@ -7,8 +7,11 @@ module mdo_top_cover #(
     rst_n,
     s_axil_awvalid,
     s_axil_awready,
+    s_axil_awaddr,
     s_axil_wvalid,
     s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
     s_axil_arvalid,
     s_axil_arready,
     m_axi_awvalid,
@@ -22,9 +25,12 @@ module mdo_top_cover #(
     m_axi_bresp,
     m_axi_arvalid,
     m_axi_arready,
+    m_axi_arid,
+    m_axi_araddr,
     m_axi_rvalid,
     m_axi_rready,
     m_axi_rid,
+    m_axi_rdata,
     m_axi_rresp,
     m_axi_rlast,
     m_axis_wr_tvalid,
@@ -110,8 +116,11 @@ module mdo_top_cover #(
   input logic rst_n;
   input logic s_axil_awvalid;
   input logic s_axil_awready;
+  input logic [15:0] s_axil_awaddr;
   input logic s_axil_wvalid;
   input logic s_axil_wready;
+  input logic [31:0] s_axil_wdata;
+  input logic [3:0] s_axil_wstrb;
   input logic s_axil_arvalid;
   input logic s_axil_arready;
   input logic m_axi_awvalid;
@@ -125,9 +134,12 @@ module mdo_top_cover #(
   input logic [1:0] m_axi_bresp;
   input logic m_axi_arvalid;
   input logic m_axi_arready;
+  input logic [5:0] m_axi_arid;
+  input logic [63:0] m_axi_araddr;
   input logic m_axi_rvalid;
   input logic m_axi_rready;
   input logic [5:0] m_axi_rid;
+  input logic [1023:0] m_axi_rdata;
   input logic [1:0] m_axi_rresp;
   input logic m_axi_rlast;
   input logic m_axis_wr_tvalid;
@@ -210,6 +222,19 @@ module mdo_top_cover #(
   localparam int WIDE_FANOUT = 4096;
   localparam int WALK_GAP = 16;
   localparam int REDUCE_WINDOW = 64;
+  localparam logic [15:0] INCARNATION_ADDR = 16'h0010;
+  localparam logic [15:0] SQ_BASE_LO_ADDR = 16'h0020;
+  localparam logic [15:0] SQ_BASE_HI_ADDR = 16'h0024;
+  localparam logic [15:0] SQ_SIZE_ADDR = 16'h0028;
+  localparam int SQE_BITS = 512;
+  localparam logic [7:0] SQE_LOAD = 8'd1;
+  localparam int SQE_LIMIT_LSB = 176;
+  localparam int SQE_KEY_LSB = 32;
+  localparam int SQE_KEY_W = 128;
+  localparam int FULL_LIMIT = 4096;
+  localparam int REFILL_WINDOW = 64;
+  localparam int SHARE_PORTS = 3;
+  localparam int SHARE_RUN = 3;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
@@ -235,6 +260,7 @@ module mdo_top_cover #(
   // work request and completion fields
   wire [7:0] wr_opcode = m_axis_wr_tdata[MDO_WR_OPCODE_LSB+:8];
   wire [7:0] wr_tag = m_axis_wr_tdata[MDO_WR_TAG_LSB+:8];
+  wire [15:0] wr_peer = m_axis_wr_tdata[MDO_WR_PEER_LSB+:16];
   wire [7:0] cpl_tag = s_axis_cpl_tdata[MDO_CPL_TAG_LSB+:8];
   wire [7:0] cpl_status = s_axis_cpl_tdata[MDO_CPL_STATUS_LSB+:8];
 
@@ -242,6 +268,9 @@ module mdo_top_cover #(
   wire [MDO_MSG_TYPE_W-1:0] out_type = m_axis_ctl_tdata[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W];
   wire out_any_source = m_axis_ctl_tdata[MDO_MSG_ANY_SOURCE_BIT];
   wire out_any_tag = m_axis_ctl_tdata[MDO_MSG_ANY_TAG_BIT];
+  wire [MDO_COMM_W-1:0] out_comm = m_axis_ctl_tdata[MDO_MSG_COMM_LSB+:MDO_COMM_W];
+  wire [MDO_RANK_W-1:0] out_src_rank = m_axis_ctl_tdata[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W];
+  wire [MDO_RANK_W-1:0] out_dst_rank = m_axis_ctl_tdata[MDO_MSG_DST_RANK_LSB+:MDO_RANK_W];
   wire [MDO_SLOT_W-1:0] out_snd_slot = m_axis_ctl_tdata[MDO_MSG_SND_SLOT_LSB+:MDO_SLOT_W];
   wire [MDO_GEN_W-1:0] out_snd_gen = m_axis_ctl_tdata[MDO_MSG_SND_GEN_LSB+:MDO_GEN_W];
   wire [MDO_SLOT_W-1:0] out_rcv_slot = m_axis_ctl_tdata[MDO_MSG_RCV_SLOT_LSB+:MDO_SLOT_W];
@@ -323,6 +352,202 @@ module mdo_top_cover #(
 
   wire in_rcv_reused = rcv_known_q[in_rcv_slot] && (rcv_gen_q[in_rcv_slot] != in_rcv_gen);
   wire in_snd_reused = snd_known_q[in_snd_slot] && (snd_gen_q[in_snd_slot] != in_snd_gen);
+
+  // Follow the register writes that name INCARNATION and the submission ring
+  logic axil_addr_held_q;
+  logic [15:0] axil_addr_q;
+  logic axil_data_held_q;
+  logic [31:0] axil_data_q;
+  logic [3:0] axil_strobe_q;
+  logic [3:0] incarnation_q;
+  logic [63:0] sq_base_q;
+  logic [3:0] sq_size_q;
+  wire axil_addr_in = axil_aw_take || axil_addr_held_q;
+  wire axil_data_in = axil_w_take || axil_data_held_q;
+  wire [15:0] axil_addr = axil_addr_held_q ? axil_addr_q : s_axil_awaddr;
+  wire [31:0] axil_data = axil_data_held_q ? axil_data_q : s_axil_wdata;
+  wire [3:0] axil_strobe = axil_data_held_q ? axil_strobe_q : s_axil_wstrb;
+  wire [31:0] axil_mask = {{8{axil_strobe[3]}}, {8{axil_strobe[2]}}, {8{axil_strobe[1]}}, {8{axil_strobe[0]}}};
+
+  wire [31:0] incarnation_written = ({28'd0, incarnation_q} & ~axil_mask) | (axil_data & axil_mask);
+  wire [31:0] sq_base_lo_written = (sq_base_q[31:0] & ~axil_mask) | (axil_data & axil_mask);
+  wire [31:0] sq_base_hi_written = (sq_base_q[63:32] & ~axil_mask) | (axil_data & axil_mask);
+  wire [31:0] sq_size_written = ({28'd0, sq_size_q} & ~axil_mask) | (axil_data & axil_mask);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axil_addr_held_q <= 1'b0;
+      axil_addr_q <= '0;
+      axil_data_held_q <= 1'b0;
+      axil_data_q <= '0;
+      axil_strobe_q <= '0;
+      incarnation_q <= '0;
+      sq_base_q <= '0;
+      sq_size_q <= '0;
+    end else if (axil_addr_in && axil_data_in) begin
+      axil_addr_held_q <= 1'b0;
+      axil_data_held_q <= 1'b0;
+      case (axil_addr[15:2])
+        INCARNATION_ADDR[15:2]: incarnation_q <= incarnation_written[3:0];
+        SQ_BASE_LO_ADDR[15:2]: sq_base_q[31:0] <= sq_base_lo_written & 32'hFFFF_F000;
+        SQ_BASE_HI_ADDR[15:2]: sq_base_q[63:32] <= sq_base_hi_written;
+        SQ_SIZE_ADDR[15:2]: sq_size_q <= sq_size_written[3:0];
+        default: ;
+      endcase
+    end else begin
+      if (axil_aw_take) begin
+        axil_addr_held_q <= 1'b1;
+        axil_addr_q <= s_axil_awaddr;
+      end
+      if (axil_w_take) begin
+        axil_data_held_q <= 1'b1;
+        axil_data_q <= s_axil_wdata;
+        axil_strobe_q <= s_axil_wstrb;
+      end
+    end
+  end
+
+  // Note the reads of the submission ring
+  wire [63:0] ar_sq_offset = m_axi_araddr - sq_base_q;
+  wire ar_in_sq = sq_size_q != 4'd0 && m_axi_araddr >= sq_base_q && ar_sq_offset < (64'd64 << sq_size_q);
+  logic [63:0] sq_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sq_read_q <= '0;
+    else if (ar_take) sq_read_q[m_axi_arid] <= ar_in_sq;
+  end
+
+  // A beat holds two entries, and a burst can start one entry before the
+  // head, so an entry can be seen twice. LOAD entries are told apart by
+  // their cookie and image address.
+  logic load_seen_q;
+  logic loads_many_q;
+  logic [SQE_KEY_W-1:0] load_key_q;
+  logic [12:0] load_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_seen_q <= 1'b0;
+      loads_many_q <= 1'b0;
+      load_key_q <= '0;
+      load_limit_q <= '0;
+    end else if (r_take && sq_read_q[m_axi_rid]) begin
+      automatic logic seen = load_seen_q;
+      automatic logic many = loads_many_q;
+      automatic logic [SQE_KEY_W-1:0] key = load_key_q;
+      automatic logic [12:0] limit = load_limit_q;
+      for (int half = 0; half < 2; half++) begin
+        automatic logic [SQE_BITS-1:0] entry = m_axi_rdata[half*SQE_BITS+:SQE_BITS];
+        if (entry[7:0] == SQE_LOAD) begin
+          if (!seen) begin
+            seen = 1'b1;
+            key = entry[SQE_KEY_LSB+:SQE_KEY_W];
+            limit = entry[SQE_LIMIT_LSB+:13];
+          end else if (entry[SQE_KEY_LSB+:SQE_KEY_W] != key) begin
+            many = 1'b1;
+          end
+        end
+      end
+      load_seen_q <= seen;
+      loads_many_q <= many;
+      load_key_q <= key;
+      load_limit_q <= limit;
+    end
+  end
+
+  wire one_limited_load = load_seen_q && !loads_many_q && load_limit_q != 13'd0 && load_limit_q < FULL_LIMIT[12:0];
+
+  wire out_snd_earlier = out_snd_gen[MDO_GEN_W-1-:4] != incarnation_q;
+  wire in_rcv_earlier = in_rcv_gen[MDO_GEN_W-1-:4] != incarnation_q;
+
+  // A transfer is open from the first message of its slot generation until
+  // the FIN of a send arrives or the FIN_ACK of a receive arrives. An aborted
+  // transfer stays open until its slot is used again.
+  logic [MDO_SLOT_COUNT-1:0] snd_open_q;
+  logic [MDO_SLOT_COUNT-1:0] rcv_open_q;
+  wire out_snd_new = !snd_known_q[out_snd_slot] || (snd_gen_q[out_snd_slot] != out_snd_gen);
+  wire out_rcv_new = !rcv_known_q[out_rcv_slot] || (rcv_gen_q[out_rcv_slot] != out_rcv_gen);
+  wire send_opens = ctl_out_take && ((out_type == MDO_MSG_SND_RDY) || (out_type == MDO_MSG_ACK)) && out_snd_new;
+  wire receive_opens = ctl_out_take && out_receiver && out_rcv_new;
+  wire send_closes = ctl_in_take && (in_type == MDO_MSG_FIN) && snd_open_q[in_snd_slot] &&
+      (snd_gen_q[in_snd_slot] == in_snd_gen);
+  wire receive_closes = ctl_in_take && (in_type == MDO_MSG_FIN_ACK) && rcv_open_q[in_rcv_slot] &&
+      (rcv_gen_q[in_rcv_slot] == in_rcv_gen);
+  wire opens_new = (send_opens && !snd_open_q[out_snd_slot]) || (receive_opens && !rcv_open_q[out_rcv_slot]);
+  logic [13:0] open_count_q;
+  logic [6:0] since_close_q;
+  logic close_at_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snd_open_q <= '0;
+      rcv_open_q <= '0;
+      open_count_q <= '0;
+      since_close_q <= '1;
+      close_at_limit_q <= 1'b0;
+    end else begin
+      if (send_opens) snd_open_q[out_snd_slot] <= 1'b1;
+      if (receive_opens) rcv_open_q[out_rcv_slot] <= 1'b1;
+      if (send_closes) snd_open_q[in_snd_slot] <= 1'b0;
+      if (receive_closes) rcv_open_q[in_rcv_slot] <= 1'b0;
+      open_count_q <= open_count_q + {13'd0, opens_new} - {13'd0, send_closes || receive_closes};
+      if (send_closes || receive_closes) begin
+        since_close_q <= '0;
+        close_at_limit_q <= one_limited_load && open_count_q == {1'b0, load_limit_q};
+      end else if (since_close_q != '1) begin
+        since_close_q <= since_close_q + 7'd1;
+      end
+    end
+  end
+
+  wire refill = close_at_limit_q && since_close_q < REFILL_WINDOW[6:0];
+
+  // Follow runs of hand-outs to one peer on the send, receive and RDMA ports
+  wire [SHARE_PORTS-1:0] share_take = {
+    wr_take && (wr_opcode == MDO_WR_RDMA_WRITE),
+    receive_opens && (out_type == MDO_MSG_RCV_RDY) && !out_any_source,
+    send_opens
+  };
+  wire [21:0] share_party[SHARE_PORTS];
+  assign share_party[0] = {out_comm, out_dst_rank};
+  assign share_party[1] = {out_comm, out_src_rank};
+  assign share_party[2] = {6'd0, wr_peer};
+  logic [SHARE_PORTS-1:0] share_seen_q;
+  logic [SHARE_PORTS-1:0] share_after_other_q;
+  logic [21:0] share_last_q[SHARE_PORTS];
+  logic [3:0] share_length_q[SHARE_PORTS];
+  logic [SHARE_PORTS-1:0] share_run_ends;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_seen_q <= '0;
+      share_after_other_q <= '0;
+      for (int port = 0; port < SHARE_PORTS; port++) begin
+        share_last_q[port] <= '0;
+        share_length_q[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < SHARE_PORTS; port++) begin
+        if (share_take[port]) begin
+          share_seen_q[port] <= 1'b1;
+          if (share_seen_q[port] && share_party[port] == share_last_q[port]) begin
+            if (share_length_q[port] != 4'hF) share_length_q[port] <= share_length_q[port] + 4'd1;
+          end else begin
+            share_last_q[port] <= share_party[port];
+            share_length_q[port] <= 4'd1;
+            share_after_other_q[port] <= share_seen_q[port];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < SHARE_PORTS; port++) begin
+      share_run_ends[port] = share_take[port] && share_seen_q[port] && share_party[port] != share_last_q[port] &&
+          share_after_other_q[port] && share_length_q[port] >= SHARE_RUN[3:0];
+    end
+  end
 
   // Remember the last announcement from a peer
   logic announce_seen_q;
@@ -570,6 +795,15 @@ module mdo_top_cover #(
   c_wildcard_before_specific :
   cover property (@(posedge clk) disable iff (!rst_n) wild_wins);
 
+  // generations of an earlier INCARNATION in announcements
+  c_snd_rdy_earlier_incarnation :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ctl_out_take && out_type == MDO_MSG_SND_RDY && out_snd_earlier);
+  c_ack_earlier_incarnation :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_out_take && out_type == MDO_MSG_ACK && out_snd_earlier);
+  c_ack_hint_earlier_incarnation :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_in_take && in_type == MDO_MSG_ACK && in_rcv_earlier);
+
   // commands, handles and rings
   c_cmd_load :
   cover property (@(posedge clk) disable iff (!rst_n) load_take);
@@ -609,6 +843,16 @@ module mdo_top_cover #(
       ldr_vtx_wr_valid && ldr_vtx_wr_edge_count == WIDE_FANOUT[MDO_ECOUNT_W-1:0]);
   c_release_walk_4096 :
   cover property (@(posedge clk) disable iff (!rst_n) rsv_release_valid && walk_count_q == WIDE_FANOUT[15:0] - 16'd1);
+  c_limit_refill_send :
+  cover property (@(posedge clk) disable iff (!rst_n) send_opens && refill);
+  c_limit_refill_receive :
+  cover property (@(posedge clk) disable iff (!rst_n) receive_opens && refill);
+  c_send_share :
+  cover property (@(posedge clk) disable iff (!rst_n) share_run_ends[0]);
+  c_receive_share :
+  cover property (@(posedge clk) disable iff (!rst_n) share_run_ends[1]);
+  c_rdma_share :
+  cover property (@(posedge clk) disable iff (!rst_n) share_run_ends[2]);
   c_local_pick_other_schedule :
   cover property (@(posedge clk) disable iff (!rst_n)
       dsp_local_valid && mov_dsp_ready && local_seen_q &&

@@ -13,7 +13,15 @@ import pytest  # noqa: E402
 
 from mdo_build import BUILD, run_top  # noqa: E402
 
-CASES = ["weighted_copies", "limit_held_receives", "rcv_cancel_from_peer", "bulk_tags_all_out"]
+CASES = [
+    "weighted_copies",
+    "limit_held_receives",
+    "rcv_cancel_from_peer",
+    "bulk_tags_all_out",
+    "limit_held_sends",
+    "weighted_transfers",
+    "incarnation_written_mid_run",
+]
 
 # Cases that fail on the design, each with its reason
 KNOWN = {}
