@@ -262,9 +262,18 @@ data registered before any logic uses it.
 The operation RAM is split into five groups of 4,096 words (the last holds
 1,024), and each group has its own enable, write enable, address and write
 data flops, so that no net into the macros loads more than the 16 macros of
-one group. Each copy takes only the accesses of its own group, which keeps
-synthesis from merging the copies into one flop. A pick is counted against its schedule's
-limit in P1. A completion from the
+one group. The ready link RAM is split in the same way into 17 groups of
+1,024 words (8 macros). Each group has its own read enable and read address
+flops, loaded in P1, and its own write enable, write address and write data
+flops, loaded in R3, so the split adds no cycle to a pop or a release.
+Every copy takes only the accesses of its own group, which keeps synthesis
+from merging the copies into one flop. The group of each link read is
+registered as the RAM takes the read, and selects that group's word in P3.
+The bound checker asserts that exactly the group being accessed is enabled
+and that its copies hold the head address of P2, or the tail and entry of
+the append from R3.
+
+A pick is counted against its schedule's limit in P1. A completion from the
 resolver is counted a cycle after it arrives, so the port does not reach the
 limit compare, and the delay only holds the freed place back for a cycle.
 
@@ -1201,7 +1210,8 @@ a pass of up to 4,096 cycles after reset, and STATUS.READY waits for it.
      - One per physical vertex, one enqueue and one dequeue per cycle
    * - Ready link RAM
      - Dispatcher
-     - One per physical vertex, one enqueue and one dequeue per cycle
+     - One per physical vertex in 17 groups of 1,024, one enqueue and one
+       dequeue per cycle
    * - Operation RAM
      - Dispatcher
      - One operation record per physical vertex

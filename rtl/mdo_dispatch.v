@@ -966,41 +966,94 @@ module mdo_dispatch (
   // Link RAM
   // ---------------------------------------------------------------
 
-  reg r4_link_q;
-  reg [MDO_VERTEX_W-1:0] r4_tail_q;
-  reg [ENTRY_W-1:0] r4_entry_q;
+  // Split the link RAM into groups of 1,024 words (eight macros), each with
+  // its own enable, address and write data flops, so every flop loads eight
+  // macro pins rather than all of them. Each copy takes only the accesses of
+  // its own group, which keeps synthesis from merging the copies back into
+  // one flop.
+  localparam LINK_GROUP_W = 10;
+  localparam LINK_GROUP_DEPTH = 1 << LINK_GROUP_W;
+  localparam LINK_GROUP_COUNT = (MDO_VERTEX_PHYS + LINK_GROUP_DEPTH - 1) / LINK_GROUP_DEPTH;
+  localparam LINK_SELECT_W = MDO_VERTEX_W - LINK_GROUP_W;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r4_link_q <= 1'b0;
-    end else begin
-      r4_link_q <= r3_append_behind;
-    end
-  end
+  wire p1_link_read = p1_valid_q & !p1_back_q;
+  wire [LINK_SELECT_W-1:0] p1_link_select = p1_entry[LINK_GROUP_W+:LINK_SELECT_W];
+  wire [LINK_SELECT_W-1:0] r3_link_select = r3_tail[LINK_GROUP_W+:LINK_SELECT_W];
+  wire [ENTRY_W-1:0] link_group_rdata[0:LINK_GROUP_COUNT-1];
+  reg [LINK_SELECT_W-1:0] link_read_group_q;
 
+  // Leave the per-group ports to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LINK_GROUP_COUNT-1:0] link_rd_en_flat;
+  wire [LINK_GROUP_COUNT*LINK_GROUP_W-1:0] link_rd_addr_flat;
+  wire [LINK_GROUP_COUNT-1:0] link_wr_en_flat;
+  wire [LINK_GROUP_COUNT*LINK_GROUP_W-1:0] link_wr_addr_flat;
+  wire [LINK_GROUP_COUNT*ENTRY_W-1:0] link_wr_data_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // remember the group of the last read as the RAM takes it
   always @(posedge clk) begin
-    if (r3_append_behind) begin
-      r4_tail_q  <= r3_tail;
-      r4_entry_q <= r3_entry_q;
+    if (p2_valid_q & !p2_back_q) begin
+      link_read_group_q <= p2_entry_q[LINK_GROUP_W+:LINK_SELECT_W];
     end
   end
 
   // A read of the word written in the same cycle is undefined. It happens
   // only when the append was caught by the pop, which then ignores it.
+  generate
+    for (gq = 0; gq < LINK_GROUP_COUNT; gq = gq + 1) begin : g_link_group
+      localparam DEPTH = (gq == LINK_GROUP_COUNT - 1) ? MDO_VERTEX_PHYS - gq * LINK_GROUP_DEPTH : LINK_GROUP_DEPTH;
+      wire read = p1_link_read & (p1_link_select == gq[LINK_SELECT_W-1:0]);
+      wire write = r3_append_behind & (r3_link_select == gq[LINK_SELECT_W-1:0]);
+      reg rd_en_q;
+      reg wr_en_q;
+      reg [LINK_GROUP_W-1:0] rd_addr_q;
+      reg [LINK_GROUP_W-1:0] wr_addr_q;
+      reg [ENTRY_W-1:0] wr_data_q;
 
-  mdo_ram_1r1w #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (MDO_VERTEX_PHYS),
-      .ADDR_W(MDO_VERTEX_W)
-  ) u_link (
-      .clk(clk),
-      .ram_rd_en(p2_valid_q & !p2_back_q),
-      .ram_rd_addr(p2_entry_q[MDO_VERTEX_W-1:0]),
-      .ram_rd_data(link_rdata),
-      .ram_wr_en(r4_link_q),
-      .ram_wr_addr(r4_tail_q),
-      .ram_wr_data(r4_entry_q)
-  );
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_en_q <= 1'b0;
+          wr_en_q <= 1'b0;
+        end else begin
+          rd_en_q <= read;
+          wr_en_q <= write;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (read) begin
+          rd_addr_q <= p1_entry[LINK_GROUP_W-1:0];
+        end
+        if (write) begin
+          wr_addr_q <= r3_tail[LINK_GROUP_W-1:0];
+          wr_data_q <= r3_entry_q;
+        end
+      end
+
+      mdo_ram_1r1w #(
+          .WIDTH (ENTRY_W),
+          .DEPTH (DEPTH),
+          .ADDR_W(LINK_GROUP_W)
+      ) u_link (
+          .clk(clk),
+          .ram_rd_en(rd_en_q),
+          .ram_rd_addr(rd_addr_q),
+          .ram_rd_data(link_group_rdata[gq]),
+          .ram_wr_en(wr_en_q),
+          .ram_wr_addr(wr_addr_q),
+          .ram_wr_data(wr_data_q)
+      );
+
+      assign link_rd_en_flat[gq] = rd_en_q;
+      assign link_rd_addr_flat[gq*LINK_GROUP_W+:LINK_GROUP_W] = rd_addr_q;
+      assign link_wr_en_flat[gq] = wr_en_q;
+      assign link_wr_addr_flat[gq*LINK_GROUP_W+:LINK_GROUP_W] = wr_addr_q;
+      assign link_wr_data_flat[gq*ENTRY_W+:ENTRY_W] = wr_data_q;
+    end
+  endgenerate
+
+  assign link_rdata = link_group_rdata[link_read_group_q];
 
   // ---------------------------------------------------------------
   // Operation RAM and descriptor build

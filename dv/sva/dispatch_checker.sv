@@ -66,12 +66,27 @@ module dispatch_checker (
     ldr_second_q,
     rsv_release_sched,
     rsv_release_vertex,
-    rcv_back_vertex
+    rcv_back_vertex,
+    p2_back_q,
+    p2_entry_q,
+    r3_append_behind,
+    r3_tail,
+    r3_entry_q,
+    link_rd_en_flat,
+    link_rd_addr_flat,
+    link_wr_en_flat,
+    link_wr_addr_flat,
+    link_wr_data_flat
 );
 
   `include "mdo_limits.vh"
   `include "mdo_formats.vh"
   `include "mdo_msg.vh"
+
+  localparam ENTRY_W = MDO_VERTEX_W + 4;
+  localparam LINK_GROUP_W = 10;
+  localparam LINK_GROUP_COUNT = (MDO_VERTEX_PHYS + (1 << LINK_GROUP_W) - 1) >> LINK_GROUP_W;
+  localparam LINK_SELECT_W = MDO_VERTEX_W - LINK_GROUP_W;
 
   input logic clk;
   input logic rst_n;
@@ -139,6 +154,16 @@ module dispatch_checker (
   input logic [MDO_SCHED_W-1:0] rsv_release_sched;
   input logic [MDO_VERTEX_W-1:0] rsv_release_vertex;
   input logic [MDO_VERTEX_W-1:0] rcv_back_vertex;
+  input logic p2_back_q;
+  input logic [ENTRY_W-1:0] p2_entry_q;
+  input logic r3_append_behind;
+  input logic [MDO_VERTEX_W-1:0] r3_tail;
+  input logic [ENTRY_W-1:0] r3_entry_q;
+  input logic [LINK_GROUP_COUNT-1:0] link_rd_en_flat;
+  input logic [LINK_GROUP_COUNT*LINK_GROUP_W-1:0] link_rd_addr_flat;
+  input logic [LINK_GROUP_COUNT-1:0] link_wr_en_flat;
+  input logic [LINK_GROUP_COUNT*LINK_GROUP_W-1:0] link_wr_addr_flat;
+  input logic [LINK_GROUP_COUNT*ENTRY_W-1:0] link_wr_data_flat;
 
   // shadow of the transfers handed to engines
   logic [13:0] taken_count[64];
@@ -340,6 +365,48 @@ module dispatch_checker (
         rsv_release_valid && rsv_release_sched == s |=> dsp_busy[s]);
   end
 
+  // Link RAM group copies. Each group's flops must match the read in P2 or
+  // the append from R3 whenever that group is accessed, and only that group
+  // may be. The checker keeps its own record of the append, because the RTL
+  // keeps no single write flop.
+  logic link_write_q;
+  logic [MDO_VERTEX_W-1:0] link_tail_q;
+  logic [ENTRY_W-1:0] link_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) link_write_q <= 1'b0;
+    else link_write_q <= r3_append_behind;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r3_append_behind) begin
+      link_tail_q  <= r3_tail;
+      link_entry_q <= r3_entry_q;
+    end
+  end
+
+  wire link_read = p2_valid_q && !p2_back_q;
+  wire [LINK_SELECT_W-1:0] link_read_select = p2_entry_q[LINK_GROUP_W+:LINK_SELECT_W];
+  wire [LINK_SELECT_W-1:0] link_write_select = link_tail_q[LINK_GROUP_W+:LINK_SELECT_W];
+
+  for (genvar g = 0; g < LINK_GROUP_COUNT; g++) begin : g_link
+    a_link_read_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_rd_en_flat[g] == (link_read && link_read_select == g));
+    a_link_read_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_rd_en_flat[g] |-> link_rd_addr_flat[g*LINK_GROUP_W+:LINK_GROUP_W]
+            == p2_entry_q[LINK_GROUP_W-1:0]);
+    a_link_write_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_wr_en_flat[g] == (link_write_q && link_write_select == g));
+    a_link_write_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_wr_en_flat[g] |-> link_wr_addr_flat[g*LINK_GROUP_W+:LINK_GROUP_W]
+            == link_tail_q[LINK_GROUP_W-1:0]
+            && link_wr_data_flat[g*ENTRY_W+:ENTRY_W] == link_entry_q);
+  end
+
   // reachability
   c_back_push :
   cover property (@(posedge clk) disable iff (!rst_n) b1_take);
@@ -359,6 +426,10 @@ module dispatch_checker (
   cover property (@(posedge clk) disable iff (!rst_n) commit && sel_round);
   c_pick_past_busy_credit :
   cover property (@(posedge clk) disable iff (!rst_n) commit && busy_credit != '0);
+  c_link_read_last_group :
+  cover property (@(posedge clk) disable iff (!rst_n) link_rd_en_flat[LINK_GROUP_COUNT-1]);
+  c_link_write_last_group :
+  cover property (@(posedge clk) disable iff (!rst_n) link_wr_en_flat[LINK_GROUP_COUNT-1]);
   c_all_kinds :
   cover property (@(posedge clk) disable iff (!rst_n)
       dsp_snd_valid && dsp_rcv_valid && dsp_rdma_valid && dsp_local_valid && dsp_cpl_valid);
@@ -431,5 +502,15 @@ bind mdo_dispatch dispatch_checker u_dispatch_checker (
     .ldr_second_q(ldr_second_q),
     .rsv_release_sched(rsv_release_sched),
     .rsv_release_vertex(rsv_release_vertex),
-    .rcv_back_vertex(rcv_back_vertex)
+    .rcv_back_vertex(rcv_back_vertex),
+    .p2_back_q(p2_back_q),
+    .p2_entry_q(p2_entry_q),
+    .r3_append_behind(r3_append_behind),
+    .r3_tail(r3_tail),
+    .r3_entry_q(r3_entry_q),
+    .link_rd_en_flat(link_rd_en_flat),
+    .link_rd_addr_flat(link_rd_addr_flat),
+    .link_wr_en_flat(link_wr_en_flat),
+    .link_wr_addr_flat(link_wr_addr_flat),
+    .link_wr_data_flat(link_wr_data_flat)
 );
