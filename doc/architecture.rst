@@ -485,10 +485,15 @@ the request's peer and receive slot. The slot word keeps that peer while the
 send is matched, because a send found by envelope can belong to another peer
 than the request when the rank map changed between loads. A FIN, a
 RCV_CANCEL, a re-answer and an abort therefore find the send under the peer
-that asked for it. A wildcard RCV_RDY with ANY_TAG needs the head of the peer
-list first and the send's own envelope after it, so it takes two operations:
-the first finds the head, the second reads that send's descriptor, checks
-that it is still the head and takes it.
+that asked for it, and the drain sends the ACK to that peer. A FIN writes
+its own peer into the word, so the FIN_ACK goes back to the peer that sent
+the FIN. Every SND_RDY, including one that answers a wildcard request, goes
+to the send's own peer from the descriptor.
+
+A wildcard RCV_RDY with ANY_TAG needs the head of the peer list first and
+the send's own envelope after it, so it takes two operations: the first
+finds the head, the second reads that send's descriptor, checks that it is
+still the head and takes it.
 
 A FIN removes its send from the head of the matched list of its receive when
 it is there. If other sends remain in that list, the FIN hands the list to
@@ -521,6 +526,9 @@ request of another peer again, holds the requests of every peer until its
 chain ends, and the operation right behind it is replayed. A FIN or
 RCV_CANCEL of one peer can then restart a send of another peer, and a
 request of that send's peer that arrives after it still sees the restart.
+A later operation of a chain that holds every peer can confirm for one peer
+only (the wildcard answer of a re-answer or of an abort), and the hold stays
+on every peer until the chain ends.
 A FIN that answers its send's request again holds every peer in any case,
 because a request of another peer that arrives after the FIN can name the
 same envelope and must not take the send that the re-answer finds.

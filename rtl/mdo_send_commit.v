@@ -621,6 +621,7 @@ module mdo_send_commit (
         next_word[MDO_SSW_IN_ENV_BIT] = 1'b0;
         next_word[MDO_SSW_IN_PEER_BIT] = 1'b0;
         next_word[MDO_SSW_IN_MATCH_BIT] = word_in_match & ~fin_pop;
+        next_word[MDO_SSW_PEER_LSB+:MDO_PEER_W] = op_peer;
         pend = MDO_SPEND_FIN_ACK;
         word_write = 1'b1;
         env_commit_op = (word_unmatched & word_in_env) ? CM_UNLINK : CM_NONE;

@@ -136,13 +136,13 @@ module mdo_send_drain (
   // RAM port, one access a cycle in fixed phases
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      defer_push_q  <= 1'b0;
+      defer_push_q <= 1'b0;
       queue_en_q   <= 1'b0;
       queue_we_q   <= 1'b0;
       queue_read_q <= 1'b0;
       queue_fill_q <= 1'b0;
     end else begin
-      defer_push_q  <= defer_push;
+      defer_push_q <= defer_push;
       queue_en_q   <= refill | write_deferred | write_requeue;
       queue_we_q   <= write_deferred | write_requeue;
       queue_read_q <= refill;
@@ -301,17 +301,27 @@ module mdo_send_drain (
   assign dr_free_valid = phase_desc & read_q & free;
   assign dr_free_sched = dr_st_rdata[MDO_SSW_SCHED_LSB+:MDO_SCHED_W];
 
+  // Send ACK and FIN_ACK to the peer in the slot word, which is the
+  // requesting peer of a matched send or the peer of a FIN. Under a rank map
+  // that changed between loads it can differ from the send's own peer, which
+  // gets every SND_RDY.
+  wire reply = pick[2] | pick[1];
+
   // hold the word fields for the message
   reg [2:0] pick_q;
   reg [MDO_GEN_W-1:0] gen_q;
   reg [MDO_SLOT_W-1:0] rslot_q;
   reg [MDO_GEN_W-1:0] rgen_q;
+  reg reply_q;
+  reg [MDO_PEER_W-1:0] reply_peer_q;
   always @(posedge clk) begin
     if (phase_desc) begin
-      pick_q  <= pick;
-      gen_q   <= dr_st_rdata[MDO_SSW_GEN_LSB+:MDO_GEN_W];
+      pick_q <= pick;
+      gen_q <= dr_st_rdata[MDO_SSW_GEN_LSB+:MDO_GEN_W];
       rslot_q <= dr_st_rdata[MDO_SSW_RSLOT_LSB+:MDO_SLOT_W];
-      rgen_q  <= dr_st_rdata[MDO_SSW_RGEN_LSB+:MDO_GEN_W];
+      rgen_q <= dr_st_rdata[MDO_SSW_RGEN_LSB+:MDO_GEN_W];
+      reply_q <= reply;
+      reply_peer_q <= dr_st_rdata[MDO_SSW_PEER_LSB+:MDO_PEER_W];
     end
   end
 
@@ -385,7 +395,7 @@ module mdo_send_drain (
   always @(posedge clk) begin
     if (phase_send && send_q) begin
       ctl_data_q  <= message;
-      ctl_peer_q  <= dr_desc_rdata[MDO_SDW_PEER_LSB+:MDO_PEER_W];
+      ctl_peer_q  <= reply_q ? reply_peer_q : dr_desc_rdata[MDO_SDW_PEER_LSB+:MDO_PEER_W];
       ctl_sched_q <= dr_desc_rdata[MDO_SDW_SCHED_LSB+:MDO_SCHED_W];
       ctl_run_q   <= dr_desc_rdata[MDO_SDW_RUN_LSB+:MDO_RUN_W];
       ctl_slot_q  <= slot_q;

@@ -401,8 +401,8 @@ module mdo_send_issue (
     input read_second;
     input [MDO_SLOT_W-1:0] read_second_slot;
     begin
-      desc_ready = ~rec_slot_known(rec) | (read_first & (rec_slot(rec) == read_first_slot))
-          | (read_second & (rec_slot(rec) == read_second_slot));
+      desc_ready = ~rec_slot_known(rec) | (read_first & (rec_slot(rec) == read_first_slot)) |
+          (read_second & (rec_slot(rec) == read_second_slot));
     end
   endfunction
 
@@ -725,13 +725,18 @@ module mdo_send_issue (
   wire chain_ops = (op_a_valid & op_a_followup) | (op_b_valid & op_b_followup);
   wire chain_done = chain_q & ~fu_out_valid & ~walk_q & ~chain_ops & ~fu_in_valid & ~cm_walk_valid;
 
+  // Keep the hold on every peer until the chain ends, because the wildcard
+  // answer of a re-answer or an abort confirms for one peer while the chain
+  // still has work pending.
+  wire chain_all_next = cm_confirm_all | (chain_q & chain_all_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_q <= 1'b0;
       chain_all_q <= 1'b0;
     end else if (phase_commit && cm_confirm) begin
       chain_q <= 1'b1;
-      chain_all_q <= cm_confirm_all;
+      chain_all_q <= chain_all_next;
     end else if (chain_done) begin
       chain_q <= 1'b0;
       chain_all_q <= 1'b0;

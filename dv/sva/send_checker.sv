@@ -297,7 +297,11 @@ module send_issue_checker (
     input logic replay_valid_q,
     input logic take_replay,
     input logic walk_read,
-    input logic [1:0] iss_phase
+    input logic [1:0] iss_phase,
+    input logic chain_q,
+    input logic chain_all_q,
+    input logic cm_confirm,
+    input logic cm_confirm_all
 );
 
   // the follow-up queue never overflows
@@ -311,6 +315,15 @@ module send_issue_checker (
   // the walker reads only in the phases the list leaves free
   a_walk_phase :
   assert property (@(posedge clk) disable iff (!rst_n) walk_read |-> iss_phase inside {2'd0, 2'd1});
+
+  // a chain that holds every peer keeps that hold until it ends
+  a_chain_all_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_q && chain_all_q |=> !chain_q || chain_all_q);
+
+  // a confirm for one peer inside a chain that holds every peer
+  c_chain_all_confirm_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      iss_phase == 2'd3 && cm_confirm && !cm_confirm_all && chain_q && chain_all_q);
 
 endmodule
 
@@ -612,7 +625,11 @@ bind mdo_send_issue send_issue_checker u_send_issue_checker (
     .replay_valid_q(replay_valid_q),
     .take_replay(take_replay),
     .walk_read(walk_read),
-    .iss_phase(iss_phase)
+    .iss_phase(iss_phase),
+    .chain_q(chain_q),
+    .chain_all_q(chain_all_q),
+    .cm_confirm(cm_confirm),
+    .cm_confirm_all(cm_confirm_all)
 );
 
 bind mdo_send_list send_list_checker u_send_list_checker (

@@ -91,6 +91,7 @@ class Send:
         self.rslot = None
         self.rgen = None
         self.rpeer = None
+        self.fin_peer = None
         self.any_tag = False
         self.wild = False
         self.owe = {SND_RDY}
@@ -212,6 +213,7 @@ class SenderModel:
             self.matched[(s.rpeer, s.rslot)].remove(s)
         s.state = DONE
         s.rslot, s.rgen = m["rslot"], m["rgen"]
+        s.fin_peer = peer
         s.owe = {FIN_ACK}
         self.completions[(s.sched, s.vertex)] += 1
 
@@ -310,8 +312,20 @@ class SenderModel:
             if m[key] != value:
                 self.error(f"{NAMES[kind]} field {key} is {m[key]:#x}, expected {value:#x}" if value is not None else
                            f"{NAMES[kind]} field {key} is {m[key]:#x} for {s}, which holds no request")
-        if peer != s.peer or sched != s.sched:
-            self.error(f"{NAMES[kind]} routed to peer {peer} sched {sched}, expected {s.peer} {s.sched}")
+        want_peer = self.destination(s, kind)
+        if peer != want_peer or sched != s.sched:
+            self.error(f"{NAMES[kind]} routed to peer {peer} sched {sched}, expected {want_peer} {s.sched}")
+
+    # ACK goes to the peer that sent the request and FIN_ACK to the peer that
+    # sent the FIN. Every SND_RDY, the answer to a wildcard request included,
+    # goes to the peer of the send's rank.
+    @staticmethod
+    def destination(s, kind):
+        if kind == FIN_ACK:
+            return s.fin_peer
+        if kind == ACK:
+            return s.rpeer
+        return s.peer
 
     def owed(self):
         return sum(len(s.owe) for s in self.sends)

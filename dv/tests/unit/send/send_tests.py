@@ -114,14 +114,16 @@ class SendEnv:
                 self.shown.append((self.cycle, decode_msg(data)))
                 self.model.observe(data)
                 leaves = fin_ack
+            peer = int(dut.snd_ctl_peer.value) if valid else None
             if taken:
-                self.taken.append(dict(decode_msg(data), run=int(dut.snd_ctl_run.value) if self.has_run else None))
+                self.taken.append(dict(decode_msg(data), run=int(dut.snd_ctl_run.value) if self.has_run else None,
+                                       peer=peer))
             if taken and not fin_ack:
                 leaves = True
             if leaves:
                 run = int(dut.snd_ctl_run.value) if self.has_run else None
-                self.out.append(dict(decode_msg(data), run=run))
-                self.model.outbound(data, int(dut.snd_ctl_peer.value), int(dut.snd_ctl_sched.value), run)
+                self.out.append(dict(decode_msg(data), run=run, peer=peer))
+                self.model.outbound(data, peer, int(dut.snd_ctl_sched.value), run)
             self.ctl_prev_valid, self.ctl_prev_taken = valid, taken
             # completions
             if int(dut.snd_cpl_valid.value) and int(dut.rsv_snd_cpl_ready.value):
@@ -1000,3 +1002,146 @@ async def request_right_behind_cross_peer_restart(dut):
         f"sent {seen} with counter 5 at {env.unmatched}, expected ACK of the restarted send for R121"
     env.check()
     assert (send.state, send.rpeer, send.rslot) == ("matched", 17, 121)
+
+
+def routes_since(env, start):
+    """(type name, send slot, destination peer) of every message that left after `start`."""
+    return [(NAMES[m["type"]], m["sslot"], m["peer"]) for m in env.out[start:]]
+
+
+@cocotb.test()
+async def seek_meets_request_of_other_peer(dut):
+    """A send restarted by RCV_CANCEL rejoins its empty envelope list at once and seeks its place past the earlier
+    sends of its peer list. A RCV_RDY of another peer that names the send's rank takes it from the envelope list
+    while the seek runs, and the seek then ends. Two rounds, with the request 40 and 80 cycles after the cancel."""
+    env = await make_env(dut, ready_chance=1.0, seed=37)
+    own, other = 21, 22
+    for i in range(12):
+        env.post(sched=5, vertex=i, comm=6, rank=1, peer=own, tag=60, addr=0x1000 * (i + 1))
+    for round_index, delay in enumerate((40, 80)):
+        tag, rslot, rgen = 50 + round_index, 5 + round_index, 0x5D0 + round_index
+        addr = 0x20000 * (round_index + 1)
+        env.post(sched=5, vertex=20 + 2 * round_index, comm=6, rank=1, peer=own, tag=tag, addr=addr)
+        env.post(sched=5, vertex=21 + 2 * round_index, comm=6, rank=1, peer=own, tag=70, addr=addr + 0x10000)
+        await env.settle()
+        send = env.send_of(addr)
+
+        # take the send with a request of its own peer
+        env.rcv_rdy(peer=own, comm=6, dst_rank=1, tag=tag, rslot=rslot, rgen=rgen)
+        await env.settle()
+        assert (send.state, send.rpeer, send.rslot) == ("matched", own, rslot)
+
+        # cancel that request, and send one of the other peer while the restarted send seeks
+        env.log.info("RCV_CANCEL of peer %d, and %d cycles later a request of peer %d for the same envelope", own,
+                     delay, other)
+        start = len(env.out)
+        env.cancel(peer=own, rslot=rslot, rgen=rgen)
+        while env.msgs:
+            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, delay)
+        env.rcv_rdy(peer=other, comm=6, dst_rank=1, tag=tag, rslot=rslot + 8, rgen=rgen)
+        await env.settle()
+        env.check()
+        assert (send.state, send.rpeer, send.rslot) == ("matched", other, rslot + 8), f"restarted send ended as {send}"
+        assert env.unmatched == 0, "the request of the other peer found no send"
+        seen = sorted(routes_since(env, start))
+        want = sorted([("SND_RDY", send.slot, own), ("ACK", send.slot, other)])
+        assert seen == want, f"sent {seen}, expected {want}"
+
+        # finish it from the requesting peer
+        start = len(env.out)
+        env.fin(peer=other, sslot=send.slot, sgen=send.gen, rslot=rslot + 8, rgen=rgen)
+        await env.settle()
+        env.check()
+        assert routes_since(env, start) == [("FIN_ACK", send.slot, other)]
+    assert all(env.send_of(0x1000 * (i + 1)).state == "unmatched" for i in range(12))
+
+
+@cocotb.test()
+async def reanswer_of_any_tag_request_holds_every_peer(dut):
+    """A FIN through another receive hands an ANY_TAG request on to the next send of the peer list (sender rule 3,
+    third step). Its wildcard answer opens a chain of one peer inside the FIN's chain, which keeps holding every
+    peer, and a request of another peer for that send's envelope, taken right behind the FIN, finds no send."""
+    env = await make_env(dut, ready_chance=1.0, seed=38)
+    own, other = 17, 18
+    for i in range(2):
+        env.post(sched=4, vertex=i, comm=5, rank=2, peer=own, tag=1 + i, addr=0x1000 * (i + 1))
+    await env.settle()
+    first, second = env.send_of(0x1000), env.send_of(0x2000)
+    env.rcv_rdy(peer=own, comm=5, dst_rank=2, tag=0, rslot=40, rgen=0x5E0, any_tag=True)
+    await env.settle()
+    assert (first.state, first.rslot, first.any_tag) == ("matched", 40, True)
+
+    # FIN of the first send through R41, with a request and a post of the other peer right behind
+    env.log.info("FIN(first, R41), then a request of peer %d for the second send's envelope", other)
+    start = len(env.out)
+    env.fin(peer=own, sslot=first.slot, sgen=first.gen, rslot=41, rgen=0x5E1)
+    env.rcv_rdy(peer=other, comm=5, dst_rank=2, tag=2, rslot=50, rgen=0x5F0)
+    env.post(sched=4, vertex=9, comm=5, rank=3, peer=other, tag=9, addr=0x9000)
+    await env.settle()
+    env.check()
+    assert (second.state, second.rpeer, second.rslot, second.wild) == ("matched", own, 40, True), \
+        f"the ANY_TAG request was not handed to the second send: {second}"
+    assert env.unmatched == 1, f"counter 5 at {env.unmatched}, expected the request of peer {other} dropped"
+    seen = sorted(routes_since(env, start))
+    later = env.send_of(0x9000)
+    want = sorted([("FIN_ACK", first.slot, own), ("SND_RDY", second.slot, own), ("SND_RDY", later.slot, other)])
+    assert seen == want, f"sent {seen}, expected {want}"
+
+
+@cocotb.test()
+async def reply_to_requesting_peer(dut):
+    """The rank map gives rank 1 to peer 17, and the requests and the FIN come from peer 18. ACK and FIN_ACK go
+    to peer 18, which sent the request and the FIN, and every SND_RDY goes to peer 17, the peer of the send's
+    rank, the one that answers a wildcard request of peer 18 included."""
+    env = await make_env(dut, ready_chance=1.0, seed=39)
+    own, other = 17, 18
+    env.post(sched=4, vertex=0, comm=5, rank=1, peer=own, tag=3, addr=0x1000)
+    env.post(sched=4, vertex=1, comm=5, rank=1, peer=own, tag=4, addr=0x2000)
+    await env.settle()
+    first, second = env.send_of(0x1000), env.send_of(0x2000)
+    assert sorted(routes_since(env, 0)) == sorted([("SND_RDY", first.slot, own), ("SND_RDY", second.slot, own)])
+
+    # specific request of peer 18
+    env.log.info("specific RCV_RDY of peer %d", other)
+    start = len(env.out)
+    env.rcv_rdy(peer=other, comm=5, dst_rank=1, tag=3, rslot=60, rgen=0x5A0)
+    await env.settle()
+    assert routes_since(env, start) == [("ACK", first.slot, other)], f"sent {routes_since(env, start)}"
+
+    # ANY_SOURCE request of peer 18, then its RCV_CANCEL
+    env.log.info("ANY_SOURCE RCV_RDY of peer %d and its RCV_CANCEL", other)
+    start = len(env.out)
+    env.rcv_rdy(peer=other, comm=5, dst_rank=1, tag=4, rslot=61, rgen=0x5A1, any_source=True)
+    await env.settle()
+    assert routes_since(env, start) == [("SND_RDY", second.slot, own)], f"sent {routes_since(env, start)}"
+    start = len(env.out)
+    env.cancel(peer=other, rslot=61, rgen=0x5A1)
+    await env.settle()
+    assert routes_since(env, start) == [("SND_RDY", second.slot, own)], f"sent {routes_since(env, start)}"
+
+    # FIN of peer 18
+    env.log.info("FIN of peer %d", other)
+    start = len(env.out)
+    env.fin(peer=other, sslot=first.slot, sgen=first.gen, rslot=60, rgen=0x5A0)
+    await env.settle()
+    assert routes_since(env, start) == [("FIN_ACK", first.slot, other)], f"sent {routes_since(env, start)}"
+    env.check()
+
+    # specific request of peer 18 while the SND_RDY of a new send waits for credit in the output
+    env.log.info("specific RCV_RDY of peer %d while the new send's SND_RDY waits for credit", other)
+    env.ready_chance = 0.0
+    start = len(env.out)
+    env.post(sched=4, vertex=2, comm=5, rank=1, peer=own, tag=5, addr=0x3000)
+    await ClockCycles(dut.clk, 100)
+    assert env.shown[-1][1]["type"] == SND_RDY and env.shown[-1][1]["addr"] == 0x3000, "SND_RDY not offered"
+    env.rcv_rdy(peer=other, comm=5, dst_rank=1, tag=5, rslot=62, rgen=0x5A2)
+    await ClockCycles(dut.clk, 100)
+    env.ready_chance = 1.0
+    await env.settle()
+    env.check()
+    third = env.send_of(0x3000)
+    seen = sorted(routes_since(env, start))
+    want = sorted([("SND_RDY", third.slot, own), ("ACK", third.slot, other)])
+    assert seen == want, f"sent {seen}, expected {want}"
+    assert (third.state, third.rpeer, third.rslot) == ("matched", other, 62)
