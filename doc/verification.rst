@@ -383,13 +383,34 @@ Control messages and protocol rules
      - ``unit/send/test_send.py`` ``request_right_behind_cross_peer_restart``;
        ``top/test_top_races.py`` ``request_right_behind_cross_peer_restart``
      - ``top_cover.sv`` ``c_in_rcv_cancel``
+   * - Under a rank map that gives a send's rank to another peer than the one
+       its requests come from, ACK goes to the peer that sent the request and
+       FIN_ACK to the peer that sent the FIN, and every SND_RDY goes to the
+       send's own peer. The unit model checks the destination of every
+       message in every case
+     - ``unit/send/test_send.py`` ``reply_to_requesting_peer``,
+       ``seek_meets_request_of_other_peer``, ``random_traffic``
+     - ``send_checker.sv`` ``c_reply_other_peer``
+   * - A send restarted by RCV_CANCEL joins its empty envelope list at once
+       and seeks its place in its peer list, and a RCV_RDY of another peer
+       takes it while the seek runs, which ends the seek
+     - ``unit/send/test_send.py`` ``seek_meets_request_of_other_peer``
+     - ``send_checker.sv`` ``c_seek_taken``
+   * - A FIN that hands an ANY_TAG request on to the next send keeps every
+       peer held through the wildcard answer's own chain, so a request of
+       another peer right behind the FIN finds no send (checked in every
+       cycle by ``send_checker.sv`` ``a_chain_all_kept``)
+     - ``unit/send/test_send.py``
+       ``reanswer_of_any_tag_request_holds_every_peer``
+     - ``send_checker.sv`` ``c_chain_all_confirm_one``
    * - The send engine's descriptor read ahead of issue, and its free slot
        stack and pending queue behind registered ports (checked in every
        cycle by ``send_checker.sv`` ``a_desc_issued``, ``a_desc_drain``,
        ``a_desc_replay``, ``a_stack_pop_free``, ``a_stack_push_used`` and
        ``a_queue_order``)
      - ``unit/send/test_send.py`` (all cases)
-     - ``send_checker.sv`` ``c_desc_replay_write``
+     - ``send_checker.sv`` ``c_desc_replay_write``, which no stimulus can
+       reach (see Known issues in the README)
 
 Tag matcher
 -----------

@@ -541,7 +541,11 @@ module send_drain_checker (
     input logic [511:0] snd_ctl_data,
     input logic [15:0] snd_ctl_peer,
     input logic [5:0] snd_ctl_sched,
-    input logic [7:0] snd_ctl_run
+    input logic [7:0] snd_ctl_run,
+    input logic ctl_load,
+    input logic reply,
+    input logic [15:0] reply_peer,
+    input logic [15:0] own_peer
 );
 
   // loaded message kept until taken or withdrawn
@@ -573,6 +577,10 @@ module send_drain_checker (
   c_ctl_withdraw :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_withdraw);
 
+  // an ACK or FIN_ACK loaded for another peer than the send's own
+  c_reply_other_peer :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_load && reply && reply_peer != own_peer);
+
 endmodule
 
 bind mdo_send_drain send_drain_checker u_send_drain_checker (
@@ -587,7 +595,11 @@ bind mdo_send_drain send_drain_checker u_send_drain_checker (
     .snd_ctl_data(snd_ctl_data),
     .snd_ctl_peer(snd_ctl_peer),
     .snd_ctl_sched(snd_ctl_sched),
-    .snd_ctl_run(snd_ctl_run)
+    .snd_ctl_run(snd_ctl_run),
+    .ctl_load(phase_send && send_q),
+    .reply(reply_q),
+    .reply_peer(reply_peer_q),
+    .own_peer(dr_desc_rdata[MDO_SDW_PEER_LSB+:MDO_PEER_W])
 );
 
 bind mdo_send_commit send_commit_checker u_send_commit_checker (
