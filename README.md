@@ -465,6 +465,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +495.2 ps `mdo_abort`, input to register; +942.2 ps register to register; 13,033 cells; no net buffered. With the whole engine's mapping options: +1,152.3 ps register to register and +612.6 ps input to register, against -81.7 ps (194 failing end points, depth 50) before the one-hot pick | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, link writes registered in stage 5 | at least 0 | -35.1 ps `mdo_recv` (missed; input to register, `abt_aborting` to `u_list.walk_ptr_q`, depth 31, 13 failing end points, all in `u_list`); +16.0 ps register to register; +408.9 ps register to output; 195,922 cells, 31,394 registers, 80 `fakeram7_2048x39`; 1,327 s, 1.25 GB. `mdo_recv_list` alone: -247.7 ps input to output, +555.6 ps register to register (-259.0 ps and +606.9 ps before the change) | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `NUM_CORES=2 make synth BLOCK=mdo_recv_list VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
+| Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -490,8 +491,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Send engine | A restarted send finds its posting place by a walk over the earlier-posted sends of its envelope and peer lists, one operation each through the list pipeline, which is a search of a list RAM against the house rule. The walk is off the intake path, and in the cases run it took one to three operations | A place found in bounded time needs an ordered structure that the single-port link RAMs do not give. The posting-order change has not had a design review of its own |
 | Send engine | While a send is matched for another peer's request, a FIN or RCV_CANCEL that walks a matched list holds every peer's requests until its walk ends | This keeps a request of the restarted send's own peer behind the restart. Only a rank map that changed between loads reaches it |
 | Send engine | Two live sends 2^47 posts apart compare in the wrong order | The posting count is 48 bits wide, about 12 days of posts at one every 4 cycles |
-| Send engine | For a send taken on behalf of another peer's RCV_RDY, the ACK goes to the send's own peer, while the specification sends a reply to the peer given by `s_axis_ctl_tuser` (Normal exchange). The two agree under a consistent rank map, and no case checks the difference | Found by the send ordering cases; the specification or the engine must change |
-| Send engine | When a later operation in a running FIN or RCV_CANCEL chain confirms, the chain's hold-every-peer flag (`chain_all_q`) is overwritten, so a FIND inside a re-answer chain can clear it while that chain's work is still pending | Found by reading while merging the descriptor rework; a flag that stays set for the rest of a running chain is the fix, not made yet |
+| Send engine | The SND_RDY that answers a wildcard RCV_RDY goes to the peer of the send's RANK, also when the request came from another peer. The specification replies to the peer given by `s_axis_ctl_tuser` and has the receiver of a wildcard request make the choice (Normal exchange), but it also sends SND_RDY to the peer of the send's RANK and records one entry per slot and message type (Protocol rules), so an announcement still owed and the answer cannot go to two peers. The top-level sender model and scoreboard expect every SND_RDY of a send at one peer, and `test_top_races.py` `reanswer_keyed_by_request_peer` relies on the answer reaching the peer of the RANK | Only a rank map that changed between loads reaches it. The specification must decide before the engine changes |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
 | Resolver | While another schedule loads, runs go at half rate; vertices of an aborting schedule can still be released for a few cycles after the abort starts (8 in `abort_during_wide_walk`) | Loader writes share the counter banks. The walker's copy of the aborting flags is one register behind, and the counter pipeline holds four updates |
 | Resolver | The vertex table (18 macros) and the two completion link RAMs (5 macros each) do not follow the array rule of the architecture's timing section: their addresses come from the dequeue logic in the cycle of the access, and the link RAM's read data addresses the next dequeue | A registered address adds a cycle to the release latency, which now meets n + 8 with no cycle to spare |
@@ -517,9 +517,11 @@ found by a test, a probe or by reading. None of them fails CI.
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` on 8 cores took 45.7 minutes on commit 0c74899 against the 30-minute target, after 31.5 and 32.9 minutes on the two commits before it and 29.5 minutes on an earlier, smaller tree (see Measured results). `make test` took 1,869 s of it and the mutants 845 s | The tree now runs 470 cases instead of 445, among them host queue cases with a 640-cycle host memory, and the reworked host benches poll longer so that a slow memory fits. Past the attempts at this figure, so the miss is listed with its best figure |
 | CI | `.ci/run` restricted to two cores missed the 100-minute target in both attempts: 103.5 minutes on commit 0d33835 (the best figure) and 119.9 minutes on commit b754c19, a minute inside CI's 120-minute limit (see Measured results). In the second, make test took 89.2 minutes and the mutants 30.0 minutes, with 226 processor-minutes against 167 in the first | Both runs shared the machine's memory and caches with a whole-engine synthesis and other builds on the other six cores, at a load average of 20 and of 25 to 35, and the processor time rose with the load, so a quiet two-core machine may be faster, which was not measured. The builds of the two single-engine tops and the two four-rank engine libraries and the four-rank cases dominate, and the tree now runs 445 cases against 413 in the first attempt. A two-core machine has no margin to CI's limit until the processor time comes down. The final 8-core run on commit 0c74899 took 255 processor-minutes, so on two cores the current tree would probably pass CI's 120-minute limit; that is an estimate from the processor time, not a measurement |
-| Coverage | Two new cover points of the send checker are not hit by any case: `c_seek_taken` (a seek of a restarted send that finds the send taken by another request) and `c_desc_replay_write` (a replayed operation whose slot's descriptor is written while it is held). In the final `.ci/run`, three COE-H points were also not counted: `c_weighted_share` and `c_local_pick_other_schedule`, because `test_top_cover[weighted_copies_h]` wrote its data to its run folder (a run that waited on the build lock could start before the build named its coverage group; the group is now written before the build's stamp), and `c_fin_after_slot_reuse`, which the changed send timing moved off the COE-H protocol group (`stale_with_new_traffic` now runs in the COE-H `stale` group). After those two changes each of the three was hit in runs of `test_top_cover[weighted_copies_h]` and `test_top_cover_h[stale]` with coverage; `make coverage` was not run again | The send points came with the posting order and the descriptor rework and have no directed case yet |
+| Coverage | `c_desc_replay_write` of the send checker (a replayed operation whose slot's descriptor is written while it is held) cannot be hit. An operation is held for replay only by a commit in phase 3, no fresh post issues while one is held, and a replayed post clears the hold as it issues in phase 0, so no descriptor write in phase 1 meets a held operation. The path that copies such a write into the held descriptor (`replay_write` in `mdo_send_issue`) is therefore never used | Found while writing directed cases for the send checker's cover points. The point and the path are kept until the send engine's replay is reworked or the path removed |
+| Coverage | In the final `.ci/run`, three COE-H points were not counted: `c_weighted_share` and `c_local_pick_other_schedule`, because `test_top_cover[weighted_copies_h]` wrote its data to its run folder (a run that waited on the build lock could start before the build named its coverage group; the group is now written before the build's stamp), and `c_fin_after_slot_reuse`, which the changed send timing moved off the COE-H protocol group (`stale_with_new_traffic` now runs in the COE-H `stale` group). After those two changes each of the three was hit in runs of `test_top_cover[weighted_copies_h]` and `test_top_cover_h[stale]` with coverage; `make coverage` was not run again | The runs that wrote their data elsewhere are fixed, and the moved point is now reached by another group |
 | Coverage | No cover point of its own for a pick held back at its schedule's LIMIT, the weighted share on the send, receive and RDMA ports, INCARNATION in SND_RDY and ACK, or the inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points) |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
+| Verification | The top-level scoreboard (`dv/model/protocol.py`) requires every SND_RDY and ACK of a send at the peer of its first SND_RDY, and an ACK to answer a RCV_RDY of the peer that it goes to. Since the engine sends ACK to the requesting peer, the two rules disagree when the rank map gives the send's rank to another peer than the request's, and no top-level case sends a specific RCV_RDY from such a peer | The unit bench checks that case. The scoreboard rule was written for a consistent rank map |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | Not yet built: place and route (`make pnr`) | Later work |
