@@ -406,11 +406,10 @@ Control messages and protocol rules
    * - The send engine's descriptor read ahead of issue, and its free slot
        stack and pending queue behind registered ports (checked in every
        cycle by ``send_checker.sv`` ``a_desc_issued``, ``a_desc_drain``,
-       ``a_desc_replay``, ``a_stack_pop_free``, ``a_stack_push_used`` and
-       ``a_queue_order``)
+       ``a_desc_replay``, ``a_desc_replay_no_write``, ``a_stack_pop_free``,
+       ``a_stack_push_used`` and ``a_queue_order``)
      - ``unit/send/test_send.py`` (all cases)
-     - ``send_checker.sv`` ``c_desc_replay_write``, which no stimulus can
-       reach (see Known issues in the README)
+     - ``send_checker.sv`` ``c_desc_replay_held``
 
 Tag matcher
 -----------

@@ -131,8 +131,6 @@ module mdo_send (
   wire [MDO_SLOT_W-1:0] iss_post_slot;
   wire iss_pop;
   wire [MDO_SLOT_W-1:0] stack_top;
-  wire dw_write;
-  wire [MDO_SLOT_W-1:0] dw_addr;
   reg [DW_W-1:0] desc_data_q;
   reg [DW_W-1:0] desc_second_q;
   wire [DW_W-1:0] iss_a_desc;
@@ -202,8 +200,6 @@ module mdo_send (
       .iss_stack_slot(stack_top),
       .iss_desc_rdata(desc_data_q),
       .iss_desc_second(desc_second_q),
-      .iss_desc_write(dw_write),
-      .iss_desc_write_slot(dw_addr),
       .iss_a_desc(iss_a_desc),
       .op_a_valid(op_a_valid),
       .op_a_rec(op_a_rec),
@@ -843,9 +839,6 @@ module mdo_send (
       desc_second_q <= dw_rdata;
     end
   end
-
-  assign dw_write = desc_en_q & desc_we_q;
-  assign dw_addr  = desc_addr_q;
 
   mdo_ram_sp #(
       .WIDTH (DW_W),

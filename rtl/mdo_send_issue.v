@@ -28,8 +28,6 @@ module mdo_send_issue (
     iss_stack_slot,
     iss_desc_rdata,
     iss_desc_second,
-    iss_desc_write,
-    iss_desc_write_slot,
     iss_a_desc,
     op_a_valid,
     op_a_rec,
@@ -111,8 +109,6 @@ module mdo_send_issue (
   input wire [MDO_SLOT_W-1:0] iss_stack_slot;
   input wire [DW_W-1:0] iss_desc_rdata;
   input wire [DW_W-1:0] iss_desc_second;
-  input wire iss_desc_write;
-  input wire [MDO_SLOT_W-1:0] iss_desc_write_slot;
   output wire [DW_W-1:0] iss_a_desc;
   output reg op_a_valid;
   output reg [REC_W-1:0] op_a_rec;
@@ -597,17 +593,11 @@ module mdo_send_issue (
     end
   end
 
-  // A post can take the slot that a held stale op names, so its write
-  // reaches the held word as it reaches the RAM.
-  wire replay_write = replay_valid_q & rec_slot_known(
-      replay_rec_q
-  ) & iss_desc_write & (iss_desc_write_slot == replay_rec_q[MDO_SREC_SLOT_LSB+:MDO_SLOT_W]);
-
+  // No descriptor write meets a held op. Writes come only in phase 1 of a
+  // fresh post, which never issues while an op is held.
   always @(posedge clk) begin
     if (squash_a) begin
       replay_rec_q  <= op_a_rec;
-      replay_desc_q <= op_a_desc;
-    end else if (replay_write) begin
       replay_desc_q <= op_a_desc;
     end
   end

@@ -441,8 +441,8 @@ bind mdo_send send_checker u_send_checker (
     .dr_st_write_valid(dr_st_write_valid),
     .st_read_valid(st_read_valid),
     .init_active_q(init_active_q),
-    .dw_write(dw_write),
-    .dw_addr(dw_addr),
+    .dw_write(desc_en_q && desc_we_q),
+    .dw_addr(desc_addr_q),
     .op_a_desc(op_a_desc),
     .drain_load(u_drain.phase_send && u_drain.send_q),
     .drain_slot(u_drain.slot_q)
@@ -765,9 +765,14 @@ module send_array_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_load && desc_written_q[drain_slot] |-> desc_data_q == desc_shadow_q[drain_slot]);
 
-  c_desc_replay_write :
+  // the held copy is never written again, so no write may reach its slot
+  a_desc_replay_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid_q && names_slot(replay_rec_q) |-> !(dw_write && dw_addr == replay_slot));
+
+  c_desc_replay_held :
   cover property (@(posedge clk) disable iff (!rst_n)
-      replay_valid_q && names_slot(replay_rec_q) && dw_write && dw_addr == replay_slot);
+      replay_valid_q && names_slot(replay_rec_q) && desc_written_q[replay_slot]);
 
   // Free slot stack: every slot counted once, the top ready for each issue
   a_stack_count :
@@ -838,8 +843,8 @@ bind mdo_send send_array_checker u_send_array_checker (
     .desc_post(desc_post),
     .dr_desc_read_valid(dr_desc_read_valid),
     .iss_prefetch_valid(iss_prefetch_valid),
-    .dw_write(dw_write),
-    .dw_addr(dw_addr),
+    .dw_write(desc_en_q && desc_we_q),
+    .dw_addr(desc_addr_q),
     .op_a_desc(op_a_desc),
     .op_a_valid(op_a_valid),
     .op_a_rec(op_a_rec),

@@ -517,7 +517,6 @@ found by a test, a probe or by reading. None of them fails CI.
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` on 8 cores took 45.7 minutes on commit 0c74899 against the 30-minute target, after 31.5 and 32.9 minutes on the two commits before it and 29.5 minutes on an earlier, smaller tree (see Measured results). `make test` took 1,869 s of it and the mutants 845 s | The tree now runs 470 cases instead of 445, among them host queue cases with a 640-cycle host memory, and the reworked host benches poll longer so that a slow memory fits. Past the attempts at this figure, so the miss is listed with its best figure |
 | CI | `.ci/run` restricted to two cores missed the 100-minute target in both attempts: 103.5 minutes on commit 0d33835 (the best figure) and 119.9 minutes on commit b754c19, a minute inside CI's 120-minute limit (see Measured results). In the second, make test took 89.2 minutes and the mutants 30.0 minutes, with 226 processor-minutes against 167 in the first | Both runs shared the machine's memory and caches with a whole-engine synthesis and other builds on the other six cores, at a load average of 20 and of 25 to 35, and the processor time rose with the load, so a quiet two-core machine may be faster, which was not measured. The builds of the two single-engine tops and the two four-rank engine libraries and the four-rank cases dominate, and the tree now runs 445 cases against 413 in the first attempt. A two-core machine has no margin to CI's limit until the processor time comes down. The final 8-core run on commit 0c74899 took 255 processor-minutes, so on two cores the current tree would probably pass CI's 120-minute limit; that is an estimate from the processor time, not a measurement |
-| Coverage | `c_desc_replay_write` of the send checker (a replayed operation whose slot's descriptor is written while it is held) cannot be hit. An operation is held for replay only by a commit in phase 3, no fresh post issues while one is held, and a replayed post clears the hold as it issues in phase 0, so no descriptor write in phase 1 meets a held operation. The path that copies such a write into the held descriptor (`replay_write` in `mdo_send_issue`) is therefore never used | Found while writing directed cases for the send checker's cover points. The point and the path are kept until the send engine's replay is reworked or the path removed |
 | Coverage | In the final `.ci/run`, three COE-H points were not counted: `c_weighted_share` and `c_local_pick_other_schedule`, because `test_top_cover[weighted_copies_h]` wrote its data to its run folder (a run that waited on the build lock could start before the build named its coverage group; the group is now written before the build's stamp), and `c_fin_after_slot_reuse`, which the changed send timing moved off the COE-H protocol group (`stale_with_new_traffic` now runs in the COE-H `stale` group). After those two changes each of the three was hit in runs of `test_top_cover[weighted_copies_h]` and `test_top_cover_h[stale]` with coverage; `make coverage` was not run again | The runs that wrote their data elsewhere are fixed, and the moved point is now reached by another group |
 | Coverage | The cover points of a pick held back at LIMIT (`c_limit_refill_send`, `c_limit_refill_receive`) and of the weighted share (`c_send_share`, `c_receive_share`, `c_rdma_share`) are written from the top-level ports, so they show less than the feature: a transfer started right after one ended at the limit, which a transfer released by that completion would also show, and runs of transfers to one peer, not picks of one schedule. The inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit has no cover module | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points). The dispatcher's picks are checked against the credit rounds in its unit bench |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
