@@ -469,6 +469,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
+| Whole-engine synthesis, COE-A, commit dcc469d (with the registered receive list link writes, the send engine's registered ports and posting order, the mover's registered reorder buffer and client FIFOs, and the one-hot abort pick) | (no target) | 1,948,071 cells, 1,903,640 um2, 285,424 registers, 729 RAM macros (386 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,126 s, 6.0 GB, at a load average of about 12 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-A, commit dcc469d | at least 0 | -695.4 ps (missed), total -958,377 ps: `u_recv` 1,680 failing end points, all from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode (`u_out`) and the update decision (`u_update`) to the list tails `u_list/tail_q`, depth 66; no failing end point in any other unit (the abort unit and the mover pass since their rework); in2reg +492.6 ps, reg2out +723.2 ps, in2out +202.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit b754c19 | at least 0 | -1,280.7 ps (missed): `u_recv` 1,760 failing end points (worst -1,280.7 ps, depth 87, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next` and to the list tails), `u_abort` 200 (-56.2 ps, `done_ptr_q` to `running_q`), `u_mover` 48 (-107.0 ps, the copy engine's read pointer to a reorder-buffer bank enable); no failing end point in the dispatcher or any other unit; in2reg +481.1 ps, reg2out +726.5 ps, in2out +179.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -500,9 +502,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | An interrupt message can still wait in the mover's write engine behind receive data, copies or a lack of free write tags, and that wait grows with memory latency under heavy traffic. No case measures it. The completion writer keeps four entry writes in flight, about four completions per 650 cycles at a 640-cycle host memory | The writer now keeps its fifth tracked write for a message, so entry writes awaiting responses no longer hold a timer message back (`test_top_host_slow_memory[irq_by_timer_*]`, `timer_behind_slow_entries` in the host queue bench) |
-| Timing | The whole engine misses 533 MHz before placement: -1,280.7 ps on COE-A in the last completed `make synth`, on commit b754c19 (see Measured results), the best figure so far against -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. The failing paths are in the receive engine (1,760 end points, 87 cells from the slot table's read address flop `u_slots/read4_addr_q` to the next-link RAM's address flops in `u_list/u_next`), the abort unit (-56.2 ps in the engine against +295.3 ps alone, because the engine's area mapping kept a 64-step search chain that the block's speed mapping rebalanced; the pick is now one-hot with log2 depth, +1,152.3 ps alone with the engine's mapping options, not yet timed in a whole-engine run) and the mover (-107.0 ps, from the copy engine's read pointer to a reorder-buffer bank enable; the reorder buffer's bank ports and read data are now registered, and that path ends at a bank's address flop with +496.1 ps in the mover timed alone with the engine's settings). COE-H was not synthesized on that tree, and the changes that follow it have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's path runs from one RAM's read data to another's address flops within one cycle, against the array rule |
+| Timing | The whole engine misses 533 MHz before placement: -695.4 ps on COE-A in the last completed `make synth`, on commit dcc469d (see Measured results), the best figure so far against -1,280.7 ps on commit b754c19, -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. Every failing path is in the receive engine: 1,680 end points, from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode and the update decision to the list tails `u_list/tail_q`, depth 66. The abort unit and the mover now pass inside the engine. The changes that follow that commit have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's slot word goes from the table's read data through the decision logic to the list flops in one cycle. Timed alone with its speed mapping, `mdo_recv` shows +16.0 ps on the same kind of path, so the engine's area mapping (`ABC_AREA=1`, `-noabc` for the hierarchy) costs the rest |
 | Timing | `mdo_recv` alone misses by 35.1 ps (the abort walk's pick into `u_list.walk_ptr_q`, from the `abt_aborting` port against the standard input budget, 13 failing end points), with +16.0 ps register to register (`u_slots.write2_addr_q` to `u_list.tail_q`). `mdo_recv_list` alone shows -247.7 ps on its input-to-output path `list_remove_sched_s4` to `walk_valid`, which inside the engine starts at flops of the receive pipeline. The slot table's read data still reaches the list's head, tail and walk flops in the same cycle | The walk pick is a 64-way rotating priority search followed by a head lookup in one cycle, and registering it a cycle ahead is the next step. The link writes now reach the link tables from flops, which removes the path that failed in the whole engine, but no whole-engine synthesis has run since |
-| Timing | `make synth` of the whole engine took 129 minutes for COE-A on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
+| Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
