@@ -988,6 +988,24 @@ entry older than the timeout reports a timeout to its owner and becomes an
 orphan. Its data beats and completion are discarded when they arrive, and only
 that completion frees the tag and returns the credit.
 
+The sweep reads one entry per cycle and never stops, so it passes every entry
+once in 256 cycles, and an entry found past WR_TIMEOUT reports four cycles
+after it was read. A timeout is therefore reported between WR_TIMEOUT + 3 and
+WR_TIMEOUT + 259 cycles after its work request was accepted, however many
+completions arrive meanwhile. The specification allows WR_TIMEOUT + 512.
+
+The abort unit, the receive engine and the one-sided path each take one
+report per cycle, and the completion port is never held, so a timeout and a
+completion can meet on a report port. The timeout goes first. A completion
+that needs a port taken by the timeout is deferred. Its credit returns at
+once, but its tag stays allocated and its schedule stays busy until the sweep
+next reaches the tag and reports the completion. A deferred report also needs
+the port that frees tags, so every completion beside it is deferred as well.
+A deferred completion is reported at most 259 cycles later than it would have
+been. STATUS.XPORT_IDLE and CREDIT_LOAD follow the credits, so they never wait
+for a deferred report. The unit checker asserts both bounds in every cycle
+(``a_timeout_bound``, ``a_deferred_bound``).
+
 Incoming control messages are split by type into a send inbox (RCV_RDY, FIN)
 and a receive inbox (SND_RDY, ACK, FIN_ACK). Both drain in bounded time.
 
@@ -1548,7 +1566,9 @@ schedule to the abort unit. The abort unit raises the schedule's bit of
   are freed once their work requests, AXI transactions and owed messages have
   drained, without waiting for FIN or FIN_ACK, and their generations advance.
 * The transport interface drops the schedule's received beats. Its timed-out
-  entries stay as orphans until their completions arrive.
+  entries stay as orphans until their completions arrive. It stops cutting
+  the schedule's PUT or GET into pieces, so only a piece already cut can
+  still be issued.
 * The mover frees chunks reserved for pieces whose RDMA read was never issued
   at once, and the others when their read completes.
 

@@ -228,6 +228,8 @@ module mdo_xport (
   wire [1:0] accept_owner;
   wire [MDO_SCHED_W-1:0] accept_sched;
   wire [MDO_SLOT_W-1:0] accept_id;
+  wire credit_valid;
+  wire [MDO_WR_TAG_W-1:0] credit_tag;
   wire free_valid;
   wire [MDO_WR_TAG_W-1:0] free_tag;
   wire issue_idle;
@@ -314,6 +316,8 @@ module mdo_xport (
       .piece_length(piece_length),
       .piece_local_addr(piece_local_addr),
       .piece_remote_addr(piece_remote_addr),
+      .credit_valid(credit_valid),
+      .credit_tag(credit_tag),
       .free_valid(free_valid),
       .free_tag(free_tag),
       .alloc_valid(alloc_valid),
@@ -357,6 +361,8 @@ module mdo_xport (
       .accept_owner(accept_owner),
       .accept_sched(accept_sched),
       .accept_id(accept_id),
+      .credit_valid(credit_valid),
+      .credit_tag(credit_tag),
       .free_valid(free_valid),
       .free_tag(free_tag),
       .table_sent(table_sent),

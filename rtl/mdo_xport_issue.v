@@ -43,6 +43,8 @@ module mdo_xport_issue (
     piece_length,
     piece_local_addr,
     piece_remote_addr,
+    credit_valid,
+    credit_tag,
     free_valid,
     free_tag,
     alloc_valid,
@@ -125,6 +127,8 @@ module mdo_xport_issue (
   input wire [MDO_LEN_W-1:0] piece_length;
   input wire [63:0] piece_local_addr;
   input wire [63:0] piece_remote_addr;
+  input wire credit_valid;
+  input wire [MDO_WR_TAG_W-1:0] credit_tag;
   input wire free_valid;
   input wire [MDO_WR_TAG_W-1:0] free_tag;
   output wire alloc_valid;
@@ -170,6 +174,8 @@ module mdo_xport_issue (
   wire [MDO_WR_TAG_W-1:0] bulk_free_head;
   wire bulk_free_in_ready_unused;
   wire [MDO_WR_TAG_W:0] bulk_free_count_unused;
+  wire ctl_tag_ready;
+  wire bulk_tag_ready;
 
   // Credits and arbitration
 
@@ -177,8 +183,8 @@ module mdo_xport_issue (
   assign issue_idle = (ctl_credit_q == ctl_load_q) && (bulk_credit_q == bulk_load_q);
   wire credit_load = csr_credit_load & issue_idle;
   wire can_issue = issue_enable & !csr_credit_load & wr_room;
-  wire can_ctl = can_issue & ctl_room & (ctl_credit_q != 7'd0);
-  wire can_bulk = can_issue & (bulk_credit_q != 8'd0);
+  wire can_ctl = can_issue & ctl_room & (ctl_credit_q != 7'd0) & ctl_tag_ready;
+  wire can_bulk = can_issue & (bulk_credit_q != 8'd0) & bulk_tag_ready;
 
   // control ahead of bulk, round-robin inside each class
   wire pick_snd = can_ctl & snd_ctl_valid & (!rcv_ctl_valid | ctl_last_rcv_q);
@@ -196,8 +202,10 @@ module mdo_xport_issue (
 
   wire [6:0] ctl_clamp = (csr_ctl_credits > CTL_POOL[MDO_CREDIT_W-1:0]) ? CTL_POOL[6:0] : csr_ctl_credits[6:0];
   wire [7:0] bulk_clamp = (csr_bulk_credits > BULK_POOL[MDO_CREDIT_W-1:0]) ? BULK_POOL[7:0] : csr_bulk_credits[7:0];
-  wire ctl_return = free_valid & (free_tag < CTL_POOL[MDO_WR_TAG_W-1:0]);
-  wire bulk_return = free_valid & !(free_tag < CTL_POOL[MDO_WR_TAG_W-1:0]);
+  wire ctl_return = credit_valid & (credit_tag < CTL_POOL[MDO_WR_TAG_W-1:0]);
+  wire bulk_return = credit_valid & !(credit_tag < CTL_POOL[MDO_WR_TAG_W-1:0]);
+  wire ctl_free = free_valid & (free_tag < CTL_POOL[MDO_WR_TAG_W-1:0]);
+  wire bulk_free = free_valid & !(free_tag < CTL_POOL[MDO_WR_TAG_W-1:0]);
 
   // update credit counts
   always @(posedge clk or negedge rst_n) begin
@@ -230,10 +238,14 @@ module mdo_xport_issue (
   // Tag pools
 
   // Tags are handed out fresh from a counter until each pool has used all of
-  // its tags once, then from a queue of returned tags. A credit always finds
-  // a tag, because a pool never holds more credits than free tags.
+  // its tags once, then from a queue of returned tags. A completion returns
+  // its credit at once, but a deferred completion returns its tag later, so
+  // a credit can be left without a tag for a while and the pick waits.
   wire ctl_fresh = (ctl_fresh_q != CTL_POOL[6:0]);
   wire bulk_fresh = (bulk_fresh_q != BULK_POOL[7:0]);
+  assign ctl_tag_ready  = ctl_fresh | ctl_free_valid;
+  assign bulk_tag_ready = bulk_fresh | bulk_free_valid;
+
   wire [MDO_WR_TAG_W-1:0] ctl_tag = ctl_fresh ? {1'b0, ctl_fresh_q} : {2'b00, ctl_free_head};
   wire [MDO_WR_TAG_W-1:0] bulk_tag = bulk_fresh ? (bulk_fresh_q + CTL_POOL[7:0]) : bulk_free_head;
 
@@ -258,7 +270,7 @@ module mdo_xport_issue (
   ) u_ctl_free (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_in_valid(ctl_return),
+      .fifo_in_valid(ctl_free),
       .fifo_in_ready(ctl_free_in_ready_unused),
       .fifo_in_data(free_tag[CTL_TAG_W-1:0]),
       .fifo_out_valid(ctl_free_valid),
@@ -274,7 +286,7 @@ module mdo_xport_issue (
   ) u_bulk_free (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_in_valid(bulk_return),
+      .fifo_in_valid(bulk_free),
       .fifo_in_ready(bulk_free_in_ready_unused),
       .fifo_in_data(free_tag),
       .fifo_out_valid(bulk_free_valid),
@@ -412,6 +424,6 @@ module mdo_xport_issue (
   assign accept_sched = wr_out_entry[WR_ENTRY_W-3-:MDO_SCHED_W];
   assign accept_id = wr_out_entry[WR_BODY_W+:MDO_SLOT_W];
 
-  wire unused_issue = ctl_free_valid | bulk_free_valid | OWNER_CTL[0] | OWNER_GET[0];
+  wire unused_issue = OWNER_CTL[0] | OWNER_GET[0];
 
 endmodule

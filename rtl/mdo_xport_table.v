@@ -20,6 +20,8 @@ module mdo_xport_table (
     accept_owner,
     accept_sched,
     accept_id,
+    credit_valid,
+    credit_tag,
     free_valid,
     free_tag,
     table_sent,
@@ -75,6 +77,8 @@ module mdo_xport_table (
   input wire [1:0] accept_owner;
   input wire [MDO_SCHED_W-1:0] accept_sched;
   input wire [MDO_SLOT_W-1:0] accept_id;
+  output reg credit_valid;
+  output reg [MDO_WR_TAG_W-1:0] credit_tag;
   output reg free_valid;
   output reg [MDO_WR_TAG_W-1:0] free_tag;
   output reg [MDO_WR_COUNT-1:0] table_sent;
@@ -178,25 +182,32 @@ module mdo_xport_table (
 
   // Timeout sweep
 
-  // The sweep visits one entry per cycle, so every entry is looked at once
-  // in 256 cycles. Stage 0 reads the stamp, stage 1 ages it, stage 2
-  // compares and stage 3 fires. A stage is cancelled when its tag is
-  // accepted again or freed while it is in flight.
+  // The sweep visits one entry per cycle and never stops, so every entry is
+  // looked at once in 256 cycles. Stage 0 reads the stamp, stage 1 ages it,
+  // stage 2 compares and stage 3 fires. A stage is cancelled when its tag is
+  // accepted again or freed while it is in flight. Deferred completions
+  // ride the same stages to their report.
   reg [STAMP_W-1:0] now_q;
   reg [MDO_WR_TAG_W-1:0] sweep_tag_q;
   reg s1_valid_q;
+  reg s1_defer_q;
   reg [MDO_WR_TAG_W-1:0] s1_tag_q;
   reg s2_valid_q;
+  reg s2_defer_q;
   reg [MDO_WR_TAG_W-1:0] s2_tag_q;
   reg [STAMP_W-1:0] s2_age_q;
   reg [1:0] s2_owner_q;
   reg [MDO_SCHED_W-1:0] s2_sched_q;
   reg [MDO_SLOT_W-1:0] s2_id_q;
   reg s3_valid_q;
+  reg s3_defer_q;
   reg [MDO_WR_TAG_W-1:0] s3_tag_q;
   reg [1:0] s3_owner_q;
   reg [MDO_SCHED_W-1:0] s3_sched_q;
   reg [MDO_SLOT_W-1:0] s3_id_q;
+  reg [MDO_WR_COUNT-1:0] table_pending;
+  reg [MDO_WR_COUNT-1:0] pending_report;
+  reg [MDO_WR_COUNT-1:0] pending_error;
 
   wire [SWEEP_W-1:0] sweep_word;
   wire [STAMP_W-1:0] s1_stamp = sweep_word[SWEEP_W-1-:STAMP_W];
@@ -204,19 +215,14 @@ module mdo_xport_table (
   wire [MDO_SCHED_W-1:0] s1_sched = sweep_word[MDO_SLOT_W+:MDO_SCHED_W];
   wire [MDO_SLOT_W-1:0] s1_id = sweep_word[MDO_SLOT_W-1:0];
 
-  wire s3_live = s3_valid_q & table_sent[s3_tag_q] & !table_orphan[s3_tag_q] &
+  wire sweep_fire = s3_valid_q & table_sent[s3_tag_q] & !table_orphan[s3_tag_q] &
       !(cpl_valid_q & (cpl_tag_q == s3_tag_q));
-  // A timeout waits while a completion reports in the same cycle, because
-  // the done, abort and one-sided ports take one report per cycle.
-  wire sweep_hold = s3_live & cpl_live;
-  wire sweep_fire = s3_live & !cpl_live;
-  wire sweep_move = !sweep_hold;
-  wire sweep_read = table_enable & sweep_move;
+  wire sweep_read = table_enable;
   wire s0_live = table_sent[sweep_tag_q] & !table_orphan[sweep_tag_q] &
       !(accept_valid & (accept_tag == sweep_tag_q));
+  wire s0_defer = table_pending[sweep_tag_q];
   wire s1_kill = (accept_valid & (accept_tag == s1_tag_q)) | (cpl_hit & (cpl_tag_q == s1_tag_q));
   wire s2_kill = (accept_valid & (accept_tag == s2_tag_q)) | (cpl_hit & (cpl_tag_q == s2_tag_q));
-  wire s3_kill = (accept_valid & (accept_tag == s3_tag_q)) | (cpl_hit & (cpl_tag_q == s3_tag_q));
   wire s2_expired = (csr_wr_timeout != 32'd0) & (s2_age_q >= csr_wr_timeout);
 
   mdo_xport_lvt #(
@@ -239,41 +245,79 @@ module mdo_xport_table (
       now_q <= {STAMP_W{1'b0}};
       sweep_tag_q <= {MDO_WR_TAG_W{1'b0}};
       s1_valid_q <= 1'b0;
+      s1_defer_q <= 1'b0;
       s1_tag_q <= {MDO_WR_TAG_W{1'b0}};
       s2_valid_q <= 1'b0;
+      s2_defer_q <= 1'b0;
       s2_tag_q <= {MDO_WR_TAG_W{1'b0}};
       s2_age_q <= {STAMP_W{1'b0}};
       s2_owner_q <= 2'd0;
       s2_sched_q <= {MDO_SCHED_W{1'b0}};
       s2_id_q <= {MDO_SLOT_W{1'b0}};
       s3_valid_q <= 1'b0;
+      s3_defer_q <= 1'b0;
       s3_tag_q <= {MDO_WR_TAG_W{1'b0}};
       s3_owner_q <= 2'd0;
       s3_sched_q <= {MDO_SCHED_W{1'b0}};
       s3_id_q <= {MDO_SLOT_W{1'b0}};
     end else begin
       now_q <= now_q + 1'b1;
-      if (sweep_move) begin
-        if (sweep_read) begin
-          sweep_tag_q <= sweep_tag_q + 1'b1;
-        end
-        s1_valid_q <= sweep_read & s0_live;
-        s1_tag_q <= sweep_tag_q;
-        s2_valid_q <= s1_valid_q & !s1_kill;
-        s2_tag_q <= s1_tag_q;
-        s2_age_q <= now_q - s1_stamp;
-        s2_owner_q <= s1_owner;
-        s2_sched_q <= s1_sched;
-        s2_id_q <= s1_id;
-        s3_valid_q <= s2_valid_q & !s2_kill & s2_expired;
-        s3_tag_q <= s2_tag_q;
-        s3_owner_q <= s2_owner_q;
-        s3_sched_q <= s2_sched_q;
-        s3_id_q <= s2_id_q;
-      end else begin
-        s1_valid_q <= s1_valid_q & !s1_kill;
-        s2_valid_q <= s2_valid_q & !s2_kill;
-        s3_valid_q <= s3_valid_q & !s3_kill;
+      if (sweep_read) begin
+        sweep_tag_q <= sweep_tag_q + 1'b1;
+      end
+      s1_valid_q <= sweep_read & s0_live;
+      s1_defer_q <= sweep_read & s0_defer;
+      s1_tag_q <= sweep_tag_q;
+      s2_valid_q <= s1_valid_q & !s1_kill;
+      s2_defer_q <= s1_defer_q;
+      s2_tag_q <= s1_tag_q;
+      s2_age_q <= now_q - s1_stamp;
+      s2_owner_q <= s1_owner;
+      s2_sched_q <= s1_sched;
+      s2_id_q <= s1_id;
+      s3_valid_q <= s2_valid_q & !s2_kill & s2_expired;
+      s3_defer_q <= s2_defer_q;
+      s3_tag_q <= s2_tag_q;
+      s3_owner_q <= s2_owner_q;
+      s3_sched_q <= s2_sched_q;
+      s3_id_q <= s2_id_q;
+    end
+  end
+
+  // Report arbitration
+
+  // Stage 3 of the sweep reports first, so a timeout is never held back. A
+  // completion that needs a port that stage 3 takes in the same cycle is
+  // deferred: its credit returns at once, but its tag stays allocated, with
+  // the report owed, until the sweep reaches the tag again and reports it
+  // from stage 3. A deferred report takes the free port, so every completion
+  // beside it is deferred as well.
+  wire defer_fire = s3_defer_q;
+  wire defer_report = defer_fire & pending_report[s3_tag_q];
+  wire s3_error = sweep_fire | pending_error[s3_tag_q];
+  wire s3_recv = (s3_owner_q == OWNER_RECV);
+  wire s3_rdma = (s3_owner_q == OWNER_GET) | (s3_owner_q == OWNER_PUT);
+  wire sweep_abort = sweep_fire | (defer_report & pending_error[s3_tag_q]);
+  wire sweep_done = (sweep_fire | defer_report) & s3_recv;
+  wire sweep_event = (sweep_fire | defer_report) & s3_rdma;
+  wire cpl_defer = cpl_hit & (defer_fire | (cpl_abort & sweep_abort) | (cpl_recv & sweep_done) |
+      (cpl_rdma & sweep_event));
+  wire cpl_now = cpl_hit & !cpl_defer;
+  wire cpl_free = cpl_now | defer_fire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_pending  <= {MDO_WR_COUNT{1'b0}};
+      pending_report <= {MDO_WR_COUNT{1'b0}};
+      pending_error  <= {MDO_WR_COUNT{1'b0}};
+    end else begin
+      if (cpl_defer) begin
+        table_pending[cpl_tag_q]  <= 1'b1;
+        pending_report[cpl_tag_q] <= cpl_live;
+        pending_error[cpl_tag_q]  <= cpl_error_q;
+      end
+      if (defer_fire) begin
+        table_pending[s3_tag_q] <= 1'b0;
       end
     end
   end
@@ -312,14 +356,22 @@ module mdo_xport_table (
         table_forwarded[response_tag] <= 1'b1;
       end
       if (cpl_hit) begin
-        table_sent[cpl_tag_q] <= 1'b0;
+        table_sent[cpl_tag_q]   <= 1'b0;
         table_orphan[cpl_tag_q] <= 1'b0;
+      end
+      if (cpl_now) begin
         table_forwarded[cpl_tag_q] <= 1'b0;
+      end
+      if (defer_fire) begin
+        table_forwarded[s3_tag_q] <= 1'b0;
       end
     end
   end
 
-  // Entries per schedule, from allocation to completion, orphans included.
+  // Entries per schedule, from allocation to the free of the tag, orphans
+  // and deferred completions included.
+  wire [MDO_SCHED_W-1:0] free_sched = defer_fire ? s3_sched_q : cpl_sched;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
@@ -329,7 +381,7 @@ module mdo_xport_table (
       for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
         sched_count_q[i] <= sched_count_q[i] +
             {{(COUNT_W - 1) {1'b0}}, alloc_valid && (alloc_sched == i[MDO_SCHED_W-1:0])} -
-            {{(COUNT_W - 1) {1'b0}}, cpl_hit && (cpl_sched == i[MDO_SCHED_W-1:0])};
+            {{(COUNT_W - 1) {1'b0}}, cpl_free && (free_sched == i[MDO_SCHED_W-1:0])};
       end
     end
   end
@@ -343,9 +395,12 @@ module mdo_xport_table (
 
   // Reports
 
-  // Completions and timeouts never report in the same cycle (sweep_hold).
+  // Each port takes the stage 3 report when that report needs it, and the
+  // completion otherwise. Arbitration keeps the two apart.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      credit_valid <= 1'b0;
+      credit_tag <= {MDO_WR_TAG_W{1'b0}};
       free_valid <= 1'b0;
       free_tag <= {MDO_WR_TAG_W{1'b0}};
       rdma_event_valid <= 1'b0;
@@ -362,36 +417,29 @@ module mdo_xport_table (
       xp_abort_error <= MDO_ERR_NONE;
       xp_cnt_timeout <= 1'b0;
     end else begin
-      free_valid <= cpl_hit;
-      free_tag <= cpl_tag_q;
+      credit_valid <= cpl_hit;
+      credit_tag <= cpl_tag_q;
+      free_valid <= cpl_free;
+      free_tag <= defer_fire ? s3_tag_q : cpl_tag_q;
       xp_cnt_timeout <= sweep_fire;
-      if (sweep_fire) begin
-        rdma_event_valid <= (s3_owner_q == OWNER_GET) | (s3_owner_q == OWNER_PUT);
-        rdma_event_context <= s3_id_q[RDMA_CONTEXT_W-1:0];
-        rdma_event_error <= 1'b1;
-        xp_rcv_rd_done_valid <= (s3_owner_q == OWNER_RECV);
-        xp_rcv_rd_done_slot <= s3_id_q;
-        xp_rcv_rd_done_error <= 1'b1;
-        xp_rcv_rd_done_forwarded <= s3_forwarded;
-        xp_rcv_rd_done_chunk <= chunk_q[s3_tag_q];
-        xp_abort_valid <= 1'b1;
-        xp_abort_sched <= s3_sched_q;
-        xp_abort_run <= run_q[s3_tag_q];
-        xp_abort_error <= MDO_ERR_WR_TIMEOUT;
-      end else begin
-        rdma_event_valid <= cpl_rdma;
-        rdma_event_context <= cpl_id[RDMA_CONTEXT_W-1:0];
-        rdma_event_error <= cpl_error_q;
-        xp_rcv_rd_done_valid <= cpl_recv;
-        xp_rcv_rd_done_slot <= cpl_id;
-        xp_rcv_rd_done_error <= cpl_error_q;
-        xp_rcv_rd_done_forwarded <= cpl_forwarded;
-        xp_rcv_rd_done_chunk <= cpl_chunk;
-        xp_abort_valid <= cpl_abort;
-        xp_abort_sched <= cpl_sched;
-        xp_abort_run <= run_q[cpl_tag_q];
-        xp_abort_error <= MDO_ERR_TRANSPORT;
-      end
+
+      // one-sided path
+      rdma_event_valid <= sweep_event | (cpl_rdma & cpl_now);
+      rdma_event_context <= sweep_event ? s3_id_q[RDMA_CONTEXT_W-1:0] : cpl_id[RDMA_CONTEXT_W-1:0];
+      rdma_event_error <= sweep_event ? s3_error : cpl_error_q;
+
+      // receive engine
+      xp_rcv_rd_done_valid <= sweep_done | (cpl_recv & cpl_now);
+      xp_rcv_rd_done_slot <= sweep_done ? s3_id_q : cpl_id;
+      xp_rcv_rd_done_error <= sweep_done ? s3_error : cpl_error_q;
+      xp_rcv_rd_done_forwarded <= sweep_done ? s3_forwarded : cpl_forwarded;
+      xp_rcv_rd_done_chunk <= sweep_done ? chunk_q[s3_tag_q] : cpl_chunk;
+
+      // abort unit
+      xp_abort_valid <= sweep_abort | (cpl_abort & cpl_now);
+      xp_abort_sched <= sweep_abort ? s3_sched_q : cpl_sched;
+      xp_abort_run <= sweep_abort ? run_q[s3_tag_q] : run_q[cpl_tag_q];
+      xp_abort_error <= sweep_fire ? MDO_ERR_WR_TIMEOUT : MDO_ERR_TRANSPORT;
     end
   end
 

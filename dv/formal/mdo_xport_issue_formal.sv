@@ -46,6 +46,8 @@ module mdo_xport_issue_formal #(
     input logic [MDO_LEN_W-1:0] piece_length,
     input logic [63:0] piece_local_addr,
     input logic [63:0] piece_remote_addr,
+    input logic credit_valid,
+    input logic [MDO_WR_TAG_W-1:0] credit_tag,
     input logic free_valid,
     input logic [MDO_WR_TAG_W-1:0] free_tag,
     input logic m_axis_wr_tready,
@@ -89,32 +91,48 @@ module mdo_xport_issue_formal #(
   wire tag_ctl = tag < CTL_POOL;
   wire alloc_ctl = alloc_tag < CTL_POOL;
   wire free_ctl = free_tag < CTL_POOL;
+  wire credit_ctl = credit_tag < CTL_POOL;
   wire allocated = alloc_valid && alloc_tag == tag;
   wire freed = free_valid && free_tag == tag;
 
-  // Tags out with the transport, the watched one and each pool's count
+  // Tags out with the transport, the watched one and each pool's count, and
+  // of those the tags whose credit has not yet returned
   logic out;
   logic [7:0] ctl_out;
   logic [7:0] bulk_out;
+  logic [7:0] ctl_owed;
+  logic [7:0] bulk_owed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out <= 1'b0;
       ctl_out <= '0;
       bulk_out <= '0;
+      ctl_owed <= '0;
+      bulk_owed <= '0;
     end else begin
       if (allocated) out <= 1'b1;
       else if (freed) out <= 1'b0;
       ctl_out <= ctl_out + (alloc_valid && alloc_ctl) - (free_valid && free_ctl);
       bulk_out <= bulk_out + (alloc_valid && !alloc_ctl) - (free_valid && !free_ctl);
+      ctl_owed <= ctl_owed + (alloc_valid && alloc_ctl) - (credit_valid && credit_ctl);
+      bulk_owed <= bulk_owed + (alloc_valid && !alloc_ctl) - (credit_valid && !credit_ctl);
     end
   end
 
-  // The table frees only a tag that is out, once per allocation.
+  // The table returns a credit only for a tag that still owes one, and frees
+  // only a tag that is out, once per allocation, with or after its credit.
+  wire [7:0] ctl_held = ctl_out - ctl_owed + (credit_valid && credit_ctl);
+  wire [7:0] bulk_held = bulk_out - bulk_owed + (credit_valid && !credit_ctl);
+
   always_comb begin
-    assume (rst_n || !(free_valid || csr_credit_load));
+    assume (rst_n || !(free_valid || credit_valid || csr_credit_load));
+    if (credit_valid) begin
+      assume (credit_ctl ? ctl_owed != '0 : bulk_owed != '0);
+      assume (credit_tag < CTL_POOL + BULK_POOL);
+    end
     if (free_valid) begin
-      assume (free_ctl ? ctl_out != '0 : bulk_out != '0);
+      assume (free_ctl ? ctl_held != '0 : bulk_held != '0);
       assume (free_tag < CTL_POOL + BULK_POOL);
       assume (!(alloc_valid && alloc_tag == free_tag));
     end
@@ -155,7 +173,7 @@ module mdo_xport_issue_formal #(
   end
 
   // Invariants for the induction step: credits never exceed the tags in
-  // their pool.
+  // their pool, and a tag holds its credit only while it is out.
   always_comb begin
     if (rst_n) begin
       assert (u_issue.ctl_credit_q <= u_issue.ctl_load_q);
@@ -164,8 +182,10 @@ module mdo_xport_issue_formal #(
       assert (bulk_out <= u_issue.bulk_fresh_q);
       assert (u_issue.ctl_load_q <= CTL_POOL);
       assert (u_issue.bulk_load_q <= BULK_POOL);
-      assert (ctl_out == u_issue.ctl_load_q - u_issue.ctl_credit_q);
-      assert (bulk_out == u_issue.bulk_load_q - u_issue.bulk_credit_q);
+      assert (ctl_owed <= ctl_out);
+      assert (bulk_owed <= bulk_out);
+      assert (ctl_owed == u_issue.ctl_load_q - u_issue.ctl_credit_q);
+      assert (bulk_owed == u_issue.bulk_load_q - u_issue.bulk_credit_q);
       assert (u_issue.u_ctl_free.count_q + ctl_out == u_issue.ctl_fresh_q);
       assert (u_issue.u_bulk_free.count_q + bulk_out == u_issue.bulk_fresh_q);
       assert (u_issue.ctl_fresh_q <= CTL_POOL);

@@ -44,7 +44,12 @@ module xport_checker (
     table_sent,
     table_orphan,
     table_forwarded,
-    free_pending,
+    table_pending,
+    credit_pending,
+    csr_wr_timeout,
+    report_fire,
+    completion_defer,
+    deferred_fire,
     beat_count,
     beat_push,
     beat_pop,
@@ -123,7 +128,12 @@ module xport_checker (
   input logic [MDO_WR_COUNT-1:0] table_sent;
   input logic [MDO_WR_COUNT-1:0] table_orphan;
   input logic [MDO_WR_COUNT-1:0] table_forwarded;
-  input logic free_pending;
+  input logic [MDO_WR_COUNT-1:0] table_pending;
+  input logic credit_pending;
+  input logic [31:0] csr_wr_timeout;
+  input logic report_fire;
+  input logic completion_defer;
+  input logic deferred_fire;
   input logic [2:0] beat_count;
   input logic beat_push;
   input logic beat_pop;
@@ -204,9 +214,10 @@ module xport_checker (
   assert property (@(posedge clk) disable iff (!rst_n) bulk_credit <= bulk_load && bulk_load <= 8'd192);
 
   // Every credit in use is a queued request, an outstanding entry or a
-  // completion whose credit returns in the next cycle.
+  // completion whose credit returns in the next cycle. A deferred completion
+  // holds its tag but no credit.
   wire [9:0] in_use = 10'(ctl_load - ctl_credit) + 10'(bulk_load - bulk_credit);
-  wire [9:0] held = 10'($countones(table_sent)) + 10'(wr_queued) + 10'(free_pending);
+  wire [9:0] held = 10'($countones(table_sent)) + 10'(wr_queued) + 10'(credit_pending);
   wire [7:0] ctl_sent = 8'($countones(table_sent[63:0]));
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) in_use == held);
@@ -215,7 +226,10 @@ module xport_checker (
   a_orphan_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) (table_orphan & ~table_sent) == '0);
   a_forwarded_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) (table_forwarded & ~table_sent) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (table_forwarded & ~(table_sent | table_pending)) == '0);
+  a_pending_completed :
+  assert property (@(posedge clk) disable iff (!rst_n) (table_pending & (table_sent | table_orphan)) == '0);
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) xp_idle |-> table_sent == '0 && wr_queued == 2'd0);
 
@@ -224,6 +238,58 @@ module xport_checker (
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_count < 3'd3 || beat_pop);
   a_beat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) beat_count <= 3'd3);
+
+  // Report bounds. A work request is reported timed out, and becomes an
+  // orphan, within 259 cycles of falling due, whatever completions arrive
+  // meanwhile. A deferred completion is reported within 259 cycles.
+  localparam int SWEEP_BOUND = 259;
+
+  logic [31:0] now_q;
+  logic [31:0] stamp_q[MDO_WR_COUNT];
+  logic [8:0] overdue_q[MDO_WR_COUNT];
+  logic [8:0] deferred_q[MDO_WR_COUNT];
+  logic [MDO_WR_COUNT-1:0] overdue_late;
+  logic [MDO_WR_COUNT-1:0] deferred_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+      for (int t = 0; t < MDO_WR_COUNT; t++) begin
+        overdue_q[t]  <= '0;
+        deferred_q[t] <= '0;
+      end
+    end else begin
+      now_q <= now_q + 32'd1;
+      for (int t = 0; t < MDO_WR_COUNT; t++) begin
+        if (table_sent[t] && !table_orphan[t] && csr_wr_timeout != 32'd0 &&
+            now_q - stamp_q[t] >= csr_wr_timeout) begin
+          overdue_q[t] <= overdue_q[t] + 9'd1;
+        end else begin
+          overdue_q[t] <= '0;
+        end
+        deferred_q[t] <= table_pending[t] ? deferred_q[t] + 9'd1 : 9'd0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_valid) stamp_q[accept_tag] <= now_q;
+  end
+
+  always_comb begin
+    for (int t = 0; t < MDO_WR_COUNT; t++) begin
+      overdue_late[t]  = overdue_q[t] > 9'(SWEEP_BOUND);
+      deferred_late[t] = deferred_q[t] > 9'(SWEEP_BOUND);
+    end
+  end
+
+  a_timeout_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) overdue_late == '0);
+  a_deferred_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) deferred_late == '0);
+  a_timeout_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_timeout |-> csr_wr_timeout != 32'd0 && now_q - stamp_q[timeout_tag] >= csr_wr_timeout);
 
   // An error report names the run that came with the request of its tag.
   logic [MDO_RUN_W-1:0] request_run;
@@ -239,7 +305,7 @@ module xport_checker (
 
   always_ff @(posedge clk) begin
     if (alloc_valid) tag_run_q[alloc_tag] <= request_run;
-    report_tag_q <= report_timeout ? timeout_tag : completion_tag;
+    report_tag_q <= report_fire ? timeout_tag : completion_tag;
   end
 
   a_alloc_one_request :
@@ -294,6 +360,10 @@ module xport_checker (
   cover property (@(posedge clk) disable iff (!rst_n) bulk_load == 8'd192 && bulk_credit == 8'd0);
   c_orphan :
   cover property (@(posedge clk) disable iff (!rst_n) table_orphan != '0);
+  c_defer_beside_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_defer && report_timeout);
+  c_defer_beside_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_defer && deferred_fire);
 
 endmodule
 
@@ -341,7 +411,12 @@ bind mdo_xport xport_checker u_xport_checker (
     .table_sent(table_sent),
     .table_orphan(table_orphan),
     .table_forwarded(u_table.table_forwarded),
-    .free_pending(free_valid),
+    .table_pending(u_table.table_pending),
+    .credit_pending(credit_valid),
+    .csr_wr_timeout(csr_wr_timeout),
+    .report_fire(u_table.sweep_abort),
+    .completion_defer(u_table.cpl_defer),
+    .deferred_fire(u_table.defer_fire),
     .beat_count(u_rxd.beat_count),
     .beat_push(u_rxd.entry_push),
     .beat_pop(u_rxd.beat_pop),

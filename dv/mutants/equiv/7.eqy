@@ -30,11 +30,15 @@ gold-nomatch s2_id_q
 gold-nomatch s3_id_q
 gold-nomatch s2_valid_q
 gold-nomatch s3_valid_q
-gold-nomatch s3_live
+gold-nomatch s2_defer_q
+gold-nomatch s3_defer_q
 gold-nomatch sweep_fire
-gold-nomatch sweep_hold
-gold-nomatch sweep_move
 gold-nomatch sweep_read
+gold-nomatch defer_fire
+gold-nomatch defer_report
+gold-nomatch sweep_abort
+gold-nomatch sweep_done
+gold-nomatch sweep_event
 
 # prove every multi-bit register as one partition
 [collect *]
