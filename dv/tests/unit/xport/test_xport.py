@@ -32,3 +32,7 @@ def test_xport():
 
 def test_xport_gate():
     run_bench("xport_gate_tests", "xport_gate")
+
+
+def test_xport_fault():
+    run_bench("xport_fault_tests", "xport_fault")

@@ -135,21 +135,24 @@ class Sink:
 class Env:
     """The unit with its five streams on cocotbext-axi and Python drivers for the engine ports."""
 
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed=1, stream_reset=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
         d = dut
         logging.getLogger("cocotb.mdo_xport").setLevel(logging.WARNING)
-        self.wr_sink = AxiStreamSink(AxiStreamBus.from_prefix(d, "m_axis_wr"), d.clk, d.rst_n,
+        # Without a reset the stream models keep offering and taking through
+        # one, as a transport that has not flushed would.
+        reset = d.rst_n if stream_reset else None
+        self.wr_sink = AxiStreamSink(AxiStreamBus.from_prefix(d, "m_axis_wr"), d.clk, reset,
                                      reset_active_level=False)
-        self.ctl_sink = AxiStreamSink(AxiStreamBus.from_prefix(d, "m_axis_ctl"), d.clk, d.rst_n,
+        self.ctl_sink = AxiStreamSink(AxiStreamBus.from_prefix(d, "m_axis_ctl"), d.clk, reset,
                                       reset_active_level=False)
-        self.cpl_src = AxiStreamSource(AxiStreamBus.from_prefix(d, "s_axis_cpl"), d.clk, d.rst_n,
+        self.cpl_src = AxiStreamSource(AxiStreamBus.from_prefix(d, "s_axis_cpl"), d.clk, reset,
                                        reset_active_level=False)
-        self.ctl_src = AxiStreamSource(AxiStreamBus.from_prefix(d, "s_axis_ctl"), d.clk, d.rst_n,
+        self.ctl_src = AxiStreamSource(AxiStreamBus.from_prefix(d, "s_axis_ctl"), d.clk, reset,
                                        reset_active_level=False)
-        self.rxd_src = AxiStreamSource(AxiStreamBus.from_prefix(d, "s_axis_rxd"), d.clk, d.rst_n,
+        self.rxd_src = AxiStreamSource(AxiStreamBus.from_prefix(d, "s_axis_rxd"), d.clk, reset,
                                        reset_active_level=False)
         for stream in (self.wr_sink, self.ctl_sink, self.cpl_src, self.ctl_src, self.rxd_src):
             stream.log.setLevel(logging.WARNING)
@@ -199,6 +202,8 @@ class Env:
         self.credit_load_at = None
         self.chunks = Chunks()
         self.chunk_drive = {}
+        self.cpl_takes = []
+        self.ctl_takes = []
 
     # ---------------------------------------------------------------- setup
 
@@ -253,6 +258,12 @@ class Env:
             self.load_ctl = min(ctl, CTL_POOL)
             self.load_bulk = min(bulk, BULK_POOL)
 
+    def reset_model(self):
+        """Forget every request and credit, as a reset of the unit does."""
+        self.outstanding = {}
+        self.load_ctl = 0
+        self.load_bulk = 0
+
     async def cycles(self, n):
         for _ in range(n):
             await RisingEdge(self.dut.clk)
@@ -292,6 +303,10 @@ class Env:
                             self.next_run(sched)
             for sink in self.sinks:
                 sink.sample(self.cycle)
+            if int(d.s_axis_cpl_tvalid.value) and int(d.s_axis_cpl_tready.value):
+                self.cpl_takes.append((self.cycle, (int(d.s_axis_cpl_tdata.value) >> 8) & 0xFF))
+            if int(d.s_axis_ctl_tvalid.value) and int(d.s_axis_ctl_tready.value):
+                self.ctl_takes.append((self.cycle, int(d.s_axis_ctl_tdata.value)))
             if int(d.xp_rcv_rd_done_valid.value):
                 self.dones.append((self.cycle, int(d.xp_rcv_rd_done_slot.value),
                                    int(d.xp_rcv_rd_done_error.value)))
