@@ -1002,7 +1002,9 @@ once, but its tag stays allocated and its schedule stays busy until the sweep
 next reaches the tag and reports the completion. A deferred report also needs
 the port that frees tags, so every completion beside it is deferred as well.
 A deferred completion is reported at most 259 cycles later than it would have
-been. STATUS.XPORT_IDLE and CREDIT_LOAD follow the credits, so they never wait
+been. While a completion arrives in every cycle, each deferred report defers
+the completion beside it, so a deferral is handed on from pass to pass and
+keeps one tag out of its pool until the completions leave a gap. STATUS.XPORT_IDLE and CREDIT_LOAD follow the credits, so they never wait
 for a deferred report. The unit checker asserts both bounds in every cycle
 (``a_timeout_bound``, ``a_deferred_bound``).
 
