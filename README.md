@@ -499,7 +499,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Resolver | While another schedule loads, runs go at half rate; vertices of an aborting schedule can still be released for a few cycles after the abort starts (8 in `abort_during_wide_walk`) | Loader writes share the counter banks. The walker's copy of the aborting flags is one register behind, and the counter pipeline holds four updates |
 | Resolver | The vertex table (18 macros) and the two completion link RAMs (5 macros each) do not follow the array rule of the architecture's timing section: their addresses come from the dequeue logic in the cycle of the access, and the link RAM's read data addresses the next dequeue | A registered address adds a cycle to the release latency, which now meets n + 8 with no cycle to spare |
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
-| Transport | A timeout report can wait past WR_TIMEOUT + 512 cycles while a completion reports in every cycle; reset in mid-traffic and abort during a GET are not tested in the unit bench | First implementation |
+| Transport | While a completion arrives in every cycle, a completion that meets a timeout report on its port is deferred to the sweep's next pass, and that deferral can be handed on from pass to pass, so one tag stays out of its pool until the completions leave a gap. Each report still comes within 259 cycles (`a_timeout_bound`, `a_deferred_bound`). Whether an aborting GET may issue another piece is not specified; the engine issues at most the piece already split off | The timeout sweep used to stop behind completions, and timeouts were reported up to 751 cycles past WR_TIMEOUT against the specified 512 (`test_timeout_beside_completions`). Reporting the completion at once and deferring only its tag free is a smaller change that was not made |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | An interrupt message can still wait in the mover's write engine behind receive data, copies or a lack of free write tags, and that wait grows with memory latency under heavy traffic. No case measures it. The completion writer keeps four entry writes in flight, about four completions per 650 cycles at a 640-cycle host memory | The writer now keeps its fifth tracked write for a message, so entry writes awaiting responses no longer hold a timer message back (`test_top_host_slow_memory[irq_by_timer_*]`, `timer_behind_slow_entries` in the host queue bench) |
 | Timing | The whole engine misses 533 MHz before placement: -695.4 ps on COE-A in the last completed `make synth`, on commit dcc469d (see Measured results), the best figure so far against -1,280.7 ps on commit b754c19, -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. Every failing path is in the receive engine: 1,680 end points, from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode and the update decision to the list tails `u_list/tail_q`, depth 66. The abort unit and the mover now pass inside the engine. The changes that follow that commit have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's slot word goes from the table's read data through the decision logic to the list flops in one cycle. Timed alone with its speed mapping, `mdo_recv` shows +16.0 ps on the same kind of path, so the engine's area mapping (`ABC_AREA=1`, `-noabc` for the hierarchy) costs the rest |
