@@ -275,6 +275,21 @@ Transport
        ``top/test_top_host.py`` ``counters_wr_timeouts``
      - ``xport_cover.sv`` ``c_timeout``; ``top_cover.sv``
        ``c_wr_timeout``, ``c_abort_wr_timeout``
+   * - A timeout that falls due while a completion arrives in every cycle,
+       reported within WR_TIMEOUT + 512 cycles with the completion beside it
+       deferred, on the control, bulk and one-sided report ports
+       (``xport_checker.sv`` ``a_timeout_bound``, ``a_deferred_bound``,
+       ``a_timeout_not_early``)
+     - ``unit/xport/xport_fault_tests.py`` ``test_timeout_beside_completions``,
+       ``test_get_timeout_beside_puts``
+     - ``xport_checker.sv`` ``c_defer_beside_timeout``,
+       ``c_defer_beside_deferred``
+   * - A reset of the transport interface with reads, completions, control
+       messages and work requests in flight, and an abort of a schedule with
+       a GET outstanding
+     - ``unit/xport/xport_fault_tests.py`` ``test_reset_in_traffic``,
+       ``test_abort_during_get``
+     - None yet
    * - The open bit of each tag at the receive data gate: a first beat
        taken in exactly the cycle after its chunk opens and held in the
        cycle after it closes, the gate opened by a failed operand read, an
