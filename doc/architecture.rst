@@ -45,7 +45,7 @@ Units
    * - Dependency resolver
      - ``mdo_resolver``
      - Startup and resolve steps, counter updates, release
-     - Vertex table, counter banks, edge RAM, block links, completion links
+     - Vertex table, counter banks, edge RAM, block links, completion queue
    * - Dispatcher
      - ``mdo_dispatch``
      - Ready queues, weighted round-robin, transfer limits, descriptors
@@ -154,44 +154,90 @@ write per cycle, so no successor pattern halves the rate. Up to 8 completions
 are in flight in the pipeline. An update that meets an older in-flight update
 of the same counter takes the forwarded value.
 
-The edge RAM and the counter banks follow the array rule of the timing
-section, so an edge passes through the stages below. The walker puts a span's
-first edge into the edge RAM's input flops in the cycle in which it loads the
-span, and a span that enters its block at the last edge takes the next
-block's address straight from the link read, so neither case costs a cycle.
-A bank write leaves from flops one cycle after its update, so an update
-forwards from the three updates ahead of it. The last successor of a vertex
-with n successors is released n + 8 cycles after its completion is accepted.
+The resolver takes one completion per cycle from the engines' ports through a
+round-robin arbiter, and reads each from the vertex table as it arrives. A
+vertex with successors puts its span into the completion queue, which feeds
+the walker. A vertex without successors, and a stale or aborted completion,
+ends at the span stage, so it never waits behind a long walk. The root span
+of a starting run takes the same path without the table read.
+
+Every array in this path follows the array rule of the timing section, so a
+completion passes through the stages below. The arbiter loads the vertex
+table's input flops straight from the port, so the table is read in the
+cycle after the completion is accepted. The walker puts a span's first edge
+into the edge RAM's input flops in the cycle in which it loads the span, and
+a span that enters its block at the last edge takes the next block's address
+straight from the link read, so neither case costs a cycle. A bank write
+leaves from flops one cycle after its update, so an update forwards from the
+three updates ahead of it. The release leaves the update stage without a
+register of its own, and the dispatcher loads it into the input flops of its
+kind RAM. Cycles are counted from the cycle in which the completion is
+accepted (0).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 10 20 70
 
-   * - Stage
+   * - Cycle
+     - Stage
      - Work
-   * - Arrival
-     - The completion is registered and dequeued, or bypasses an empty
-       queue, and the vertex table is read.
-   * - Span
-     - Stale and aborted completions are dropped and the span is counted.
-       The walker loads the span and registers the first edge address.
-   * - Edge read
+   * - 0
+     - Arrival
+     - The arbiter takes the completion, notes its schedule's epoch and
+       loads the vertex table's input flops.
+   * - 1
+     - Vertex read
+     - The vertex table is read from its input flops.
+   * - 2
+     - Vertex data
+     - The vertex entry is registered.
+   * - 3
+     - Span
+     - Stale and aborted completions are dropped and the vertex is counted.
+       The walker loads the span, or the span joins the completion queue,
+       and the first edge address is registered.
+   * - 4
+     - Edge read
      - The edge RAM is read from its input flops.
-   * - A
-     - The successor is registered. The live-value table picks the copy,
-       and the bank inputs are registered.
-   * - R
+   * - 5
+     - Edge data
+     - The successor is registered.
+   * - 6
+     - A
+     - The live-value table picks the copy, and the bank inputs are
+       registered.
+   * - 7
+     - R
      - The bank is read from its input flops.
-   * - D
+   * - 8
+     - D
      - Both copies' read data are registered.
-   * - C
+   * - 9
+     - C
      - The copy, bank and forwarded word are selected, the counter is
-       decremented, and the write and the release are registered.
+       decremented, the write is registered and the release goes out.
 
-Completions from every engine join one queue linked through a completion link
-RAM with one entry per vertex. It takes an enqueue and a dequeue per cycle and
-can never fill, because a vertex completes at most once per run. Each queued
-completion carries its epoch and is dropped if the epoch is no longer current.
+The walker issues the edges of a span one per cycle, so the last of n
+successors is released in cycle n + 8, which is the budget with no cycle to
+spare. The vertex table, the edge RAM and the counter bank each take three
+cycles from the flops that address them to the first logic on their data,
+and the arrival and update cycles come on top. A registered release would
+therefore arrive in cycle n + 9.
+
+A loader write of the vertex table takes the table for a cycle, and the root
+walk of a starting run goes ahead of completions. A completion that meets
+either waits in a four-entry arrival buffer and is read in the next free
+cycle, and the completion ports are held only while the buffer is full.
+
+The completion queue is a circular FIFO with one span slot per physical
+vertex, in two RAM banks by the low slot bit. It cannot fill, because a
+vertex has at most one span queued, and a schedule whose root span is queued
+has none. Consecutive writes and consecutive reads alternate banks. A read
+that meets a write of its bank waits one cycle, after which the two are in
+different banks. The walker takes spans from an eight-entry head buffer in
+flops, which the RAM refills four cycles after each read is issued, or takes
+the incoming span directly when the queue is empty. Each span carries the
+run epoch of its completion, which the counter updates use.
 
 Dispatch
 --------
@@ -1196,9 +1242,10 @@ a pass of up to 4,096 cycles after reset, and STATUS.READY waits for it.
    * - Block link table
      - Resolver
      - Next edge block of each edge block, read one cycle ahead
-   * - Completion link RAM
+   * - Completion queue
      - Resolver
-     - One per physical vertex, one enqueue and one dequeue per cycle
+     - One span slot per physical vertex in two banks, one write and one
+       read per cycle
    * - Ready link RAM
      - Dispatcher
      - One per physical vertex, one enqueue and one dequeue per cycle
@@ -1242,7 +1289,7 @@ width, where every macro is charged 1,000 um2 on top of its own area for its
 halo and pin access. Deep RAMs are split by the upper address bits, and the
 row of the last read selects the read data, so the views rely on a macro
 holding its read data until its next read. The table lists every RAM
-instance of the engine, 121 in all, which map to 669 macros.
+instance of the engine, 121 in all, which map to 679 macros.
 
 .. list-table::
    :header-rows: 1
@@ -1293,11 +1340,11 @@ instance of the engine, 121 in all, which map to 669 macros.
      - 2,176 x 42
      - 1RW
      - 4 ``fakeram7_2048x39``
-   * - ``u_resolver.u_cplq.g_queue[*].u_link_ram``
+   * - ``u_resolver.u_walk.u_cplq.g_bank[*].u_slot_ram``
      - 2
-     - 8,704 x 29
+     - 8,704 x 48
      - 1RW
-     - 5 ``fakeram7_2048x39``
+     - 10 ``fakeram7_2048x39``
    * - ``u_resolver.u_vtx_ram``
      - 1
      - 17,408 x 40
@@ -1520,8 +1567,7 @@ Flow control
 Every internal valid and ready pair follows the AXI stream rules. A port
 marked valid-only in the next section has no ready, and its receiver must take
 a transfer in every cycle. Valid-only ports are used where the receiver can
-always absorb the event, for example releases into the ready queues and
-completions into the linked completion queue.
+always absorb the event, for example releases into the ready queues.
 
 The transport interface sends nothing without a credit of the request's
 class. The mover issues a read only with its chunk reserved, so read data is
@@ -1592,8 +1638,8 @@ The design avoids deadlock by construction.
 * Inbound control processing only updates slot state and records pending
   work. It never waits on a resource that the transmit path holds.
 * Hashed inserts never wait. A full index aborts the owning schedule.
-* The ready queues and the completion queue are linked through per-vertex
-  storage and cannot fill.
+* The ready queues are linked through per-vertex storage, and the completion
+  queue has a slot for every vertex, so none of them can fill.
 * No post waits in a path that schedules share. A receive that cannot be
   posted goes back to the dispatcher.
 * Every read has its reorder-buffer space before it is issued, so read data
@@ -1878,13 +1924,19 @@ schedule was low in its settle window.
 Resolver arrays
 ---------------
 
-The resolver's edge RAM (34 macros) and counter banks (16 copies of 4
-macros) follow the array rule. Loader writes to the edge RAM enter the same
-input flops as the walker's reads, and the walker holds in each cycle that
-the loader uses, so the two never meet. Loader counter writes are delayed
-to the slot of the edge that the walker held back. The vertex table
-(18 macros) and the completion link RAMs (5 macros each) still take their
-addresses from the dequeue logic in the cycle of the access.
+Every resolver array that spans more than one macro follows the array rule:
+the vertex table (18 macros), the edge RAM (34 macros), the counter banks
+(16 copies of 4 macros) and the two banks of the completion queue (10 macros
+each). Loader writes to the vertex table and the edge RAM enter the same
+input flops as the reads. The walker holds in each cycle that the loader
+uses, and completions wait in the arrival buffer while the loader writes the
+vertex table, so the two never meet. Loader counter writes are delayed to
+the slot of the edge that the walker held back.
+
+``rsv_release`` has no output register. Its valid is the zero test of the
+update stage, and its schedule and vertex come straight from that stage's
+flops. The dispatcher takes all three into flops in the same cycle through a
+few gates, so the register sits on the dispatcher's side of the port.
 
 Budgets
 =======

@@ -136,8 +136,12 @@ module mdo_resolver (
 
   localparam PORT_COUNT = 5;
   localparam PORT_W = 3;
-  localparam SPAN_FIFO_DEPTH = 4;
-  localparam SPAN_FIFO_W = 3;
+  localparam ARRIVAL_DEPTH = 4;
+  localparam ARRIVAL_W = 2;
+  localparam ARRIVAL_ENTRY_W = MDO_VERTEX_W + MDO_SCHED_W + MDO_EPOCH_W;
+  localparam ARRIVAL_EPOCH_LSB = 0;
+  localparam ARRIVAL_SCHED_LSB = MDO_EPOCH_W;
+  localparam ARRIVAL_VERTEX_LSB = MDO_EPOCH_W + MDO_SCHED_W;
   localparam VTX_W = MDO_SCHED_W + MDO_EDGE_W + MDO_ECOUNT_W;
   localparam VTX_COUNT_LSB = 0;
   localparam VTX_START_LSB = MDO_ECOUNT_W;
@@ -182,11 +186,26 @@ module mdo_resolver (
   reg [MDO_SCHED_COUNT-1:0] rsv_aborting_q;
   reg [MDO_SCHED_COUNT-1:0] rsv_busy_q;
 
-  // dequeue stage
+  // vertex table inputs
+  reg rsv_vtx_en_q;
+  reg rsv_vtx_we_q;
+  reg [MDO_VERTEX_W-1:0] rsv_vtx_addr_q;
+  reg [VTX_W-1:0] rsv_vtx_wdata_q;
+
+  // vertex read, read data and span stages
+  reg rsv_valid_r;
+  reg rsv_root_r;
+  reg [MDO_SCHED_W-1:0] rsv_sched_r;
+  reg [MDO_EPOCH_W-1:0] rsv_epoch_r;
+  reg rsv_valid_d;
+  reg rsv_root_d;
+  reg [MDO_SCHED_W-1:0] rsv_sched_d;
+  reg [MDO_EPOCH_W-1:0] rsv_epoch_d;
   reg rsv_valid_v;
   reg rsv_root_v;
   reg [MDO_SCHED_W-1:0] rsv_sched_v;
   reg [MDO_EPOCH_W-1:0] rsv_epoch_v;
+  reg [VTX_W-1:0] rsv_vtx_v;
 
   // outputs
   reg rsv_run_done_valid_q;
@@ -194,12 +213,6 @@ module mdo_resolver (
   reg rsv_cpl_taken_valid_q;
   reg [MDO_SCHED_W-1:0] rsv_cpl_taken_sched_q;
 
-  wire cplq_in_ready;
-  wire cplq_dq_valid;
-  wire [MDO_VERTEX_W-1:0] cplq_dq_vertex;
-  wire [MDO_SCHED_W-1:0] cplq_dq_sched;
-  wire [MDO_EPOCH_W-1:0] cplq_dq_epoch;
-  wire [SPAN_FIFO_W-1:0] walk_fifo_count;
   wire walk_edge_valid;
   wire [MDO_VERTEX_W-1:0] walk_edge_vertex;
   wire [MDO_SCHED_W-1:0] walk_edge_sched;
@@ -208,8 +221,8 @@ module mdo_resolver (
   wire [MDO_SCHED_COUNT-1:0] cnt_busy;
   wire [VTX_W-1:0] vtx_rdata;
 
-  // Loader writes take whole cycles in which dequeue and walk hold. While
-  // run work is pending the loader gets every other cycle.
+  // Loader writes take whole cycles in which the walker holds. While run
+  // work is pending the loader gets every other cycle.
   wire ldr_table_valid = ldr_vtx_wr_valid | ldr_edge_wr_valid | ldr_link_wr_valid |
                          ldr_indeg_valid | ldr_cnt_wr_valid;
   wire ldr_cycle = rsv_ldr_ready & ldr_table_valid;
@@ -263,6 +276,16 @@ module mdo_resolver (
   reg [MDO_SCHED_W-1:0] port_sched;
   reg [MDO_VERTEX_W-1:0] port_vertex;
 
+  // arrival buffer, for completions that meet a loader write of the vertex table
+  reg [ARRIVAL_ENTRY_W-1:0] rsv_arrival_q[0:ARRIVAL_DEPTH-1];
+  reg [ARRIVAL_W-1:0] rsv_arrival_rd_q;
+  reg [ARRIVAL_W-1:0] rsv_arrival_wr_q;
+  reg [ARRIVAL_W:0] rsv_arrival_count_q;
+
+  wire arrival_any = (rsv_arrival_count_q != {(ARRIVAL_W + 1) {1'b0}});
+  wire arrival_room = (rsv_arrival_count_q != ARRIVAL_DEPTH[ARRIVAL_W:0]);
+  wire port_take = port_any & arrival_room;
+
   // round-robin over the ports, starting after the last one taken
   reg [PORT_W-1:0] rsv_port_last_q;
   reg [PORT_COUNT-1:0] port_grant_r;
@@ -294,7 +317,7 @@ module mdo_resolver (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsv_port_last_q <= PORT_COUNT[PORT_W-1:0] - 1'b1;
-    end else if (port_any & cplq_in_ready) begin
+    end else if (port_take) begin
       rsv_port_last_q <= port_index;
     end
   end
@@ -324,12 +347,11 @@ module mdo_resolver (
     endcase
   end
 
-  wire port_take = port_any & cplq_in_ready;
-  assign rsv_dsp_cpl_ready = port_grant[0] & cplq_in_ready;
-  assign rsv_snd_cpl_ready = port_grant[1] & cplq_in_ready;
-  assign rsv_rcv_cpl_ready = port_grant[2] & cplq_in_ready;
-  assign rsv_xp_cpl_ready  = port_grant[3] & cplq_in_ready;
-  assign rsv_mov_cpl_ready = port_grant[4] & cplq_in_ready;
+  assign rsv_dsp_cpl_ready = port_grant[0] & arrival_room;
+  assign rsv_snd_cpl_ready = port_grant[1] & arrival_room;
+  assign rsv_rcv_cpl_ready = port_grant[2] & arrival_room;
+  assign rsv_xp_cpl_ready  = port_grant[3] & arrival_room;
+  assign rsv_mov_cpl_ready = port_grant[4] & arrival_room;
 
   // report transfers taken
   always @(posedge clk or negedge rst_n) begin
@@ -347,48 +369,75 @@ module mdo_resolver (
   assign rsv_cpl_taken_valid = rsv_cpl_taken_valid_q;
   assign rsv_cpl_taken_sched = rsv_cpl_taken_sched_q;
 
-  // dequeue slots: the root walk of a starting run goes first
-  wire span_room = ({1'b0, walk_fifo_count} + {{SPAN_FIFO_W{1'b0}}, rsv_valid_v}) <
-                   SPAN_FIFO_DEPTH[SPAN_FIFO_W:0];
-  wire root_take = (rsv_run_state_q == RUN_ROOT) & run_go & span_room;
-  wire dq_enable = run_go & span_room & (rsv_run_state_q != RUN_ROOT);
+  // Give the vertex table read to the root walk of a starting run first, then
+  // to buffered arrivals, then to a new arrival. A loader write of the vertex
+  // table takes the cycle from all of them.
+  wire [ARRIVAL_ENTRY_W-1:0] port_entry = {port_vertex, port_sched, sched_epoch_q[port_sched]};
+  wire [ARRIVAL_ENTRY_W-1:0] arrival_head = rsv_arrival_q[rsv_arrival_rd_q];
+  wire root_take = (rsv_run_state_q == RUN_ROOT) & ~vtx_wr_go;
+  wire arrival_pop = ~vtx_wr_go & ~root_take & arrival_any;
+  wire arrival_bypass = ~vtx_wr_go & ~root_take & ~arrival_any & port_take;
+  wire arrival_push = port_take & ~arrival_bypass;
+  wire vtx_rd_go = arrival_pop | arrival_bypass;
+  wire [ARRIVAL_ENTRY_W-1:0] vtx_rd_entry = arrival_any ? arrival_head : port_entry;
+  wire [MDO_VERTEX_W-1:0] vtx_rd_vertex = vtx_rd_entry[ARRIVAL_VERTEX_LSB+:MDO_VERTEX_W];
 
-  mdo_resolver_cplq u_cplq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cplq_in_valid(port_any),
-      .cplq_in_ready(cplq_in_ready),
-      .cplq_in_vertex(port_vertex),
-      .cplq_in_sched(port_sched),
-      .cplq_in_epoch(sched_epoch_q[port_sched]),
-      .cplq_dq_enable(dq_enable),
-      .cplq_dq_valid(cplq_dq_valid),
-      .cplq_dq_vertex(cplq_dq_vertex),
-      .cplq_dq_sched(cplq_dq_sched),
-      .cplq_dq_epoch(cplq_dq_epoch)
-  );
-
-  // completions accepted and not yet dequeued, per schedule
-  wire [MDO_SCHED_COUNT-1:0] pend_busy;
-  genvar sched;
-  generate
-    for (sched = 0; sched < MDO_SCHED_COUNT; sched = sched + 1) begin : g_pend
-      localparam [MDO_SCHED_W-1:0] SCHED_ID = sched;
-      reg [MDO_VERTEX_W:0] pend_q;
-      wire inc = port_take & (port_sched == SCHED_ID);
-      wire dec = cplq_dq_valid & (cplq_dq_sched == SCHED_ID);
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pend_q <= {(MDO_VERTEX_W + 1) {1'b0}};
-        end else if (inc & ~dec) begin
-          pend_q <= pend_q + 1'b1;
-        end else if (dec & ~inc) begin
-          pend_q <= pend_q - 1'b1;
-        end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_arrival_rd_q <= {ARRIVAL_W{1'b0}};
+      rsv_arrival_wr_q <= {ARRIVAL_W{1'b0}};
+      rsv_arrival_count_q <= {(ARRIVAL_W + 1) {1'b0}};
+    end else begin
+      if (arrival_push) begin
+        rsv_arrival_wr_q <= rsv_arrival_wr_q + 1'b1;
       end
-      assign pend_busy[sched] = (pend_q != {(MDO_VERTEX_W + 1) {1'b0}});
+      if (arrival_pop) begin
+        rsv_arrival_rd_q <= rsv_arrival_rd_q + 1'b1;
+      end
+      if (arrival_push & ~arrival_pop) begin
+        rsv_arrival_count_q <= rsv_arrival_count_q + 1'b1;
+      end else if (arrival_pop & ~arrival_push) begin
+        rsv_arrival_count_q <= rsv_arrival_count_q - 1'b1;
+      end
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    if (arrival_push) begin
+      rsv_arrival_q[rsv_arrival_wr_q] <= port_entry;
+    end
+  end
+
+  // schedules with completions in the arrival buffer
+  reg [MDO_SCHED_COUNT-1:0] arrival_busy;
+  reg [ARRIVAL_W:0] arrival_age;
+  integer entry;
+  always @(*) begin
+    arrival_busy = {MDO_SCHED_COUNT{1'b0}};
+    for (entry = 0; entry < ARRIVAL_DEPTH; entry = entry + 1) begin
+      arrival_age = {1'b0, entry[ARRIVAL_W-1:0] - rsv_arrival_rd_q};
+      if (arrival_age < rsv_arrival_count_q) begin
+        arrival_busy = arrival_busy |
+            sched_bit(rsv_arrival_q[entry][ARRIVAL_SCHED_LSB+:MDO_SCHED_W]);
+      end
+    end
+  end
+
+  // vertex table inputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_vtx_en_q <= 1'b0;
+      rsv_vtx_we_q <= 1'b0;
+    end else begin
+      rsv_vtx_en_q <= vtx_rd_go | vtx_wr_go;
+      rsv_vtx_we_q <= vtx_wr_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsv_vtx_addr_q  <= vtx_wr_go ? ldr_vtx_wr_vertex : vtx_rd_vertex;
+    rsv_vtx_wdata_q <= {ldr_vtx_wr_sched, ldr_vtx_wr_edge_start, ldr_vtx_wr_edge_count};
+  end
 
   // vertex table
   mdo_ram_sp #(
@@ -397,26 +446,37 @@ module mdo_resolver (
       .ADDR_W(MDO_VERTEX_W)
   ) u_vtx_ram (
       .clk(clk),
-      .ram_en(cplq_dq_valid | vtx_wr_go),
-      .ram_we(vtx_wr_go),
-      .ram_addr(vtx_wr_go ? ldr_vtx_wr_vertex : cplq_dq_vertex),
-      .ram_wdata({ldr_vtx_wr_sched, ldr_vtx_wr_edge_start, ldr_vtx_wr_edge_count}),
+      .ram_en(rsv_vtx_en_q),
+      .ram_we(rsv_vtx_we_q),
+      .ram_addr(rsv_vtx_addr_q),
+      .ram_wdata(rsv_vtx_wdata_q),
       .ram_rdata(vtx_rdata)
   );
 
-  // dequeue stage
+  // advance the completion or root walk to the span stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rsv_valid_r <= 1'b0;
+      rsv_valid_d <= 1'b0;
       rsv_valid_v <= 1'b0;
     end else begin
-      rsv_valid_v <= root_take | cplq_dq_valid;
+      rsv_valid_r <= root_take | vtx_rd_go;
+      rsv_valid_d <= rsv_valid_r;
+      rsv_valid_v <= rsv_valid_d;
     end
   end
 
   always @(posedge clk) begin
-    rsv_root_v  <= root_take;
-    rsv_sched_v <= root_take ? rsv_run_handle_q : cplq_dq_sched;
-    rsv_epoch_v <= cplq_dq_epoch;
+    rsv_root_r  <= root_take;
+    rsv_sched_r <= root_take ? rsv_run_handle_q : vtx_rd_entry[ARRIVAL_SCHED_LSB+:MDO_SCHED_W];
+    rsv_epoch_r <= vtx_rd_entry[ARRIVAL_EPOCH_LSB+:MDO_EPOCH_W];
+    rsv_root_d  <= rsv_root_r;
+    rsv_sched_d <= rsv_sched_r;
+    rsv_epoch_d <= rsv_epoch_r;
+    rsv_root_v  <= rsv_root_d;
+    rsv_sched_v <= rsv_sched_d;
+    rsv_epoch_v <= rsv_epoch_d;
+    rsv_vtx_v   <= vtx_rdata;
   end
 
   // drop stale and aborted completions, count the rest
@@ -428,10 +488,10 @@ module mdo_resolver (
   wire keep_v = rsv_valid_v & ~abort_v & (rsv_root_v | live_v);
 
   wire [MDO_EDGE_W-1:0] span_start_v = rsv_root_v ? sched_root_start_q[rsv_sched_v] :
-                                       vtx_rdata[VTX_START_LSB+:MDO_EDGE_W];
+                                       rsv_vtx_v[VTX_START_LSB+:MDO_EDGE_W];
   wire [MDO_ECOUNT_W-1:0] span_count_v = rsv_root_v ? sched_root_count_q[rsv_sched_v] :
-                                         vtx_rdata[VTX_COUNT_LSB+:MDO_ECOUNT_W];
-  wire [MDO_SCHED_W-1:0] span_sched_v = rsv_root_v ? rsv_sched_v : vtx_rdata[VTX_SCHED_LSB+:MDO_SCHED_W];
+                                         rsv_vtx_v[VTX_COUNT_LSB+:MDO_ECOUNT_W];
+  wire [MDO_SCHED_W-1:0] span_sched_v = rsv_root_v ? rsv_sched_v : rsv_vtx_v[VTX_SCHED_LSB+:MDO_SCHED_W];
   wire span_valid_v = keep_v & (span_count_v != {MDO_ECOUNT_W{1'b0}});
 
   // run start and epoch wrap
@@ -527,7 +587,6 @@ module mdo_resolver (
       .walk_span_count(span_count_v),
       .walk_span_sched(span_sched_v),
       .walk_span_epoch(epoch_v),
-      .walk_fifo_count(walk_fifo_count),
       .walk_edge_wr_en(rsv_ldr_ready & ldr_edge_wr_valid),
       .walk_edge_wr_addr(ldr_edge_wr_addr),
       .walk_edge_wr_vertex(ldr_edge_wr_vertex),
@@ -563,7 +622,11 @@ module mdo_resolver (
   );
 
   // schedules with completions queued or walking
-  wire [MDO_SCHED_COUNT-1:0] stage_busy = (rsv_valid_v ? sched_bit(
+  wire [MDO_SCHED_COUNT-1:0] stage_busy = (rsv_valid_r ? sched_bit(
+      rsv_sched_r
+  ) : {MDO_SCHED_COUNT{1'b0}}) | (rsv_valid_d ? sched_bit(
+      rsv_sched_d
+  ) : {MDO_SCHED_COUNT{1'b0}}) | (rsv_valid_v ? sched_bit(
       rsv_sched_v
   ) : {MDO_SCHED_COUNT{1'b0}}) | ((rsv_run_state_q != RUN_IDLE) ? sched_bit(
       rsv_run_handle_q
@@ -575,8 +638,8 @@ module mdo_resolver (
       rsv_busy_q <= {MDO_SCHED_COUNT{1'b0}};
       rsv_run_work_q <= 1'b0;
     end else begin
-      rsv_busy_q <= pend_busy | stage_busy | walk_busy | cnt_busy;
-      rsv_run_work_q <= |(pend_busy | stage_busy | walk_busy | cnt_busy);
+      rsv_busy_q <= arrival_busy | stage_busy | walk_busy | cnt_busy;
+      rsv_run_work_q <= |(arrival_busy | stage_busy | walk_busy | cnt_busy);
     end
   end
 

@@ -40,9 +40,9 @@ module mdo_resolver_count (
   input wire cnt_ldr_valid;
   input wire [1:0] cnt_ldr_type;
   input wire [MDO_VERTEX_W-1:0] cnt_ldr_vertex;
-  output reg cnt_release_valid;
-  output reg [MDO_SCHED_W-1:0] cnt_release_sched;
-  output reg [MDO_VERTEX_W-1:0] cnt_release_vertex;
+  output wire cnt_release_valid;
+  output wire [MDO_SCHED_W-1:0] cnt_release_sched;
+  output wire [MDO_VERTEX_W-1:0] cnt_release_vertex;
   output reg cnt_ack_valid;
   output reg cnt_ack_first;
   output wire [MDO_SCHED_COUNT-1:0] cnt_busy;
@@ -203,20 +203,24 @@ module mdo_resolver_count (
     end
   endgenerate
 
-  // release and in-degree acknowledge
+  // The release leaves from the update stage without a register of its own.
+  // The dispatcher loads it straight into its kind RAM input flops, and a
+  // register here would add a cycle to the release latency on top of the
+  // vertex table's read data register.
+  assign cnt_release_valid  = cnt_valid_c & (cnt_type_c == OP_DEC) & cnt_zero_next_c;
+  assign cnt_release_sched  = cnt_sched_c;
+  assign cnt_release_vertex = cnt_vertex_c;
+
+  // in-degree acknowledge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_release_valid <= 1'b0;
       cnt_ack_valid <= 1'b0;
     end else begin
-      cnt_release_valid <= cnt_valid_c & (cnt_type_c == OP_DEC) & cnt_zero_next_c;
       cnt_ack_valid <= cnt_valid_c & (cnt_type_c == OP_INC);
     end
   end
 
   always @(posedge clk) begin
-    cnt_release_sched <= cnt_sched_c;
-    cnt_release_vertex <= cnt_vertex_c;
     cnt_ack_first <= (cnt_indeg_c == {MDO_INDEG_W{1'b0}});
   end
 

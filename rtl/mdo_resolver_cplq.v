@@ -4,189 +4,210 @@ module mdo_resolver_cplq (
     clk,
     rst_n,
     cplq_in_valid,
-    cplq_in_ready,
-    cplq_in_vertex,
-    cplq_in_sched,
-    cplq_in_epoch,
+    cplq_in_span,
     cplq_dq_enable,
     cplq_dq_valid,
-    cplq_dq_vertex,
-    cplq_dq_sched,
-    cplq_dq_epoch
+    cplq_dq_bypass,
+    cplq_dq_span
 );
 
   `include "mdo_limits.vh"
 
-  localparam ENTRY_W = MDO_VERTEX_W + MDO_SCHED_W + MDO_EPOCH_W;
-  localparam EPOCH_LSB = 0;
-  localparam SCHED_LSB = MDO_EPOCH_W;
-  localparam VERTEX_LSB = MDO_EPOCH_W + MDO_SCHED_W;
-  localparam QUEUE_DEPTH = MDO_VERTEX_PHYS / 2;
-  localparam QUEUE_ADDR_W = MDO_VERTEX_W - 1;
+  localparam ENTRY_W = MDO_EDGE_W + MDO_ECOUNT_W + MDO_SCHED_W + MDO_EPOCH_W;
+  localparam QUEUE_DEPTH = MDO_VERTEX_PHYS;
+  localparam COUNT_W = MDO_VERTEX_W + 1;
+  localparam ROW_COUNT = QUEUE_DEPTH / 2;
+  localparam ROW_W = MDO_VERTEX_W - 1;
+  localparam [ROW_W-1:0] ROW_LAST = ROW_COUNT[ROW_W-1:0] - 1'b1;
+  localparam HEAD_DEPTH = 8;
+  localparam HEAD_W = 3;
 
   input wire clk;
   input wire rst_n;
   input wire cplq_in_valid;
-  output wire cplq_in_ready;
-  input wire [MDO_VERTEX_W-1:0] cplq_in_vertex;
-  input wire [MDO_SCHED_W-1:0] cplq_in_sched;
-  input wire [MDO_EPOCH_W-1:0] cplq_in_epoch;
+  input wire [ENTRY_W-1:0] cplq_in_span;
   input wire cplq_dq_enable;
   output wire cplq_dq_valid;
-  output wire [MDO_VERTEX_W-1:0] cplq_dq_vertex;
-  output wire [MDO_SCHED_W-1:0] cplq_dq_sched;
-  output wire [MDO_EPOCH_W-1:0] cplq_dq_epoch;
+  output wire cplq_dq_bypass;
+  output wire [ENTRY_W-1:0] cplq_dq_span;
 
-  // Two linked queues, one per vertex parity, each in its own link RAM. An
-  // entry of a queue's RAM is indexed by a vertex of that parity and holds the
-  // next queued completion, so an enqueue writes one RAM and a dequeue reads
-  // the other. Order across the two queues is free.
+  // A circular FIFO of one slot per physical vertex, split into two banks by
+  // the low slot bit, so consecutive writes and consecutive reads alternate
+  // banks. It cannot fill, because no vertex has two spans queued and a
+  // schedule whose root span is queued has no vertex span queued. Dequeues
+  // come from a head buffer in flops that the RAM refills ahead of use, or
+  // straight from the input when the whole queue is empty.
 
-  // arrival stage
-  reg cplq_valid_i;
-  reg [ENTRY_W-1:0] cplq_entry_i;
-  reg cplq_turn_q;
+  // head buffer
+  reg [ENTRY_W-1:0] cplq_head_q[0:HEAD_DEPTH-1];
+  reg [HEAD_W-1:0] cplq_head_rd_q;
+  reg [HEAD_W-1:0] cplq_head_wr_q;
+  reg [HEAD_W:0] cplq_head_count_q;
 
-  wire [ENTRY_W-1:0] queue_rdata[0:1];
-  wire [ENTRY_W-1:0] queue_head[0:1];
-  wire [1:0] queue_any;
+  // RAM slots written and not yet read
+  reg [COUNT_W-1:0] cplq_ram_count_q;
+  reg cplq_wr_bank_q;
+  reg [ROW_W-1:0] cplq_wr_row_q;
+  reg cplq_rd_bank_q;
+  reg [ROW_W-1:0] cplq_rd_row_q;
 
-  wire parity = cplq_entry_i[VERTEX_LSB];
+  // macro inputs, one set per bank and shared write data
+  reg [1:0] cplq_ram_en_q;
+  reg [1:0] cplq_ram_we_q;
+  reg [ROW_W-1:0] cplq_ram_addr_q[0:1];
+  reg [ENTRY_W-1:0] cplq_ram_wdata_q;
 
-  // choose dequeue and arrival handling
-  reg [1:0] dq_sel;
-  reg bypass;
-  reg take;
-  reg conflict;
-  always @(*) begin
-    dq_sel = 2'b00;
-    bypass = 1'b0;
-    take = 1'b0;
-    conflict = 1'b0;
-    if (cplq_valid_i) begin
-      if (!cplq_dq_enable) begin
-        take = 1'b1;
-      end else if (queue_any[~parity]) begin
-        dq_sel = parity ? 2'b01 : 2'b10;
-        take   = 1'b1;
-      end else if (!queue_any[parity]) begin
-        bypass = 1'b1;
-        take   = 1'b1;
-      end else begin
-        // Both would need the same link RAM, so alternate between serving
-        // the queue and passing the arrival straight through.
-        conflict = 1'b1;
-        if (cplq_turn_q) begin
-          dq_sel = parity ? 2'b10 : 2'b01;
-        end else begin
-          bypass = 1'b1;
-          take   = 1'b1;
-        end
-      end
-    end else if (cplq_dq_enable) begin
-      if (queue_any[0] & (~queue_any[1] | ~cplq_turn_q)) begin
-        dq_sel = 2'b01;
-      end else if (queue_any[1]) begin
-        dq_sel = 2'b10;
-      end
-    end
-  end
+  // RAM reads: access (s1), read data (s2), registered data (s3)
+  reg cplq_rd_valid_s1;
+  reg cplq_rd_bank_s1;
+  reg cplq_rd_valid_s2;
+  reg cplq_rd_bank_s2;
+  reg cplq_rd_valid_s3;
+  reg cplq_rd_bank_s3;
+  reg [ENTRY_W-1:0] cplq_rd_data_s3[0:1];
 
-  wire [1:0] enq_sel = (take & ~bypass) ? (parity ? 2'b10 : 2'b01) : 2'b00;
-  wire [ENTRY_W-1:0] dq_entry = bypass ? cplq_entry_i : dq_sel[1] ? queue_head[1] : queue_head[0];
+  wire [ENTRY_W-1:0] ram_rdata[0:1];
 
-  assign cplq_in_ready  = ~cplq_valid_i | take;
-  assign cplq_dq_valid  = bypass | (|dq_sel);
-  assign cplq_dq_vertex = dq_entry[VERTEX_LSB+:MDO_VERTEX_W];
-  assign cplq_dq_sched  = dq_entry[SCHED_LSB+:MDO_SCHED_W];
-  assign cplq_dq_epoch  = dq_entry[EPOCH_LSB+:MDO_EPOCH_W];
+  wire [ENTRY_W-1:0] in_entry = cplq_in_span;
+  wire [ENTRY_W-1:0] head_entry = cplq_head_q[cplq_head_rd_q];
+  wire [ENTRY_W-1:0] fill_entry = cplq_rd_bank_s3 ? cplq_rd_data_s3[1] : cplq_rd_data_s3[0];
 
+  // choose the dequeue and the place of an arrival
+  wire head_any = (cplq_head_count_q != {(HEAD_W + 1) {1'b0}});
+  wire ram_any = (cplq_ram_count_q != {COUNT_W{1'b0}});
+  wire [1:0] in_flight = {1'b0, cplq_rd_valid_s1} + {1'b0, cplq_rd_valid_s2} +
+                         {1'b0, cplq_rd_valid_s3};
+  wire tail_empty = ~ram_any & (in_flight == 2'd0);
+  wire dq_head = cplq_dq_enable & head_any;
+  wire bypass = cplq_dq_enable & ~head_any & tail_empty & cplq_in_valid;
+  wire head_room = (cplq_head_count_q != HEAD_DEPTH[HEAD_W:0]) | dq_head;
+  wire to_head = cplq_in_valid & ~bypass & tail_empty & head_room;
+  wire to_ram = cplq_in_valid & ~bypass & ~to_head;
+
+  // Refill the head buffer while the buffer and the reads in flight leave a
+  // place. A read gives way to a write of the same bank and takes the other
+  // bank a cycle later.
+  wire [HEAD_W+1:0] head_claim = {1'b0, cplq_head_count_q} + {{HEAD_W{1'b0}}, in_flight};
+  wire refill_room = (head_claim < HEAD_DEPTH[HEAD_W+1:0]) |
+                     (dq_head & (head_claim == HEAD_DEPTH[HEAD_W+1:0]));
+  wire rd_issue = ram_any & refill_room & ~(to_ram & (cplq_wr_bank_q == cplq_rd_bank_q));
+  wire head_push = to_head | cplq_rd_valid_s3;
+
+  assign cplq_dq_valid  = dq_head | bypass;
+  assign cplq_dq_bypass = bypass;
+  assign cplq_dq_span   = bypass ? in_entry : head_entry;
+
+  // head buffer pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cplq_valid_i <= 1'b0;
-      cplq_turn_q  <= 1'b0;
+      cplq_head_rd_q <= {HEAD_W{1'b0}};
+      cplq_head_wr_q <= {HEAD_W{1'b0}};
+      cplq_head_count_q <= {(HEAD_W + 1) {1'b0}};
     end else begin
-      if (cplq_in_valid & cplq_in_ready) begin
-        cplq_valid_i <= 1'b1;
-      end else if (take) begin
-        cplq_valid_i <= 1'b0;
+      if (dq_head) begin
+        cplq_head_rd_q <= cplq_head_rd_q + 1'b1;
       end
-      if (conflict | (~cplq_valid_i & (&queue_any) & cplq_dq_enable)) begin
-        cplq_turn_q <= ~cplq_turn_q;
+      if (head_push) begin
+        cplq_head_wr_q <= cplq_head_wr_q + 1'b1;
+      end
+      if (head_push & ~dq_head) begin
+        cplq_head_count_q <= cplq_head_count_q + 1'b1;
+      end else if (dq_head & ~head_push) begin
+        cplq_head_count_q <= cplq_head_count_q - 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (cplq_in_valid & cplq_in_ready) begin
-      cplq_entry_i <= {cplq_in_vertex, cplq_in_sched, cplq_in_epoch};
+    if (head_push) begin
+      cplq_head_q[cplq_head_wr_q] <= to_head ? in_entry : fill_entry;
     end
   end
 
-  // parity queues
-  genvar queue;
+  // slot pointers and count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cplq_ram_count_q <= {COUNT_W{1'b0}};
+      cplq_wr_bank_q <= 1'b0;
+      cplq_wr_row_q <= {ROW_W{1'b0}};
+      cplq_rd_bank_q <= 1'b0;
+      cplq_rd_row_q <= {ROW_W{1'b0}};
+    end else begin
+      if (to_ram & ~rd_issue) begin
+        cplq_ram_count_q <= cplq_ram_count_q + 1'b1;
+      end else if (rd_issue & ~to_ram) begin
+        cplq_ram_count_q <= cplq_ram_count_q - 1'b1;
+      end
+      if (to_ram) begin
+        cplq_wr_bank_q <= ~cplq_wr_bank_q;
+        if (cplq_wr_bank_q) begin
+          cplq_wr_row_q <= (cplq_wr_row_q == ROW_LAST) ? {ROW_W{1'b0}} : cplq_wr_row_q + 1'b1;
+        end
+      end
+      if (rd_issue) begin
+        cplq_rd_bank_q <= ~cplq_rd_bank_q;
+        if (cplq_rd_bank_q) begin
+          cplq_rd_row_q <= (cplq_rd_row_q == ROW_LAST) ? {ROW_W{1'b0}} : cplq_rd_row_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // register the macro inputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cplq_ram_en_q <= 2'b00;
+      cplq_ram_we_q <= 2'b00;
+    end else begin
+      cplq_ram_en_q[0] <= (to_ram & ~cplq_wr_bank_q) | (rd_issue & ~cplq_rd_bank_q);
+      cplq_ram_en_q[1] <= (to_ram & cplq_wr_bank_q) | (rd_issue & cplq_rd_bank_q);
+      cplq_ram_we_q[0] <= to_ram & ~cplq_wr_bank_q;
+      cplq_ram_we_q[1] <= to_ram & cplq_wr_bank_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    cplq_ram_addr_q[0] <= (to_ram & ~cplq_wr_bank_q) ? cplq_wr_row_q : cplq_rd_row_q;
+    cplq_ram_addr_q[1] <= (to_ram & cplq_wr_bank_q) ? cplq_wr_row_q : cplq_rd_row_q;
+    cplq_ram_wdata_q   <= in_entry;
+  end
+
+  // follow the reads and register both banks' read data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cplq_rd_valid_s1 <= 1'b0;
+      cplq_rd_valid_s2 <= 1'b0;
+      cplq_rd_valid_s3 <= 1'b0;
+    end else begin
+      cplq_rd_valid_s1 <= rd_issue;
+      cplq_rd_valid_s2 <= cplq_rd_valid_s1;
+      cplq_rd_valid_s3 <= cplq_rd_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    cplq_rd_bank_s1 <= cplq_rd_bank_q;
+    cplq_rd_bank_s2 <= cplq_rd_bank_s1;
+    cplq_rd_bank_s3 <= cplq_rd_bank_s2;
+    cplq_rd_data_s3[0] <= ram_rdata[0];
+    cplq_rd_data_s3[1] <= ram_rdata[1];
+  end
+
+  // slot banks
+  genvar bank;
   generate
-    for (queue = 0; queue < 2; queue = queue + 1) begin : g_queue
-      reg [MDO_VERTEX_W-1:0] queue_count_q;
-      reg [ENTRY_W-1:0] queue_head_q;
-      reg queue_fresh_q;
-      reg [QUEUE_ADDR_W-1:0] queue_tail_q;
-
-      wire enq = enq_sel[queue];
-      wire deq = dq_sel[queue];
-      wire empty = (queue_count_q == {MDO_VERTEX_W{1'b0}});
-      wire single = (queue_count_q == {{(MDO_VERTEX_W - 1) {1'b0}}, 1'b1});
-      wire link_wr = enq & ~empty;
-      wire link_rd = deq & ~single;
-      wire [QUEUE_ADDR_W-1:0] head_index = queue_head[queue][VERTEX_LSB+1+:QUEUE_ADDR_W];
-
-      assign queue_head[queue] = queue_fresh_q ? queue_rdata[queue] : queue_head_q;
-      assign queue_any[queue]  = ~empty;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          queue_count_q <= {MDO_VERTEX_W{1'b0}};
-          queue_fresh_q <= 1'b0;
-        end else begin
-          if (enq) begin
-            queue_count_q <= queue_count_q + 1'b1;
-          end else if (deq) begin
-            queue_count_q <= queue_count_q - 1'b1;
-          end
-          if (enq & empty) begin
-            queue_fresh_q <= 1'b0;
-          end else if (deq) begin
-            queue_fresh_q <= ~single;
-          end else begin
-            queue_fresh_q <= 1'b0;
-          end
-        end
-      end
-
-      // keep the head in flops once its read data has been used
-      always @(posedge clk) begin
-        if (enq & empty) begin
-          queue_head_q <= cplq_entry_i;
-        end else if (!deq && queue_fresh_q) begin
-          queue_head_q <= queue_rdata[queue];
-        end
-        if (enq) begin
-          queue_tail_q <= cplq_entry_i[VERTEX_LSB+1+:QUEUE_ADDR_W];
-        end
-      end
-
-      // completion link RAM of this parity
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       mdo_ram_sp #(
           .WIDTH (ENTRY_W),
-          .DEPTH (QUEUE_DEPTH),
-          .ADDR_W(QUEUE_ADDR_W)
-      ) u_link_ram (
+          .DEPTH (ROW_COUNT),
+          .ADDR_W(ROW_W)
+      ) u_slot_ram (
           .clk(clk),
-          .ram_en(link_wr | link_rd),
-          .ram_we(link_wr),
-          .ram_addr(link_wr ? queue_tail_q : head_index),
-          .ram_wdata(cplq_entry_i),
-          .ram_rdata(queue_rdata[queue])
+          .ram_en(cplq_ram_en_q[bank]),
+          .ram_we(cplq_ram_we_q[bank]),
+          .ram_addr(cplq_ram_addr_q[bank]),
+          .ram_wdata(cplq_ram_wdata_q),
+          .ram_rdata(ram_rdata[bank])
       );
     end
   endgenerate

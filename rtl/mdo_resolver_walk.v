@@ -9,7 +9,6 @@ module mdo_resolver_walk (
     walk_span_count,
     walk_span_sched,
     walk_span_epoch,
-    walk_fifo_count,
     walk_edge_wr_en,
     walk_edge_wr_addr,
     walk_edge_wr_vertex,
@@ -27,8 +26,7 @@ module mdo_resolver_walk (
   `include "mdo_limits.vh"
 
   localparam SPAN_W = MDO_EDGE_W + MDO_ECOUNT_W + MDO_SCHED_W + MDO_EPOCH_W;
-  localparam FIFO_DEPTH = 4;
-  localparam FIFO_ADDR_W = 2;
+  localparam PEND_W = MDO_VERTEX_W + 1;
   localparam EPOCH_LSB = 0;
   localparam SCHED_LSB = MDO_EPOCH_W;
   localparam COUNT_LSB = MDO_EPOCH_W + MDO_SCHED_W;
@@ -42,7 +40,6 @@ module mdo_resolver_walk (
   input wire [MDO_ECOUNT_W-1:0] walk_span_count;
   input wire [MDO_SCHED_W-1:0] walk_span_sched;
   input wire [MDO_EPOCH_W-1:0] walk_span_epoch;
-  output wire [FIFO_ADDR_W:0] walk_fifo_count;
   input wire walk_edge_wr_en;
   input wire [MDO_EDGE_W-1:0] walk_edge_wr_addr;
   input wire [MDO_VERTEX_W-1:0] walk_edge_wr_vertex;
@@ -62,12 +59,6 @@ module mdo_resolver_walk (
       sched_bit = {{(MDO_SCHED_COUNT - 1) {1'b0}}, 1'b1} << sched;
     end
   endfunction
-
-  // span queue
-  reg [SPAN_W-1:0] walk_fifo_q[0:FIFO_DEPTH-1];
-  reg [FIFO_ADDR_W-1:0] walk_fifo_rd_q;
-  reg [FIFO_ADDR_W-1:0] walk_fifo_wr_q;
-  reg [FIFO_ADDR_W:0] walk_fifo_count_q;
 
   // aborting flags, registered once at the walker
   reg [MDO_SCHED_COUNT-1:0] walk_aborting_q;
@@ -95,19 +86,30 @@ module mdo_resolver_walk (
   reg [MDO_BLOCK_W-1:0] walk_link_q;
   wire [MDO_BLOCK_W-1:0] link_rdata;
 
-  wire fifo_any = (walk_fifo_count_q != {(FIFO_ADDR_W + 1) {1'b0}});
   wire [SPAN_W-1:0] in_span = {walk_span_start, walk_span_count, walk_span_sched, walk_span_epoch};
-  wire [SPAN_W-1:0] next_span = fifo_any ? walk_fifo_q[walk_fifo_rd_q] : in_span;
-  wire next_valid = fifo_any | walk_span_valid;
+  wire [SPAN_W-1:0] next_span;
+  wire next_bypass;
 
   // Load a span once the current one has issued its last edge, and issue its
   // first edge in the same cycle. Incoming spans were checked against the
   // aborting flags already, so only a queued one is checked here.
   wire abort_now = walk_active_q & walk_aborting_q[walk_sched_q];
-  wire load = (~walk_active_q | abort_now) & next_valid;
-  wire pop = load & fifo_any;
-  wire push = walk_span_valid & ~(load & ~fifo_any);
+  wire load;
+  wire pop = load & ~next_bypass;
+  wire push = walk_span_valid & ~(load & next_bypass);
   wire load_abort = pop & walk_aborting_q[next_span[SCHED_LSB+:MDO_SCHED_W]];
+
+  // completion queue of spans waiting for the walker
+  mdo_resolver_cplq u_cplq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cplq_in_valid(walk_span_valid),
+      .cplq_in_span(in_span),
+      .cplq_dq_enable(~walk_active_q | abort_now),
+      .cplq_dq_valid(load),
+      .cplq_dq_bypass(next_bypass),
+      .cplq_dq_span(next_span)
+  );
 
   // A span that enters its block at the last edge crosses to the next block
   // before its link is in flops, so the address is taken from the link read.
@@ -130,8 +132,6 @@ module mdo_resolver_walk (
   wire block_end = (cur_addr[MDO_EBLOCK_SHIFT-1:0] == {MDO_EBLOCK_SHIFT{1'b1}});
   wire link_rd = issue & cur_new_block & ~last_edge;
 
-  assign walk_fifo_count = walk_fifo_count_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_aborting_q <= {MDO_SCHED_COUNT{1'b0}};
@@ -140,31 +140,27 @@ module mdo_resolver_walk (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_fifo_rd_q <= {FIFO_ADDR_W{1'b0}};
-      walk_fifo_wr_q <= {FIFO_ADDR_W{1'b0}};
-      walk_fifo_count_q <= {(FIFO_ADDR_W + 1) {1'b0}};
-    end else begin
-      if (push) begin
-        walk_fifo_wr_q <= walk_fifo_wr_q + 1'b1;
+  // spans queued per schedule
+  wire [MDO_SCHED_COUNT-1:0] queue_busy;
+  genvar schedule;
+  generate
+    for (schedule = 0; schedule < MDO_SCHED_COUNT; schedule = schedule + 1) begin : g_pend
+      localparam [MDO_SCHED_W-1:0] SCHED_ID = schedule;
+      reg [PEND_W-1:0] pend_q;
+      wire inc = push & (walk_span_sched == SCHED_ID);
+      wire dec = pop & (next_span[SCHED_LSB+:MDO_SCHED_W] == SCHED_ID);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pend_q <= {PEND_W{1'b0}};
+        end else if (inc & ~dec) begin
+          pend_q <= pend_q + 1'b1;
+        end else if (dec & ~inc) begin
+          pend_q <= pend_q - 1'b1;
+        end
       end
-      if (pop) begin
-        walk_fifo_rd_q <= walk_fifo_rd_q + 1'b1;
-      end
-      if (push & ~pop) begin
-        walk_fifo_count_q <= walk_fifo_count_q + 1'b1;
-      end else if (pop & ~push) begin
-        walk_fifo_count_q <= walk_fifo_count_q - 1'b1;
-      end
+      assign queue_busy[schedule] = (pend_q != {PEND_W{1'b0}});
     end
-  end
-
-  always @(posedge clk) begin
-    if (push) begin
-      walk_fifo_q[walk_fifo_wr_q] <= in_span;
-    end
-  end
+  endgenerate
 
   // walker
   always @(posedge clk or negedge rst_n) begin
@@ -271,20 +267,7 @@ module mdo_resolver_walk (
   );
 
   // schedules with spans queued or walking
-  reg [MDO_SCHED_COUNT-1:0] fifo_busy;
-  reg [FIFO_ADDR_W:0] fifo_age;
-  integer entry;
-  always @(*) begin
-    fifo_busy = {MDO_SCHED_COUNT{1'b0}};
-    for (entry = 0; entry < FIFO_DEPTH; entry = entry + 1) begin
-      fifo_age = {1'b0, entry[FIFO_ADDR_W-1:0] - walk_fifo_rd_q};
-      if (fifo_age < walk_fifo_count_q) begin
-        fifo_busy = fifo_busy | sched_bit(walk_fifo_q[entry][SCHED_LSB+:MDO_SCHED_W]);
-      end
-    end
-  end
-
-  assign walk_busy = fifo_busy | (walk_active_q ? sched_bit(
+  assign walk_busy = queue_busy | (walk_active_q ? sched_bit(
       walk_sched_q
   ) : {MDO_SCHED_COUNT{1'b0}}) | (walk_read_s1 ? sched_bit(
       walk_sched_s1

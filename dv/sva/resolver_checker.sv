@@ -37,8 +37,13 @@ module resolver_checker (
     input logic count_v,
     input logic [5:0] rsv_sched_v,
     input logic [5:0] vtx_sched_v,
-    input logic [2:0] walk_fifo_count,
     input logic span_valid_v,
+    input logic root_take,
+    input logic vtx_wr_go,
+    input logic vtx_rd_go,
+    input logic arrival_push,
+    input logic arrival_pop,
+    input logic [2:0] arrival_count,
     input logic [1:0] rsv_run_state_q
 );
 
@@ -134,11 +139,20 @@ module resolver_checker (
   a_op_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(walk_edge_valid && rsv_ldr_op_valid_q2));
 
-  // span queue bounds
-  a_span_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_fifo_count <= 3'd4);
-  a_span_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid_v |-> walk_fifo_count <= 3'd3);
+  // one user of the vertex table per cycle, and arrivals kept in order
+  a_vtx_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({vtx_wr_go, vtx_rd_go, root_take}));
+  a_arrival_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_count <= 3'd4);
+  a_arrival_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_push && !arrival_pop |-> arrival_count != 3'd4);
+  a_arrival_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_count != 3'd0 && !vtx_wr_go && !root_take |-> arrival_pop);
+  a_root_waits_for_loader_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_run_state_q == 2'd3 && !vtx_wr_go |-> root_take);
 
 endmodule
 
@@ -146,40 +160,80 @@ module resolver_cplq_checker (
     input logic clk,
     input logic rst_n,
     input logic cplq_in_valid,
-    input logic cplq_in_ready,
-    input logic cplq_valid_i,
-    input logic cplq_dq_valid,
+    input logic [47:0] in_entry,
     input logic cplq_dq_enable,
-    input logic [14:0] count0,
-    input logic [14:0] count1,
-    input logic [1:0] dq_sel,
-    input logic [1:0] enq_sel
+    input logic cplq_dq_valid,
+    input logic [47:0] dq_entry,
+    input logic dq_head,
+    input logic bypass,
+    input logic to_head,
+    input logic to_ram,
+    input logic rd_issue,
+    input logic [3:0] head_count,
+    input logic [1:0] in_flight,
+    input logic [15:0] ram_count,
+    input logic [1:0] ram_en,
+    input logic [1:0] ram_we
 );
 
-  // queues stay within one entry per vertex and never underflow
-  a_queue0_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count0 <= 15'd8704);
-  a_queue1_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count1 <= 15'd8704);
-  a_queue0_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_sel[0] |-> count0 != 15'd0);
-  a_queue1_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_sel[1] |-> count1 != 15'd0);
+  localparam int QUEUE_DEPTH = 17408;
 
-  // one RAM access per queue per cycle
-  a_queue_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) (dq_sel & enq_sel) == 2'b00);
+  // every arrival takes exactly one place
+  a_arrival_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cplq_in_valid |-> $onehot({bypass, to_head, to_ram}));
+  a_no_place_without_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cplq_in_valid |-> !(bypass || to_head || to_ram));
+
+  // bounds of the head buffer, the reads in flight and the slots
+  a_head_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) head_count + in_flight <= 4'd8);
+  a_head_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_head |-> head_count != 4'd0);
+  a_ram_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_count <= QUEUE_DEPTH);
+  a_ram_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      to_ram && !rd_issue |-> ram_count != QUEUE_DEPTH);
+  a_ram_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> ram_count != 16'd0);
+
+  // at most one access per bank, and a write never meets a read
+  a_bank_write_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_we & ~ram_en) == 2'b00);
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_we));
+
   a_dq_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) cplq_dq_valid |-> cplq_dq_enable);
 
-  // the arrival stage is never overwritten
-  a_arrival_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cplq_valid_i && !cplq_in_ready |=> cplq_valid_i);
+  // The queue is first in, first out: each dequeue gives the oldest arrival
+  // not yet dequeued, or the arrival itself when nothing older waits.
+  logic [47:0] order_q[$];
+  wire order_empty = order_q.size() == 0;
+  wire [47:0] order_head = order_empty ? in_entry : order_q[0];
 
-  // a disabled dequeue never blocks arrivals
-  a_arrival_flows :
-  assert property (@(posedge clk) disable iff (!rst_n) !cplq_dq_enable |-> cplq_in_ready);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q.delete();
+    end else begin
+      if (cplq_dq_valid && !order_empty) begin
+        void'(order_q.pop_front());
+      end
+      if (cplq_in_valid && !(cplq_dq_valid && order_empty)) begin
+        order_q.push_back(in_entry);
+      end
+    end
+  end
+
+  a_dq_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cplq_dq_valid |-> (!order_empty || cplq_in_valid) && dq_entry == order_head);
+  a_dq_when_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cplq_dq_enable && (head_count != 4'd0 || (cplq_in_valid && in_flight == 2'd0 &&
+                                                ram_count == 16'd0)) |-> cplq_dq_valid);
 
 endmodule
 
@@ -280,8 +334,6 @@ module resolver_count_checker (
       cnt_valid_c && cnt_type_c == 2'd1 |-> cnt_indeg_c != 17'h1ffff);
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n) !repeat_c);
-  a_release_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) release_c |=> cnt_release_valid);
 
   // In-degree from the loader's increments, and decrements in the run
   // epoch of each vertex. Epoch 0 is never a run's, so a reload or rewrite
@@ -309,10 +361,11 @@ module resolver_count_checker (
     end
   end
 
-  // released after its last predecessor, and then at once
+  // released with the decrement of its last predecessor, and then at once
   a_release_after_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cnt_release_valid |-> dec_count_q[cnt_release_vertex] == indeg_q[cnt_release_vertex]);
+      cnt_release_valid |-> dec_c && cnt_release_vertex == cnt_vertex_c &&
+                            dec_count_c == indeg_q[cnt_vertex_c]);
   a_release_at_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_c && dec_count_c == indeg_q[cnt_vertex_c] |-> cnt_zero_next_c);
@@ -369,8 +422,13 @@ bind mdo_resolver resolver_checker u_resolver_checker (
     .count_v(count_v),
     .rsv_sched_v(rsv_sched_v),
     .vtx_sched_v(span_sched_v),
-    .walk_fifo_count(walk_fifo_count),
     .span_valid_v(span_valid_v),
+    .root_take(root_take),
+    .vtx_wr_go(vtx_wr_go),
+    .vtx_rd_go(vtx_rd_go),
+    .arrival_push(arrival_push),
+    .arrival_pop(arrival_pop),
+    .arrival_count(rsv_arrival_count_q),
     .rsv_run_state_q(rsv_run_state_q)
 );
 
@@ -378,14 +436,20 @@ bind mdo_resolver_cplq resolver_cplq_checker u_resolver_cplq_checker (
     .clk(clk),
     .rst_n(rst_n),
     .cplq_in_valid(cplq_in_valid),
-    .cplq_in_ready(cplq_in_ready),
-    .cplq_valid_i(cplq_valid_i),
-    .cplq_dq_valid(cplq_dq_valid),
+    .in_entry(in_entry),
     .cplq_dq_enable(cplq_dq_enable),
-    .count0(g_queue[0].queue_count_q),
-    .count1(g_queue[1].queue_count_q),
-    .dq_sel(dq_sel),
-    .enq_sel(enq_sel)
+    .cplq_dq_valid(cplq_dq_valid),
+    .dq_entry(cplq_dq_span),
+    .dq_head(dq_head),
+    .bypass(bypass),
+    .to_head(to_head),
+    .to_ram(to_ram),
+    .rd_issue(rd_issue),
+    .head_count(cplq_head_count_q),
+    .in_flight(in_flight),
+    .ram_count(cplq_ram_count_q),
+    .ram_en(cplq_ram_en_q),
+    .ram_we(cplq_ram_we_q)
 );
 
 bind mdo_resolver_walk resolver_walk_checker u_resolver_walk_checker (

@@ -25,6 +25,7 @@ module resolver_cover (
     rsv_mov_cpl_ready,
     rsv_release_valid,
     rsv_release_sched,
+    rsv_arrival_count_q,
     abt_aborting
 );
 
@@ -54,6 +55,7 @@ module resolver_cover (
   input logic rsv_mov_cpl_ready;
   input logic rsv_release_valid;
   input logic [MDO_SCHED_W-1:0] rsv_release_sched;
+  input logic [2:0] rsv_arrival_count_q;
   input logic [MDO_SCHED_COUNT-1:0] abt_aborting;
 
   localparam int WIDE_FANOUT = 4096;
@@ -140,6 +142,8 @@ module resolver_cover (
   cover property (@(posedge clk) disable iff (!rst_n) cpl_offered >= 3'd3);
   c_completion_beside_run :
   cover property (@(posedge clk) disable iff (!rst_n) cpl_count != '0 && run_take);
+  c_arrival_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rsv_arrival_count_q == 3'd4 && cpl_offered != '0);
 
   // runs
   c_rerun :
@@ -152,3 +156,32 @@ module resolver_cover (
 endmodule
 
 bind mdo_resolver resolver_cover u_resolver_cover (.*);
+
+module resolver_cplq_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic bypass,
+    input logic to_ram,
+    input logic rd_issue,
+    input logic ram_any,
+    input logic refill_room,
+    input logic cplq_wr_bank_q,
+    input logic cplq_rd_bank_q,
+    input logic [3:0] cplq_head_count_q,
+    input logic cplq_dq_enable
+);
+
+  // spans through the RAM, and a read that gives way to a write
+  c_span_to_ram :
+  cover property (@(posedge clk) disable iff (!rst_n) to_ram);
+  c_read_gives_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ram_any && refill_room && to_ram && cplq_wr_bank_q == cplq_rd_bank_q);
+  c_head_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cplq_head_count_q == 4'd8 && !cplq_dq_enable);
+  c_span_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass);
+
+endmodule
+
+bind mdo_resolver_cplq resolver_cplq_cover u_resolver_cplq_cover (.*);

@@ -203,6 +203,7 @@ class Bench:
         self.accept_log = []
         self.trace = bool(os.environ.get("MDO_TRACE"))
         self.done_lag = 0
+        self.refused = 0
 
     # setup
 
@@ -478,10 +479,13 @@ class Bench:
                 self.log(f"cycle {cycle}: run {run.number} of handle {handle} accepted")
 
         # completions accepted
+        offered = any(self.port_cur[port] is not None for port in PORTS)
+        taken = False
         for port in PORTS:
             cur = self.port_cur[port]
             if cur is None or not int(getattr(dut, f"rsv_{port}_cpl_ready").value):
                 continue
+            taken = True
             self.port_cur[port] = None
             _, handle, phys = cur
             self.accept_log.append((cycle, handle, phys, port))
@@ -493,6 +497,8 @@ class Bench:
                 run.completed[owner[1]] = cycle
             if port != "dsp":
                 self.taken.append(handle)
+        if offered and not taken:
+            self.refused += 1
         if int(dut.rsv_cpl_taken_valid.value):
             sched = int(dut.rsv_cpl_taken_sched.value)
             if not self.taken:
@@ -770,6 +776,54 @@ async def release_latency(dut):
     bench.log("complete the held vertices and finish the runs")
     await finish_fans(bench, pending)
     bench.finish("release_latency")
+
+
+@cocotb.test()
+async def load_beside_runs(dut):
+    """A load writes the vertex table while held completions arrive on every port."""
+    bench = await Bench.create(dut, 37)
+    rng = random.Random(37)
+    bench.ldr_gap = 0.0
+    handles = [20, 21, 22]
+    width = 200
+    for handle in handles:
+        succ = [list(range(1, width + 1))] + [[width + 1] for _ in range(width)] + [[]]
+        await bench.load(handle, Graph(succ, name=f"fan and join of {width}"))
+    await bench.quiesce()
+    for number in range(3):
+        bench.hold = {(handle, v) for handle in handles for v in range(1, width + 1)}
+        numbers = []
+        for handle in handles:
+            bench.offer_run(handle)
+            numbers.append(bench.loaded[handle].runs_offered)
+        bench.log(f"round {number + 1}: wait until the {width} successors of each fan are released")
+        start = bench.cycle
+        while not all(bench.runs.get(handle) is not None and bench.runs[handle].number == run_number
+                      and len(bench.runs[handle].released) > width
+                      for handle, run_number in zip(handles, numbers)):
+            if bench.cycle - start > 5000:
+                bench.error(f"round {number + 1}: fans not released after 5,000 cycles")
+                break
+            await RisingEdge(dut.clk)
+        refused = bench.refused
+        load = cocotb.start_soon(bench.load(30 + number, random_dag(rng, 900, name=f"loaded beside runs {number + 1}")))
+        await bench.idle(8)
+        bench.hold = set()
+        for handle in handles:
+            for vertex in range(1, width + 1):
+                bench.complete(handle, vertex, rng.choice(PORTS), 0)
+        await load
+        for handle, run_number in zip(handles, numbers):
+            check_run(bench, await bench.wait_run(handle, run_number), handle)
+        bench.log(f"round {number + 1}: {len(handles) * width} completions beside a load of 900 vertices, "
+                  f"{bench.refused - refused} cycles with every offered completion refused")
+    await bench.quiesce()
+    for number in range(3):
+        check_run(bench, await bench.run(30 + number), 30 + number)
+    await bench.quiesce()
+    if bench.refused == 0:
+        bench.error("no completion ever met a full arrival buffer, so the case was not reached")
+    bench.finish("load_beside_runs")
 
 
 @cocotb.test()

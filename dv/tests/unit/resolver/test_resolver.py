@@ -23,6 +23,7 @@ TESTS = [
     "epoch_wrap",
     "abort_during_wide_walk",
     "abort_and_rerun_beside_wide_walk",
+    "load_beside_runs",
     "release_latency",
     "update_rate",
 ]
