@@ -218,11 +218,12 @@ accepted (0).
        decremented, the write is registered and the release goes out.
 
 The walker issues the edges of a span one per cycle, so the last of n
-successors is released in cycle n + 8, which is the budget with no cycle to
-spare. The vertex table, the edge RAM and the counter bank each take three
-cycles from the flops that address them to the first logic on their data,
-and the arrival and update cycles come on top. A registered release would
-therefore arrive in cycle n + 9.
+successors is released in cycle n + 8, which meets the budget with no cycle
+to spare. Each of the three arrays in the chain (the vertex table, the edge
+RAM and a counter bank) takes three cycles from the cycle that loads its
+input flops to the cycle whose logic uses its data, so the first successor
+is updated in cycle 9. A registered release would leave in cycle 10, and the
+last of n successors in cycle n + 9.
 
 A loader write of the vertex table takes the table for a cycle, and the root
 walk of a starting run goes ahead of completions. A completion that meets
