@@ -213,6 +213,7 @@ module mdo_resolver (
   reg rsv_cpl_taken_valid_q;
   reg [MDO_SCHED_W-1:0] rsv_cpl_taken_sched_q;
 
+  wire [MDO_SCHED_W-1:0] walk_next_sched;
   wire walk_edge_valid;
   wire [MDO_VERTEX_W-1:0] walk_edge_vertex;
   wire [MDO_SCHED_W-1:0] walk_edge_sched;
@@ -586,7 +587,8 @@ module mdo_resolver (
       .walk_span_start(span_start_v),
       .walk_span_count(span_count_v),
       .walk_span_sched(span_sched_v),
-      .walk_span_epoch(epoch_v),
+      .walk_next_sched(walk_next_sched),
+      .walk_next_epoch(sched_epoch_q[walk_next_sched]),
       .walk_edge_wr_en(rsv_ldr_ready & ldr_edge_wr_valid),
       .walk_edge_wr_addr(ldr_edge_wr_addr),
       .walk_edge_wr_vertex(ldr_edge_wr_vertex),
