@@ -89,8 +89,8 @@ module mdo_resolver_walk (
   wire [MDO_BLOCK_W-1:0] link_rdata;
 
   // A queued span holds its edge count less one, which fits the count of any
-  // span that the loader accepts, and no epoch. Its run cannot end or abort
-  // while it waits, so the schedule's current epoch is its own.
+  // span that the loader accepts, and no epoch. Its schedule cannot start
+  // another run while it waits, so the schedule's current epoch is its own.
   wire [MDO_ECOUNT_W-1:0] in_left = walk_span_count - 1'b1;
   wire unused_left_top = in_left[MDO_ECOUNT_W-1];
   wire [SPAN_W-1:0] in_span = {walk_span_start, in_left[LEFT_W-1:0], walk_span_sched};
