@@ -237,11 +237,11 @@ has none. Consecutive writes and consecutive reads alternate banks. A read
 that meets a write of its bank waits one cycle, after which the two are in
 different banks. The walker takes spans from an eight-entry head buffer in
 flops, which the RAM refills four cycles after each read is issued, or takes
-the incoming span directly when the queue is empty. A span is 39 bits: its
-edge start, its edge count less one (no span has more than 65,536 edges) and
-its schedule. It needs no epoch, because a schedule cannot start another run
-while one of its spans waits, so the walker takes the schedule's current
-epoch when it loads the span.
+the incoming span directly when the queue is empty. Each span carries the
+run epoch of its completion. The walker drops a queued span when it loads it
+if the schedule is aborting, no longer running or in another epoch. The
+drain counts keep an abort from completing while a span of its schedule is
+queued, so only the aborting case occurs, and the epoch check backs them up.
 
 Dispatch
 --------
@@ -1293,7 +1293,7 @@ width, where every macro is charged 1,000 um2 on top of its own area for its
 halo and pin access. Deep RAMs are split by the upper address bits, and the
 row of the last read selects the read data, so the views rely on a macro
 holding its read data until its next read. The table lists every RAM
-instance of the engine, 121 in all, which map to 669 macros.
+instance of the engine, 121 in all, which map to 679 macros.
 
 .. list-table::
    :header-rows: 1
@@ -1346,9 +1346,9 @@ instance of the engine, 121 in all, which map to 669 macros.
      - 4 ``fakeram7_2048x39``
    * - ``u_resolver.u_walk.u_cplq.g_bank[*].u_slot_ram``
      - 2
-     - 8,704 x 39
+     - 8,704 x 48
      - 1RW
-     - 5 ``fakeram7_2048x39``
+     - 10 ``fakeram7_2048x39``
    * - ``u_resolver.u_vtx_ram``
      - 1
      - 17,408 x 40
@@ -1930,7 +1930,7 @@ Resolver arrays
 
 Every resolver array that spans more than one macro follows the array rule:
 the vertex table (18 macros), the edge RAM (34 macros), the counter banks
-(16 copies of 4 macros) and the two banks of the completion queue (5 macros
+(16 copies of 4 macros) and the two banks of the completion queue (10 macros
 each). Loader writes to the vertex table and the edge RAM enter the same
 input flops as the reads. The walker holds in each cycle that the loader
 uses, and completions wait in the arrival buffer while the loader writes the

@@ -13,7 +13,7 @@ module mdo_resolver_cplq (
 
   `include "mdo_limits.vh"
 
-  localparam ENTRY_W = MDO_EDGE_W + MDO_ECOUNT_W - 1 + MDO_SCHED_W;
+  localparam ENTRY_W = MDO_EDGE_W + MDO_ECOUNT_W + MDO_SCHED_W + MDO_EPOCH_W;
   localparam QUEUE_DEPTH = MDO_VERTEX_PHYS;
   localparam COUNT_W = MDO_VERTEX_W + 1;
   localparam ROW_COUNT = QUEUE_DEPTH / 2;

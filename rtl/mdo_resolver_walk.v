@@ -8,8 +8,10 @@ module mdo_resolver_walk (
     walk_span_start,
     walk_span_count,
     walk_span_sched,
+    walk_span_epoch,
     walk_next_sched,
     walk_next_epoch,
+    walk_next_running,
     walk_edge_wr_en,
     walk_edge_wr_addr,
     walk_edge_wr_vertex,
@@ -26,12 +28,12 @@ module mdo_resolver_walk (
 
   `include "mdo_limits.vh"
 
-  localparam LEFT_W = MDO_ECOUNT_W - 1;
-  localparam SPAN_W = MDO_EDGE_W + LEFT_W + MDO_SCHED_W;
+  localparam SPAN_W = MDO_EDGE_W + MDO_ECOUNT_W + MDO_SCHED_W + MDO_EPOCH_W;
   localparam PEND_W = MDO_VERTEX_W + 1;
-  localparam SCHED_LSB = 0;
-  localparam LEFT_LSB = MDO_SCHED_W;
-  localparam START_LSB = MDO_SCHED_W + LEFT_W;
+  localparam EPOCH_LSB = 0;
+  localparam SCHED_LSB = MDO_EPOCH_W;
+  localparam COUNT_LSB = MDO_EPOCH_W + MDO_SCHED_W;
+  localparam START_LSB = MDO_EPOCH_W + MDO_SCHED_W + MDO_ECOUNT_W;
 
   input wire clk;
   input wire rst_n;
@@ -40,8 +42,10 @@ module mdo_resolver_walk (
   input wire [MDO_EDGE_W-1:0] walk_span_start;
   input wire [MDO_ECOUNT_W-1:0] walk_span_count;
   input wire [MDO_SCHED_W-1:0] walk_span_sched;
+  input wire [MDO_EPOCH_W-1:0] walk_span_epoch;
   output wire [MDO_SCHED_W-1:0] walk_next_sched;
   input wire [MDO_EPOCH_W-1:0] walk_next_epoch;
+  input wire walk_next_running;
   input wire walk_edge_wr_en;
   input wire [MDO_EDGE_W-1:0] walk_edge_wr_addr;
   input wire [MDO_VERTEX_W-1:0] walk_edge_wr_vertex;
@@ -88,26 +92,22 @@ module mdo_resolver_walk (
   reg [MDO_BLOCK_W-1:0] walk_link_q;
   wire [MDO_BLOCK_W-1:0] link_rdata;
 
-  // A queued span holds its edge count less one, which fits the count of any
-  // span that the loader accepts, and no epoch. Its schedule cannot start
-  // another run while it waits, so the schedule's current epoch is its own.
-  wire [MDO_ECOUNT_W-1:0] in_left = walk_span_count - 1'b1;
-  wire unused_left_top = in_left[MDO_ECOUNT_W-1];
-  wire [SPAN_W-1:0] in_span = {walk_span_start, in_left[LEFT_W-1:0], walk_span_sched};
+  wire [SPAN_W-1:0] in_span = {walk_span_start, walk_span_count, walk_span_sched, walk_span_epoch};
   wire [SPAN_W-1:0] next_span;
   wire next_bypass;
-  wire [MDO_ECOUNT_W-1:0] next_left = {1'b0, next_span[LEFT_LSB+:LEFT_W]};
-
-  assign walk_next_sched = next_span[SCHED_LSB+:MDO_SCHED_W];
 
   // Load a span once the current one has issued its last edge, and issue its
   // first edge in the same cycle. Incoming spans were checked against the
-  // aborting flags already, so only a queued one is checked here.
+  // aborting flags and the run epoch already, so only a queued one is checked
+  // here, and dropped if its schedule aborts or its run is no longer current.
   wire abort_now = walk_active_q & walk_aborting_q[walk_sched_q];
   wire load;
   wire pop = load & ~next_bypass;
   wire push = walk_span_valid & ~(load & next_bypass);
-  wire load_abort = pop & walk_aborting_q[next_span[SCHED_LSB+:MDO_SCHED_W]];
+  wire next_stale = ~walk_next_running | (next_span[EPOCH_LSB+:MDO_EPOCH_W] != walk_next_epoch);
+  wire load_abort = pop & (walk_aborting_q[walk_next_sched] | next_stale);
+
+  assign walk_next_sched = next_span[SCHED_LSB+:MDO_SCHED_W];
 
   // completion queue of spans waiting for the walker
   mdo_resolver_cplq u_cplq (
@@ -132,13 +132,13 @@ module mdo_resolver_walk (
   wire cur_new_block = load | walk_new_block_q;
   wire [MDO_EDGE_W-1:0] cur_addr = load ? next_span[START_LSB+:MDO_EDGE_W] :
                                    cur_cross ? link_addr : walk_addr_q;
+  wire [MDO_ECOUNT_W-1:0] cur_left = load ? next_span[COUNT_LSB+:MDO_ECOUNT_W] : walk_left_q;
   wire [MDO_SCHED_W-1:0] cur_sched = load ? next_span[SCHED_LSB+:MDO_SCHED_W] : walk_sched_q;
-  wire [MDO_EPOCH_W-1:0] cur_epoch = load ? walk_next_epoch : walk_epoch_q;
+  wire [MDO_EPOCH_W-1:0] cur_epoch = load ? next_span[EPOCH_LSB+:MDO_EPOCH_W] : walk_epoch_q;
 
   // issue one edge per cycle into the edge RAM registers
   wire issue = walk_go & cur_active & ~load_abort;
-  wire last_edge = load ? (next_left == {MDO_ECOUNT_W{1'b0}}) :
-                          (walk_left_q == {{(MDO_ECOUNT_W - 1) {1'b0}}, 1'b1});
+  wire last_edge = (cur_left == {{(MDO_ECOUNT_W - 1) {1'b0}}, 1'b1});
   wire block_end = (cur_addr[MDO_EBLOCK_SHIFT-1:0] == {MDO_EBLOCK_SHIFT{1'b1}});
   wire link_rd = issue & cur_new_block & ~last_edge;
 
@@ -199,12 +199,12 @@ module mdo_resolver_walk (
   always @(posedge clk) begin
     if (load) begin
       walk_addr_q  <= cur_addr;
-      walk_left_q  <= next_left + 1'b1;
+      walk_left_q  <= cur_left;
       walk_sched_q <= cur_sched;
       walk_epoch_q <= cur_epoch;
     end
     if (issue) begin
-      walk_left_q <= load ? next_left : walk_left_q - 1'b1;
+      walk_left_q <= cur_left - 1'b1;
       walk_addr_q <= block_end ? link_addr : cur_addr + 1'b1;
     end
   end

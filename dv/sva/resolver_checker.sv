@@ -11,8 +11,6 @@ module resolver_checker (
     input logic ldr_indeg_valid,
     input logic ldr_cnt_wr_valid,
     input logic [14:0] ldr_vtx_wr_vertex,
-    input logic [16:0] ldr_vtx_wr_edge_count,
-    input logic [16:0] ldr_sched_wr_root_count,
     input logic [14:0] ldr_indeg_vertex,
     input logic [14:0] ldr_cnt_wr_vertex,
     input logic [16:0] ldr_edge_wr_addr,
@@ -58,14 +56,6 @@ module resolver_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       (ldr_indeg_valid | ldr_edge_wr_valid) |-> !(ldr_sched_wr_valid | ldr_vtx_wr_valid |
                                                   ldr_link_wr_valid | ldr_cnt_wr_valid));
-
-  // The completion queue keeps a span's edge count less one in 16 bits.
-  a_span_count_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ldr_vtx_wr_valid |-> ldr_vtx_wr_edge_count <= 17'd65536);
-  a_root_count_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ldr_sched_wr_valid |-> ldr_sched_wr_root_count <= 17'd65536);
 
   // loader valid held until ready
   a_ldr_vtx_hold :
@@ -170,10 +160,10 @@ module resolver_cplq_checker (
     input logic clk,
     input logic rst_n,
     input logic cplq_in_valid,
-    input logic [38:0] in_entry,
+    input logic [47:0] in_entry,
     input logic cplq_dq_enable,
     input logic cplq_dq_valid,
-    input logic [38:0] dq_entry,
+    input logic [47:0] dq_entry,
     input logic dq_head,
     input logic bypass,
     input logic to_head,
@@ -220,9 +210,9 @@ module resolver_cplq_checker (
 
   // The queue is first in, first out: each dequeue gives the oldest arrival
   // not yet dequeued, or the arrival itself when nothing older waits.
-  logic [38:0] order_q[$];
+  logic [47:0] order_q[$];
   wire order_empty = order_q.size() == 0;
-  wire [38:0] order_head = order_empty ? in_entry : order_q[0];
+  wire [47:0] order_head = order_empty ? in_entry : order_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,8 +383,6 @@ bind mdo_resolver resolver_checker u_resolver_checker (
     .ldr_indeg_valid(ldr_indeg_valid),
     .ldr_cnt_wr_valid(ldr_cnt_wr_valid),
     .ldr_vtx_wr_vertex(ldr_vtx_wr_vertex),
-    .ldr_vtx_wr_edge_count(ldr_vtx_wr_edge_count),
-    .ldr_sched_wr_root_count(ldr_sched_wr_root_count),
     .ldr_indeg_vertex(ldr_indeg_vertex),
     .ldr_cnt_wr_vertex(ldr_cnt_wr_vertex),
     .ldr_edge_wr_addr(ldr_edge_wr_addr),
