@@ -241,7 +241,8 @@ the incoming span directly when the queue is empty. Each span carries the
 run epoch of its completion. The walker drops a queued span when it loads it
 if the schedule is aborting, no longer running or in another epoch. The
 drain counts keep an abort from completing while a span of its schedule is
-queued, so only the aborting case occurs, and the epoch check backs them up.
+queued, so only the aborting case is expected, and the other two checks
+guard against a fault in those counts.
 
 Dispatch
 --------
