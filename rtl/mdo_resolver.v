@@ -287,39 +287,44 @@ module mdo_resolver (
   wire arrival_room = (rsv_arrival_count_q != ARRIVAL_DEPTH[ARRIVAL_W:0]);
   wire port_take = port_any & arrival_room;
 
-  // round-robin over the ports, starting after the last one taken
-  reg [PORT_W-1:0] rsv_port_last_q;
+  // Round-robin over the ports. The ports above the last one taken come
+  // first, then every port from the lowest. The mask of the ports above the
+  // last one taken sits in flops, so a valid reaches its ready through one
+  // priority pick.
+  reg [PORT_COUNT-1:0] rsv_port_above_q;
   reg [PORT_COUNT-1:0] port_grant_r;
+  reg [PORT_COUNT-1:0] port_above_r;
   reg [PORT_W-1:0] port_index_r;
-  reg port_found;
-  reg [PORT_W:0] port_candidate;
-  integer port_offset;
+  reg port_seen;
+  integer port;
+
+  wire [PORT_COUNT-1:0] valid_above = port_valid & rsv_port_above_q;
+  wire [PORT_COUNT-1:0] port_pool = (|valid_above) ? valid_above : port_valid;
+
   always @(*) begin
     port_grant_r = {PORT_COUNT{1'b0}};
+    port_above_r = {PORT_COUNT{1'b0}};
     port_index_r = {PORT_W{1'b0}};
-    port_found   = 1'b0;
-    for (port_offset = 1; port_offset <= PORT_COUNT; port_offset = port_offset + 1) begin
-      port_candidate = {1'b0, rsv_port_last_q} + port_offset[PORT_W:0];
-      if (port_candidate >= PORT_COUNT[PORT_W:0]) begin
-        port_candidate = port_candidate - PORT_COUNT[PORT_W:0];
+    port_seen = 1'b0;
+    for (port = 0; port < PORT_COUNT; port = port + 1) begin
+      port_above_r[port] = port_seen;
+      port_grant_r[port] = port_pool[port] & ~port_seen;
+      if (port_grant_r[port]) begin
+        port_index_r = port[PORT_W-1:0];
       end
-      if (!port_found && port_valid[port_candidate[PORT_W-1:0]]) begin
-        port_found   = 1'b1;
-        port_index_r = port_candidate[PORT_W-1:0];
-      end
+      port_seen = port_seen | port_pool[port];
     end
-    port_grant_r[port_index_r] = port_found;
   end
 
   assign port_grant = port_grant_r;
   assign port_index = port_index_r;
-  assign port_any   = port_found;
+  assign port_any   = |port_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsv_port_last_q <= PORT_COUNT[PORT_W-1:0] - 1'b1;
+      rsv_port_above_q <= {PORT_COUNT{1'b0}};
     end else if (port_take) begin
-      rsv_port_last_q <= port_index;
+      rsv_port_above_q <= port_above_r;
     end
   end
 
