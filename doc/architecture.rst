@@ -233,7 +233,7 @@ cycle, and the completion ports are held only while the buffer is full.
 The completion queue is a circular FIFO with one span slot per physical
 vertex, in two RAM banks by the low slot bit. It cannot fill, because a
 vertex has at most one span queued, and a schedule whose root span is queued
-has none. Consecutive writes and consecutive reads alternate banks. A read
+has no vertex span queued. Consecutive writes and consecutive reads alternate banks. A read
 that meets a write of its bank waits one cycle, after which the two are in
 different banks. The walker takes spans from an eight-entry head buffer in
 flops, which the RAM refills four cycles after each read is issued, or takes
