@@ -233,11 +233,12 @@ cycle, and the completion ports are held only while the buffer is full.
 The completion queue is a circular FIFO with one span slot per physical
 vertex, in two RAM banks by the low slot bit. It cannot fill, because a
 vertex has at most one span queued, and a schedule whose root span is queued
-has no vertex span queued. Consecutive writes and consecutive reads alternate banks. A read
-that meets a write of its bank waits one cycle, after which the two are in
-different banks. The walker takes spans from an eight-entry head buffer in
-flops, which the RAM refills four cycles after each read is issued, or takes
-the incoming span directly when the queue is empty. Each span carries the
+has no vertex span queued. Consecutive writes and consecutive reads
+alternate banks. A read that meets a write of its bank waits one cycle,
+after which the two are in different banks. The walker takes spans from an
+eight-entry head buffer in flops, which the RAM refills four cycles after
+each read is issued, or takes the incoming span directly when the queue is
+empty. Each span carries the
 run epoch of its completion. The walker drops a queued span when it loads it
 if the schedule is aborting, no longer running or in another epoch. The
 drain counts keep an abort from completing while a span of its schedule is
