@@ -554,6 +554,15 @@ Execution
    * - An abort that starts during a walk
      - ``unit/resolver/resolver_tb.py`` ``abort_during_wide_walk``
      - ``resolver_cover.sv`` ``c_abort_during_walk``
+   * - The completion queue in first-in-first-out order through its head
+       buffer, its RAM and the bypass past an empty RAM, a full head
+       buffer, a full arrival buffer while the loader writes the vertex
+       table, and a queue read that gives way to a write of the same bank
+       (``resolver_checker.sv`` ``a_dq_in_order``)
+     - ``unit/resolver/resolver_tb.py`` ``load_beside_runs``,
+       ``update_rate``, ``random_graphs``
+     - ``resolver_cover.sv`` ``c_span_to_ram``, ``c_span_bypass``,
+       ``c_head_full``, ``c_arrival_buffer_full``, ``c_read_gives_way``
    * - Weighted round-robin. A schedule of WEIGHT 2 or more is handed two or
        more copies in a row on the mover port between copies of another
        schedule.
