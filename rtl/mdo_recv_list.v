@@ -5,13 +5,12 @@ module mdo_recv_list (
     rst_n,
     list_read_valid_s1,
     list_read_slot_s1,
-    list_valid_s4,
-    list_slot_s4,
+    list_valid_s3,
+    list_slot_s3,
     list_append_s4,
     list_append_sched_s4,
     list_remove_s4,
-    list_remove_sched_s4,
-    list_visit_s4,
+    list_visit_s3,
     list_visit_wait,
     abt_aborting,
     walk_valid,
@@ -27,13 +26,12 @@ module mdo_recv_list (
   input wire rst_n;
   input wire list_read_valid_s1;
   input wire [MDO_SLOT_W-1:0] list_read_slot_s1;
-  input wire list_valid_s4;
-  input wire [MDO_SLOT_W-1:0] list_slot_s4;
+  input wire list_valid_s3;
+  input wire [MDO_SLOT_W-1:0] list_slot_s3;
   input wire list_append_s4;
   input wire [MDO_SCHED_W-1:0] list_append_sched_s4;
   input wire list_remove_s4;
-  input wire [MDO_SCHED_W-1:0] list_remove_sched_s4;
-  input wire list_visit_s4;
+  input wire list_visit_s3;
   input wire list_visit_wait;
   input wire [MDO_SCHED_COUNT-1:0] abt_aborting;
   output wire walk_valid;
@@ -49,6 +47,26 @@ module mdo_recv_list (
   reg [MDO_SLOT_W-1:0] walk_ptr_q;
   reg [MDO_SLOT_W-1:0] head_q[0:MDO_SCHED_COUNT-1];
   reg [MDO_SLOT_W-1:0] tail_q[0:MDO_SCHED_COUNT-1];
+
+  // Stage 4 keeps its own copy of the operation, so that the walk offer
+  // starts at flops placed near the list
+  reg list_valid_s4;
+  reg list_visit_s4;
+  reg [MDO_SLOT_W-1:0] list_slot_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_valid_s4 <= 1'b0;
+      list_visit_s4 <= 1'b0;
+    end else begin
+      list_valid_s4 <= list_valid_s3;
+      list_visit_s4 <= list_visit_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    list_slot_s4 <= list_slot_s3;
+  end
 
   wire [LINK_W-1:0] next_read_s4;
   wire [LINK_W-1:0] prev_read_s4;
@@ -104,16 +122,25 @@ module mdo_recv_list (
   wire [LINK_W-1:0] prev_s4 = (prev_write_s5 && (prev_write_addr_s5 == list_slot_s4)) ?
       prev_write_data_s5 : prev_read_s4;
 
-  // Links of the slot in stage 4 within its own schedule's list. A removal
-  // arrives late from the slot word, so both schedules' tails are compared
-  // and the removal only picks one. The previous link matters only to a
-  // removal.
-  wire remove_tail = live_q[list_remove_sched_s4] && (tail_q[list_remove_sched_s4] == list_slot_s4);
-  wire remove_head = live_q[list_remove_sched_s4] && (head_q[list_remove_sched_s4] == list_slot_s4);
-  wire walk_tail = live_q[walk_sched_q] && (tail_q[walk_sched_q] == list_slot_s4);
-  wire own_tail = list_remove_s4 ? remove_tail : walk_tail;
-  wire next_live = next_s4[LINK_W-1] & ~own_tail;
-  wire prev_live = prev_s4[LINK_W-1] & ~remove_head;
+  // Links of the slot in stage 4 within its own list. A slot is in at most
+  // one list, so the slot is a head or a tail when any live list's head or
+  // tail matches it. That keeps the schedule field of the slot word, which
+  // arrives late, off the path to the links and the walk.
+  reg [MDO_SCHED_COUNT-1:0] head_match;
+  reg [MDO_SCHED_COUNT-1:0] tail_match;
+  integer m;
+
+  always @(*) begin
+    for (m = 0; m < MDO_SCHED_COUNT; m = m + 1) begin
+      head_match[m] = live_q[m] & (head_q[m] == list_slot_s4);
+      tail_match[m] = live_q[m] & (tail_q[m] == list_slot_s4);
+    end
+  end
+
+  wire at_head = |head_match;
+  wire at_tail = |tail_match;
+  wire next_live = next_s4[LINK_W-1] & ~at_tail;
+  wire prev_live = prev_s4[LINK_W-1] & ~at_head;
   wire [MDO_SLOT_W-1:0] next_slot = next_s4[MDO_SLOT_W-1:0];
   wire [MDO_SLOT_W-1:0] prev_slot = prev_s4[MDO_SLOT_W-1:0];
 
@@ -177,66 +204,89 @@ module mdo_recv_list (
         head_q[list_append_sched_s4] <= list_slot_s4;
       end
     end else if (do_remove) begin
-      if (!prev_live) begin
-        head_q[list_remove_sched_s4] <= next_slot;
-      end
-      if (!next_live) begin
-        tail_q[list_remove_sched_s4] <= prev_slot;
-      end
-      if (!prev_live && !next_live) begin
-        live_q[list_remove_sched_s4] <= 1'b0;
+      for (s = 0; s < MDO_SCHED_COUNT; s = s + 1) begin
+        if (head_match[s]) begin
+          head_q[s] <= next_slot;
+        end
+        if (tail_match[s]) begin
+          tail_q[s] <= prev_slot;
+        end
+        if (head_match[s] && tail_match[s]) begin
+          live_q[s] <= 1'b0;
+        end
       end
     end
   end
 
   // Abort walk: one pass over an aborting schedule's list at a time, taken
-  // in turn among the aborting schedules, with one visit per cycle
+  // in turn among the aborting schedules, with one visit in flight
+  reg [MDO_SCHED_COUNT-1:0] aborting_q;
+  reg pick_valid_q;
+  reg [MDO_SCHED_W-1:0] pick_sched_q;
   reg [MDO_SCHED_W-1:0] pick_sched;
   reg pick_valid;
   integer offset;
   reg [MDO_SCHED_W-1:0] candidate;
 
-  // pick the next aborting schedule with a live list after the last one
+  // pick the next aborting schedule with a live list after the walked one
   always @(*) begin
     pick_valid = 1'b0;
     pick_sched = walk_sched_q;
     for (offset = MDO_SCHED_COUNT; offset >= 1; offset = offset - 1) begin
       candidate = walk_sched_q + offset[MDO_SCHED_W-1:0];
-      if (abt_aborting[candidate] && live_q[candidate]) begin
+      if (aborting_q[candidate] && live_q[candidate]) begin
         pick_valid = 1'b1;
         pick_sched = candidate;
       end
     end
   end
 
-  // The visit in stage 4, or a removal of the slot the walk points at, moves
-  // the walk on to that slot's successor in the same cycle. A visit of a
-  // slot that the walk has already left by a removal moves nothing.
+  // The pick is registered a cycle ahead of the pass it starts, from a copy
+  // of the aborting flags. A pick made stale by a list that just emptied
+  // starts a pass with nothing to visit, which ends in the next cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborting_q   <= {MDO_SCHED_COUNT{1'b0}};
+      pick_valid_q <= 1'b0;
+      pick_sched_q <= {MDO_SCHED_W{1'b0}};
+    end else begin
+      aborting_q   <= abt_aborting;
+      pick_valid_q <= pick_valid;
+      pick_sched_q <= pick_sched;
+    end
+  end
+
+  // A visit reaching stage 4 moves the walk on to the visited slot's
+  // successor, and offers it in the same cycle. A visit of a slot that the
+  // walk has already left by a removal moves nothing.
   wire visit_here = list_valid_s4 & list_visit_s4 & walk_live_q & (list_slot_s4 == walk_ptr_q);
-  wire removed_here = do_remove & walk_live_q & (list_remove_sched_s4 == walk_sched_q) &
-      (list_slot_s4 == walk_ptr_q);
-  wire step_here = walk_active_q & (visit_here | removed_here);
+  wire walk_on = walk_active_q & aborting_q[walk_sched_q];
+
+  // Offer no slot while a visit is on its way to stage 4. A removal in
+  // stage 4 does not reach the offer, so the slot it frees can still be
+  // offered in that cycle, and its visit later finds a free slot.
+  assign walk_valid = walk_on & (visit_here ? next_live : walk_live_q) & ~list_visit_wait;
+  assign walk_slot  = visit_here ? next_slot : walk_ptr_q;
+
+  // A removal of the slot that the walk points at moves the walk on too
+  wire removed_here = do_remove & walk_live_q & (list_slot_s4 == walk_ptr_q);
+  wire step_here = visit_here | removed_here;
   wire cur_live = step_here ? next_live : walk_live_q;
   wire [MDO_SLOT_W-1:0] cur_slot = step_here ? next_slot : walk_ptr_q;
-  wire walk_on = walk_active_q & abt_aborting[walk_sched_q];
-
-  // Offer no slot while a visit is on its way to stage 4
-  assign walk_valid = walk_on & cur_live & ~list_visit_wait;
-  assign walk_slot  = cur_slot;
 
   // A new pass starts at the head as stage 4 leaves it in this cycle
-  wire start_removed = do_remove & (list_remove_sched_s4 == pick_sched);
-  wire start_appended = do_append & (list_append_sched_s4 == pick_sched) & ~append_live;
+  wire start_removed = do_remove & head_match[pick_sched_q];
+  wire start_appended = do_append & (list_append_sched_s4 == pick_sched_q) & ~append_live;
   reg start_live;
   reg [MDO_SLOT_W-1:0] start_slot;
 
   always @(*) begin
-    start_live = live_q[pick_sched];
-    start_slot = head_q[pick_sched];
+    start_live = live_q[pick_sched_q];
+    start_slot = head_q[pick_sched_q];
     if (start_appended) begin
       start_live = 1'b1;
       start_slot = list_slot_s4;
-    end else if (start_removed && !prev_live) begin
+    end else if (start_removed) begin
       start_live = next_live;
       start_slot = next_slot;
     end
@@ -249,12 +299,11 @@ module mdo_recv_list (
       walk_live_q   <= 1'b0;
       walk_ptr_q    <= {MDO_SLOT_W{1'b0}};
     end else if (!walk_on || !cur_live) begin
-      walk_active_q <= pick_valid;
-      walk_sched_q  <= pick_sched;
-      walk_live_q   <= pick_valid & start_live;
+      walk_active_q <= pick_valid_q;
+      walk_sched_q  <= pick_sched_q;
+      walk_live_q   <= pick_valid_q & start_live;
       walk_ptr_q    <= start_slot;
     end else begin
-      // a taken visit steps the walk on when it reaches stage 4
       walk_ptr_q <= cur_slot;
     end
   end

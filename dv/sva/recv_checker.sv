@@ -354,7 +354,17 @@ module recv_list_checker (
     input logic next_write_s5,
     input logic [11:0] next_write_addr_s5,
     input logic prev_write_s5,
-    input logic [11:0] prev_write_addr_s5
+    input logic [11:0] prev_write_addr_s5,
+    input logic do_append,
+    input logic [5:0] list_append_sched_s4,
+    input logic [63:0] live_q,
+    input logic [63:0] head_match,
+    input logic [63:0] tail_match,
+    input logic walk_valid,
+    input logic [11:0] walk_slot,
+    input logic walk_live_q,
+    input logic [5:0] walk_sched_q,
+    input logic [11:0] walk_ptr_q
 );
 
   localparam int SLOT_COUNT = 4096;
@@ -395,6 +405,57 @@ module recv_list_checker (
   a_remove_prev_of_next :
   assert property (@(posedge clk) disable iff (!rst_n)
       do_remove && next_live |-> prev_known_q[next_slot] && shadow_prev_q[next_slot] == {1'b1, list_slot_s4});
+
+  // Shadow list membership, updated with the heads and tails
+  logic [SLOT_COUNT-1:0] member_q;
+  logic [5:0] owner_q[SLOT_COUNT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q <= '0;
+    end else if (do_append) begin
+      member_q[list_slot_s4] <= 1'b1;
+    end else if (do_remove) begin
+      member_q[list_slot_s4] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (do_append) owner_q[list_slot_s4] <= list_append_sched_s4;
+  end
+
+  // A post takes a slot in no list, and a free takes one out of its list
+  a_append_outside :
+  assert property (@(posedge clk) disable iff (!rst_n) do_append |-> !member_q[list_slot_s4]);
+  a_remove_member :
+  assert property (@(posedge clk) disable iff (!rst_n) do_remove |-> member_q[list_slot_s4]);
+
+  // the slot in stage 4 heads and ends at most one list, and only its own
+  a_head_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_match));
+  a_tail_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tail_match));
+  a_head_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_match != '0 |-> member_q[list_slot_s4] && head_match[owner_q[list_slot_s4]]);
+  a_tail_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_match != '0 |-> member_q[list_slot_s4] && tail_match[owner_q[list_slot_s4]]);
+
+  // The walk points into the list it walks, and offers a slot of that list
+  // or the one that stage 4 frees in the same cycle
+  a_walk_in_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_live_q |-> live_q[walk_sched_q] && member_q[walk_ptr_q] && owner_q[walk_ptr_q] == walk_sched_q);
+  a_walk_offer_in_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid |-> (member_q[walk_slot] && owner_q[walk_slot] == walk_sched_q)
+      || (do_remove && list_slot_s4 == walk_slot));
+
+  // the walk offers a slot that stage 4 frees in the same cycle
+  c_walk_offer_freed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && do_remove && list_slot_s4 == walk_slot);
 
   // the write of stage 5 is forwarded to the operation right behind
   c_next_forwarded :
