@@ -48,6 +48,28 @@ module mdo_recv_list (
   reg [MDO_SLOT_W-1:0] head_q[0:MDO_SCHED_COUNT-1];
   reg [MDO_SLOT_W-1:0] tail_q[0:MDO_SCHED_COUNT-1];
 
+  // A removal reaches the head and tail flops from flops of stage 5, like
+  // the link writes, because the free decision arrives late in stage 4 and
+  // would otherwise fan out to every head and tail. Stage 4 sees the heads
+  // and tails with that removal applied.
+  reg remove_s5;
+  reg [MDO_SCHED_COUNT-1:0] remove_head_s5;
+  reg [MDO_SCHED_COUNT-1:0] remove_tail_s5;
+  reg [MDO_SLOT_W-1:0] remove_next_s5;
+  reg [MDO_SLOT_W-1:0] remove_prev_s5;
+  reg [MDO_SCHED_COUNT-1:0] live_s4;
+  reg [MDO_SLOT_W-1:0] head_s4[0:MDO_SCHED_COUNT-1];
+  reg [MDO_SLOT_W-1:0] tail_s4[0:MDO_SCHED_COUNT-1];
+  integer v;
+
+  always @(*) begin
+    for (v = 0; v < MDO_SCHED_COUNT; v = v + 1) begin
+      live_s4[v] = live_q[v] & ~(remove_s5 & remove_head_s5[v] & remove_tail_s5[v]);
+      head_s4[v] = (remove_s5 & remove_head_s5[v]) ? remove_next_s5 : head_q[v];
+      tail_s4[v] = (remove_s5 & remove_tail_s5[v]) ? remove_prev_s5 : tail_q[v];
+    end
+  end
+
   // Stage 4 keeps its own copy of the operation, so that the walk offer
   // starts at flops placed near the list
   reg list_valid_s4;
@@ -132,8 +154,8 @@ module mdo_recv_list (
 
   always @(*) begin
     for (m = 0; m < MDO_SCHED_COUNT; m = m + 1) begin
-      head_match[m] = live_q[m] & (head_q[m] == list_slot_s4);
-      tail_match[m] = live_q[m] & (tail_q[m] == list_slot_s4);
+      head_match[m] = live_s4[m] & (head_s4[m] == list_slot_s4);
+      tail_match[m] = live_s4[m] & (tail_s4[m] == list_slot_s4);
     end
   end
 
@@ -146,16 +168,16 @@ module mdo_recv_list (
 
   wire do_append = list_valid_s4 & list_append_s4;
   wire do_remove = list_valid_s4 & list_remove_s4;
-  wire append_live = live_q[list_append_sched_s4];
+  wire append_live = live_s4[list_append_sched_s4];
 
   // Link writes of stage 4
   always @(*) begin
     next_write_s4 = 1'b0;
-    next_write_addr_s4 = tail_q[list_append_sched_s4];
+    next_write_addr_s4 = tail_s4[list_append_sched_s4];
     next_write_data_s4 = {1'b1, list_slot_s4};
     prev_write_s4 = 1'b0;
     prev_write_addr_s4 = list_slot_s4;
-    prev_write_data_s4 = {append_live, tail_q[list_append_sched_s4]};
+    prev_write_data_s4 = {append_live, tail_s4[list_append_sched_s4]};
     if (do_append) begin
       next_write_s4 = append_live;
       prev_write_s4 = 1'b1;
@@ -187,6 +209,22 @@ module mdo_recv_list (
     prev_write_data_s5 <= prev_write_data_s4;
   end
 
+  // Stage 5: register the removal
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remove_s5 <= 1'b0;
+    end else begin
+      remove_s5 <= do_remove;
+    end
+  end
+
+  always @(posedge clk) begin
+    remove_head_s5 <= head_match;
+    remove_tail_s5 <= tail_match;
+    remove_next_s5 <= next_slot;
+    remove_prev_s5 <= prev_slot;
+  end
+
   // Heads and tails
   integer s;
 
@@ -197,22 +235,17 @@ module mdo_recv_list (
         head_q[s] <= {MDO_SLOT_W{1'b0}};
         tail_q[s] <= {MDO_SLOT_W{1'b0}};
       end
-    end else if (do_append) begin
-      live_q[list_append_sched_s4] <= 1'b1;
-      tail_q[list_append_sched_s4] <= list_slot_s4;
-      if (!append_live) begin
-        head_q[list_append_sched_s4] <= list_slot_s4;
-      end
-    end else if (do_remove) begin
+    end else begin
+      live_q <= live_s4;
       for (s = 0; s < MDO_SCHED_COUNT; s = s + 1) begin
-        if (head_match[s]) begin
-          head_q[s] <= next_slot;
-        end
-        if (tail_match[s]) begin
-          tail_q[s] <= prev_slot;
-        end
-        if (head_match[s] && tail_match[s]) begin
-          live_q[s] <= 1'b0;
+        head_q[s] <= head_s4[s];
+        tail_q[s] <= tail_s4[s];
+      end
+      if (do_append) begin
+        live_q[list_append_sched_s4] <= 1'b1;
+        tail_q[list_append_sched_s4] <= list_slot_s4;
+        if (!append_live) begin
+          head_q[list_append_sched_s4] <= list_slot_s4;
         end
       end
     end
@@ -234,7 +267,7 @@ module mdo_recv_list (
     pick_sched = walk_sched_q;
     for (offset = MDO_SCHED_COUNT; offset >= 1; offset = offset - 1) begin
       candidate = walk_sched_q + offset[MDO_SCHED_W-1:0];
-      if (aborting_q[candidate] && live_q[candidate]) begin
+      if (aborting_q[candidate] && live_s4[candidate]) begin
         pick_valid = 1'b1;
         pick_sched = candidate;
       end
@@ -281,8 +314,8 @@ module mdo_recv_list (
   reg [MDO_SLOT_W-1:0] start_slot;
 
   always @(*) begin
-    start_live = live_q[pick_sched_q];
-    start_slot = head_q[pick_sched_q];
+    start_live = live_s4[pick_sched_q];
+    start_slot = head_s4[pick_sched_q];
     if (start_appended) begin
       start_live = 1'b1;
       start_slot = list_slot_s4;

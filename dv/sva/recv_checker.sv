@@ -357,7 +357,7 @@ module recv_list_checker (
     input logic [11:0] prev_write_addr_s5,
     input logic do_append,
     input logic [5:0] list_append_sched_s4,
-    input logic [63:0] live_q,
+    input logic [63:0] live_s4,
     input logic [63:0] head_match,
     input logic [63:0] tail_match,
     input logic walk_valid,
@@ -446,7 +446,7 @@ module recv_list_checker (
   // or the one that stage 4 frees in the same cycle
   a_walk_in_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_live_q |-> live_q[walk_sched_q] && member_q[walk_ptr_q] && owner_q[walk_ptr_q] == walk_sched_q);
+      walk_live_q |-> live_s4[walk_sched_q] && member_q[walk_ptr_q] && owner_q[walk_ptr_q] == walk_sched_q);
   a_walk_offer_in_list :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_valid |-> (member_q[walk_slot] && owner_q[walk_slot] == walk_sched_q)
