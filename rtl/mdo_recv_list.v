@@ -48,13 +48,15 @@ module mdo_recv_list (
   reg [MDO_SLOT_W-1:0] head_q[0:MDO_SCHED_COUNT-1];
   reg [MDO_SLOT_W-1:0] tail_q[0:MDO_SCHED_COUNT-1];
 
-  // A removal reaches the head and tail flops from flops of stage 5, like
-  // the link writes, because the free decision arrives late in stage 4 and
-  // would otherwise fan out to every head and tail. Stage 4 sees the heads
-  // and tails with that removal applied.
+  // A removal reaches the heads, the tails and the walk from flops of
+  // stage 5, like the link writes, because the free decision arrives late
+  // in stage 4 and would otherwise fan out to every head and tail. Stage 4
+  // sees them with that removal applied.
   reg remove_s5;
   reg [MDO_SCHED_COUNT-1:0] remove_head_s5;
   reg [MDO_SCHED_COUNT-1:0] remove_tail_s5;
+  reg [MDO_SLOT_W-1:0] remove_slot_s5;
+  reg remove_next_live_s5;
   reg [MDO_SLOT_W-1:0] remove_next_s5;
   reg [MDO_SLOT_W-1:0] remove_prev_s5;
   reg [MDO_SCHED_COUNT-1:0] live_s4;
@@ -221,6 +223,8 @@ module mdo_recv_list (
   always @(posedge clk) begin
     remove_head_s5 <= head_match;
     remove_tail_s5 <= tail_match;
+    remove_slot_s5 <= list_slot_s4;
+    remove_next_live_s5 <= next_live;
     remove_next_s5 <= next_slot;
     remove_prev_s5 <= prev_slot;
   end
@@ -289,26 +293,29 @@ module mdo_recv_list (
     end
   end
 
+  // A removal of the slot that the walk points at moves the walk on to that
+  // slot's successor from the stage 5 flops, so the walk also sees the
+  // registered removal applied.
+  wire removed_walk = remove_s5 & walk_live_q & (remove_slot_s5 == walk_ptr_q);
+  wire walk_live_s4 = removed_walk ? remove_next_live_s5 : walk_live_q;
+  wire [MDO_SLOT_W-1:0] walk_ptr_s4 = removed_walk ? remove_next_s5 : walk_ptr_q;
+
   // A visit reaching stage 4 moves the walk on to the visited slot's
   // successor, and offers it in the same cycle. A visit of a slot that the
   // walk has already left by a removal moves nothing.
-  wire visit_here = list_valid_s4 & list_visit_s4 & walk_live_q & (list_slot_s4 == walk_ptr_q);
+  wire visit_here = list_valid_s4 & list_visit_s4 & walk_live_s4 & (list_slot_s4 == walk_ptr_s4);
   wire walk_on = walk_active_q & aborting_q[walk_sched_q];
+  wire cur_live = visit_here ? next_live : walk_live_s4;
+  wire [MDO_SLOT_W-1:0] cur_slot = visit_here ? next_slot : walk_ptr_s4;
 
   // Offer no slot while a visit is on its way to stage 4. A removal in
   // stage 4 does not reach the offer, so the slot it frees can still be
   // offered in that cycle, and its visit later finds a free slot.
-  assign walk_valid = walk_on & (visit_here ? next_live : walk_live_q) & ~list_visit_wait;
-  assign walk_slot  = visit_here ? next_slot : walk_ptr_q;
+  assign walk_valid = walk_on & cur_live & ~list_visit_wait;
+  assign walk_slot  = cur_slot;
 
-  // A removal of the slot that the walk points at moves the walk on too
-  wire removed_here = do_remove & walk_live_q & (list_slot_s4 == walk_ptr_q);
-  wire step_here = visit_here | removed_here;
-  wire cur_live = step_here ? next_live : walk_live_q;
-  wire [MDO_SLOT_W-1:0] cur_slot = step_here ? next_slot : walk_ptr_q;
-
-  // A new pass starts at the head as stage 4 leaves it in this cycle
-  wire start_removed = do_remove & head_match[pick_sched_q];
+  // A new pass starts at the head as stage 4 leaves it in this cycle. A
+  // head that stage 4 removes is left by the walk in the next cycle.
   wire start_appended = do_append & (list_append_sched_s4 == pick_sched_q) & ~append_live;
   reg start_live;
   reg [MDO_SLOT_W-1:0] start_slot;
@@ -319,9 +326,6 @@ module mdo_recv_list (
     if (start_appended) begin
       start_live = 1'b1;
       start_slot = list_slot_s4;
-    end else if (start_removed) begin
-      start_live = next_live;
-      start_slot = next_slot;
     end
   end
 

@@ -362,9 +362,9 @@ module recv_list_checker (
     input logic [63:0] tail_match,
     input logic walk_valid,
     input logic [11:0] walk_slot,
-    input logic walk_live_q,
+    input logic walk_live_s4,
     input logic [5:0] walk_sched_q,
-    input logic [11:0] walk_ptr_q
+    input logic [11:0] walk_ptr_s4
 );
 
   localparam int SLOT_COUNT = 4096;
@@ -446,7 +446,7 @@ module recv_list_checker (
   // or the one that stage 4 frees in the same cycle
   a_walk_in_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_live_q |-> live_s4[walk_sched_q] && member_q[walk_ptr_q] && owner_q[walk_ptr_q] == walk_sched_q);
+      walk_live_s4 |-> live_s4[walk_sched_q] && member_q[walk_ptr_s4] && owner_q[walk_ptr_s4] == walk_sched_q);
   a_walk_offer_in_list :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_valid |-> (member_q[walk_slot] && owner_q[walk_slot] == walk_sched_q)
