@@ -761,16 +761,45 @@ each table at most once. Stage 4 works out the link writes and registers
 them, and the tables take them from those flops in stage 5, so no table
 address depends on read data of the same cycle. The read of the operation
 right behind misses that one write, and stage 4 takes it from the flops
-instead. The head and tail flops are updated at the end of stage 4.
+instead.
+
+A slot is in at most one list. Stage 4 therefore finds whether its slot is a
+head or a tail by comparing the slot number with the head and tail of every
+live list, and a removal updates the list whose head or tail matched. The
+lists never use the schedule field of the slot word, which arrives late from
+the slot table. An append updates the head and tail flops at the end of
+stage 4. A removal is registered and reaches them at the end of stage 5,
+like the link writes, because the free decision is made late in stage 4 and
+would otherwise drive every head and tail flop. Stage 4 sees the heads and
+tails, and the abort walk, with the registered removal applied. The lists keep their own copy of
+the stage 4 operation and slot number, registered from stage 3.
 
 An abort walks its schedule's list. A visit is granted only with room in the
-unpost and index queues, so no visit is wasted, and the next visit waits
-until the last one reaches stage 4 and finds its successor, which gives one
-visit every 4 cycles, the matcher's unpost rate. Only a visit applies an
-abort to a posted receive or to one waiting for FIN_ACK, and the pass
-repeats while the schedule is still aborting and has slots. A free of the
-slot that the walk points at moves the walk on to that slot's successor in
-the same cycle. Aborting schedules are walked in turn.
+unpost and index queues, and the next visit waits until the last one reaches
+stage 4 and finds its successor, which gives one visit every 4 cycles, the
+matcher's unpost rate. The successor is offered in the cycle in which the
+visit is in stage 4. Only a visit applies an abort to a posted receive or to
+one waiting for FIN_ACK, and the pass repeats while the schedule is still
+aborting and has slots. A free of the slot that the walk points at moves the
+walk on to that slot's successor, which the walk takes from the registered
+removal in the next cycle. Aborting schedules are walked in turn.
+
+The walk offer depends only on flops and on a visit in stage 4, and the
+pick of the next pass is made a cycle ahead:
+
+* The walk registers its own copy of ``abt_aborting``.
+* A rotating search over the schedules that are aborting and have a live
+  list picks the schedule after the one being walked, and the pick is
+  registered. A new pass starts from that pick at the head as stage 4 leaves
+  it, so a pick made stale by a list that has just emptied starts a pass
+  that ends in the next cycle.
+* A free in stage 4 does not reach the offer. When the freed slot is the one
+  that the walk offers in that cycle, its visit finds a free slot and does
+  nothing, which costs the walk 4 cycles.
+
+The first visit of an abort is offered 3 cycles after ``abt_aborting``
+rises. The walk only takes work away, so these registers can delay the end of
+an abort but do not affect the abort settle time (see Abort settle time).
 
 .. list-table::
    :header-rows: 1
@@ -780,10 +809,10 @@ the same cycle. Aborting schedules are walked in turn.
      - Cycles
      - Bound
    * - 4,096 posted receives of one schedule
-     - 16,403
+     - 16,405
      - One matcher unpost every 4 cycles
    * - 8 posted receives beside 4,088 of another schedule
-     - 51
+     - 53
      - Own slots only
 
 The intake is measured in the unit bench with a matcher model that takes a
