@@ -770,9 +770,10 @@ lists never use the schedule field of the slot word, which arrives late from
 the slot table. An append updates the head and tail flops at the end of
 stage 4. A removal is registered and reaches them at the end of stage 5,
 like the link writes, because the free decision is made late in stage 4 and
-would otherwise drive every head and tail flop. Stage 4 sees the heads and
-tails, and the abort walk, with the registered removal applied. The lists keep their own copy of
-the stage 4 operation and slot number, registered from stage 3.
+would otherwise drive every head and tail flop. Stage 4 and the abort walk
+see the heads and tails with the registered removal applied. The lists
+register the stage 4 operation and slot number themselves, from stage 3, so
+that no path runs from an input of the lists to the walk offer.
 
 An abort walks its schedule's list. A visit is granted only with room in the
 unpost and index queues, and the next visit waits until the last one reaches

@@ -72,8 +72,8 @@ module mdo_recv_list (
     end
   end
 
-  // Stage 4 keeps its own copy of the operation, so that the walk offer
-  // starts at flops placed near the list
+  // Register the operation of stage 4 here, so that no path runs from an
+  // input of the list to the walk offer
   reg list_valid_s4;
   reg list_visit_s4;
   reg [MDO_SLOT_W-1:0] list_slot_s4;
