@@ -419,7 +419,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Dispatcher picks per cycle, four to eight schedules of equal weight in one class (NOP 8 of weight 4 and 8 of weight 1, SEND 4 of weight 1 and 4 of weight 4, LOCAL 6 of weight 4, RDMA 5 of weight 1) | at least 0.95 | 1.000 in all six; 0.307 before the credit-round pick | `make test`, `dv/tests/unit/dispatch` (`equal_weights_one_pop_per_cycle`) |
 | Dispatcher shares of 10,000 picks, weights 8, 1, 1, 1, 8 and a seeded random set (7, 9, 11, 15, 5, 10, 12) | within 5% of the weights | 0.4210, 0.0527, 0.0527, 0.0527, 0.4209 against 0.4211 and 0.0526; the random set within 0.2%; 0.576 and 0.853 picks per cycle | `make test`, `dv/tests/unit/dispatch` (`shares_over_10000_picks`) |
 | Longest wait of a ready schedule, in picks of other schedules | at most 2 (S - W), as the specification gives | 18 of 36 (weight 1) and 4 of 22 (weight 8) for 8, 1, 1, 1, 8; at most 40 of 108 to 128 in the random set; 2 and 3 of 38 from becoming ready | `make test`, `dv/tests/unit/dispatch` (`shares_over_10000_picks`, `longest_wait_from_ready`) |
-| Abort of a schedule holding 4,096 posted receives | (no target) | 16,403 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 51 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
+| Abort of a schedule holding 4,096 posted receives | (no target) | 16,405 cycles, one unpost per 4 matcher cycles; 8 receives beside 4,088 of another schedule in 53 cycles | `make test`, `dv/tests/unit/recv` (`test_abort_walks_own_slots`) |
 | Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.394 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Mover unit bench: reduce results with R beats interleaved at full rate; a held load stream once released | (no target) | 0.938 beats per cycle (1.000 before the reorder buffer's bank ports were registered, because a read of the bank that an R beat writes now waits a cycle); 1.000 | `make test`, `dv/tests/unit/mover` (`reduce_rate`, `read_latency_backpressure`) |
@@ -464,6 +464,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +495.2 ps `mdo_abort`, input to register; +942.2 ps register to register; 13,033 cells; no net buffered. With the whole engine's mapping options: +1,152.3 ps register to register and +612.6 ps input to register, against -81.7 ps (194 failing end points, depth 50) before the one-hot pick | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, link writes registered in stage 5 | at least 0 | -35.1 ps `mdo_recv` (missed; input to register, `abt_aborting` to `u_list.walk_ptr_q`, depth 31, 13 failing end points, all in `u_list`); +16.0 ps register to register; +408.9 ps register to output; 195,922 cells, 31,394 registers, 80 `fakeram7_2048x39`; 1,327 s, 1.25 GB. `mdo_recv_list` alone: -247.7 ps input to output, +555.6 ps register to register (-259.0 ps and +606.9 ps before the change) | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `NUM_CORES=2 make synth BLOCK=mdo_recv_list VARIANT=0` |
+| Worst setup slack before placement, slow corner, 1,876 ps, receive engine, abort walk pick registered, list heads and tails found by slot compare, removals applied from stage 5 | at least 0 | No failing end point: +41.0 ps register to register (`u_slots.write2_addr_q` to the stage 5 link write flops through the free decision, depth 33), +271.6 ps input to register, +325.8 ps register to output, +206.0 ps input to output; 197,968 cells, 31,619 registers, 80 `fakeram7_2048x39`; 494 s, 1.2 GB. `mdo_recv_list` alone: +916.7 ps register to register, +586.2 ps input to output | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `BLOCK=mdo_recv_list` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_resolver` before placement, slow corner, with the whole engine's mapping options, registered vertex table and circular completion queue | at least 0 | +549.3 ps register to register, +400.5 ps input to register, +302.4 ps register to output (`rsv_release_valid`), +218.8 ps input to output; 168,442 cells, 481,519 um2, 137 RAM macros (before: +599.8 ps, +32.2 ps into the vertex table's address pins, +512.5 ps, +53.4 ps; 160,701 cells, 127 macros); 374 s, 1.9 GB. Repeated runs of unchanged logic differed by up to 160 ps | `syn/run.sh mdo_resolver 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, ready link RAM in 17 groups of 8 macros with their own enable, address and write data flops | at least 0 | +500.6 ps register to register (`p4_sched_q` to a transfer count's `room_two_q`), +456.6 ps input to register, +743.3 ps register to output; 8 slew and 1 capacitance violations, all on the reset net (41 and 34 before); each copy drives about 40 fF against 680 fF for the single flops before; 234,613 cells, 31,275 flops | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
@@ -504,7 +505,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | An interrupt message can still wait in the mover's write engine behind receive data, copies or a lack of free write tags, and that wait grows with memory latency under heavy traffic. No case measures it. The completion writer keeps four entry writes in flight, about four completions per 650 cycles at a 640-cycle host memory | The writer now keeps its fifth tracked write for a message, so entry writes awaiting responses no longer hold a timer message back (`test_top_host_slow_memory[irq_by_timer_*]`, `timer_behind_slow_entries` in the host queue bench) |
 | Timing | The whole engine misses 533 MHz before placement: -695.4 ps on COE-A in the last completed `make synth`, on commit dcc469d (see Measured results), the best figure so far against -1,280.7 ps on commit b754c19, -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. Every failing path is in the receive engine: 1,680 end points, from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode and the update decision to the list tails `u_list/tail_q`, depth 66. The abort unit and the mover now pass inside the engine. The changes that follow that commit have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's slot word goes from the table's read data through the decision logic to the list flops in one cycle. Timed alone with its speed mapping, `mdo_recv` shows +16.0 ps on the same kind of path, so the engine's area mapping (`ABC_AREA=1`, `-noabc` for the hierarchy) costs the rest |
-| Timing | `mdo_recv` alone misses by 35.1 ps (the abort walk's pick into `u_list.walk_ptr_q`, from the `abt_aborting` port against the standard input budget, 13 failing end points), with +16.0 ps register to register (`u_slots.write2_addr_q` to `u_list.tail_q`). `mdo_recv_list` alone shows -247.7 ps on its input-to-output path `list_remove_sched_s4` to `walk_valid`, which inside the engine starts at flops of the receive pipeline. The slot table's read data still reaches the list's head, tail and walk flops in the same cycle | The walk pick is a 64-way rotating priority search followed by a head lookup in one cycle, and registering it a cycle ahead is the next step. The link writes now reach the link tables from flops, which removes the path that failed in the whole engine, but no whole-engine synthesis has run since |
+| Timing | `mdo_recv` alone passes with +41.0 ps register to register before placement, and the next paths are close behind (`u_slots.write1_data_q` +77.0 ps, `owe_push_s5` +93.5 ps, `u_list.remove_s5` +115.8 ps), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list and the walk have no formal proof, only the checker's assertions | Choosing the link write address and data at stage 5 from the removal flops would gain about 36 ps at the cost of a weaker forwarding check. The walk change has had no design review of its own |
 | Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
