@@ -657,6 +657,15 @@ Errors and abort
      - ``unit/recv/test_recv.py`` ``test_piece_cutting``,
        ``test_abort_after_first_posts``, ``test_cancel_keeps_its_run``
      - ``recv_checker.sv`` ``c_next_forwarded``, ``c_prev_forwarded``
+   * - The abort walk over a schedule's receive list from its registered
+       pick, with list heads and tails found by slot compare and removals
+       applied from stage 5, and a walk that offers a slot freed in the same
+       cycle (``recv_checker.sv`` ``a_append_outside``, ``a_remove_member``,
+       ``a_head_single``, ``a_tail_single``, ``a_head_own``, ``a_tail_own``,
+       ``a_walk_in_list``, ``a_walk_offer_in_list``)
+     - ``unit/recv/test_recv.py`` ``test_abort_walks_own_slots``,
+       ``test_prefetch_limit``
+     - ``recv_checker.sv`` ``c_walk_offer_freed``
 
 Hashed indexes
 --------------
