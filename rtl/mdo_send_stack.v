@@ -34,6 +34,7 @@ module mdo_send_stack (
   reg top_from_ram_q;
   reg [MDO_SLOT_W-1:0] top_slot_q;
   reg [MDO_SLOT_W:0] stored_count_q;
+  reg stored_some_q;
   reg [MDO_SLOT_W:0] count_q;
   reg ram_en_q;
   reg ram_we_q;
@@ -44,7 +45,15 @@ module mdo_send_stack (
   reg [MDO_SLOT_W-1:0] fill_slot_q;
   wire [MDO_SLOT_W-1:0] ram_rdata;
 
-  wire refill = stk_pop & (stored_count_q != {(MDO_SLOT_W + 1) {1'b0}});
+  // The pop comes late in the cycle from the issue choice, so every count
+  // is computed both ways ahead of it and the pop only selects.
+  wire [MDO_SLOT_W:0] stored_up = stored_count_q + 1'b1;
+  wire [MDO_SLOT_W:0] stored_down = stored_count_q - 1'b1;
+  wire stored_one = (stored_count_q == {{MDO_SLOT_W{1'b0}}, 1'b1});
+  wire [MDO_SLOT_W:0] count_up = count_q + 1'b1;
+  wire [MDO_SLOT_W:0] count_down = count_q - 1'b1;
+
+  wire refill = stk_pop & stored_some_q;
   wire push_top = stk_push & ~top_valid_q & ~read_q & ~fill_q;
   wire push_store = stk_push & ~push_top;
 
@@ -65,7 +74,7 @@ module mdo_send_stack (
 
   always @(posedge clk) begin
     ram_addr_q <= stk_init_active ? stk_init_index :
-        refill ? stored_count_q[MDO_SLOT_W-1:0] - 1'b1 : stored_count_q[MDO_SLOT_W-1:0];
+        refill ? stored_down[MDO_SLOT_W-1:0] : stored_count_q[MDO_SLOT_W-1:0];
     ram_wdata_q <= stk_init_active ? stk_init_index : stk_push_slot;
     if (fill_q) begin
       fill_slot_q <= ram_rdata;
@@ -92,10 +101,12 @@ module mdo_send_stack (
       top_valid_q <= 1'b0;
       top_from_ram_q <= 1'b0;
       stored_count_q <= {(MDO_SLOT_W + 1) {1'b0}};
+      stored_some_q <= 1'b0;
     end else if (stk_init_active) begin
       top_valid_q <= 1'b1;
       top_from_ram_q <= 1'b0;
       stored_count_q <= {1'b0, stk_init_index};
+      stored_some_q <= (stk_init_index != {MDO_SLOT_W{1'b0}});
     end else begin
       if (fill_q) begin
         top_valid_q <= 1'b1;
@@ -107,9 +118,11 @@ module mdo_send_stack (
         top_valid_q <= 1'b0;
       end
       if (push_store && !refill) begin
-        stored_count_q <= stored_count_q + 1'b1;
+        stored_count_q <= stored_up;
+        stored_some_q  <= 1'b1;
       end else if (refill && !push_store) begin
-        stored_count_q <= stored_count_q - 1'b1;
+        stored_count_q <= stored_down;
+        stored_some_q  <= ~stored_one;
       end
     end
   end
@@ -131,9 +144,9 @@ module mdo_send_stack (
     end else if (stk_init_active) begin
       count_q <= MDO_SLOT_COUNT[MDO_SLOT_W:0];
     end else if (stk_pop) begin
-      count_q <= count_q - 1'b1;
+      count_q <= count_down;
     end else if (stk_push) begin
-      count_q <= count_q + 1'b1;
+      count_q <= count_up;
     end
   end
 

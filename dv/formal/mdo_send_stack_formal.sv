@@ -140,6 +140,7 @@ module mdo_send_stack_formal (
         end
       end else begin
         assert (init_index == '0);
+        assert (u_stack.stored_some_q == (u_stack.stored_count_q != '0));
         assert (32'(count) == 32'(u_stack.stored_count_q) + u_stack.top_valid_q + u_stack.read_q
                 + u_stack.fill_q);
         if (u_stack.read_q) assert (since_pop == 2'd0 && !u_stack.top_valid_q);

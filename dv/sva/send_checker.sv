@@ -690,6 +690,7 @@ module send_array_checker (
     input logic [210:0] desc_data_q,
     input logic [12:0] stack_count_q,
     input logic [12:0] stored_count_q,
+    input logic stored_some_q,
     input logic top_valid_q,
     input logic stack_read_q,
     input logic stack_fill_q,
@@ -779,6 +780,11 @@ module send_array_checker (
   assert property (@(posedge clk) disable iff (!rst_n || init_active_q)
       stack_count_q == stored_count_q + top_valid_q + stack_read_q + stack_fill_q);
 
+  // the pop reads a flag instead of comparing the stored count
+  a_stack_stored_some :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active_q)
+      stored_some_q == (stored_count_q != 0));
+
   a_stack_top_ready :
   assert property (@(posedge clk) disable iff (!rst_n || init_active_q)
       snd_phase_q == 2'd0 && stack_count_q != 0 |-> top_valid_q);
@@ -857,6 +863,7 @@ bind mdo_send send_array_checker u_send_array_checker (
     .desc_data_q(desc_data_q),
     .stack_count_q(stack_count_q),
     .stored_count_q(u_free_stack.stored_count_q),
+    .stored_some_q(u_free_stack.stored_some_q),
     .top_valid_q(u_free_stack.top_valid_q),
     .stack_read_q(u_free_stack.read_q),
     .stack_fill_q(u_free_stack.fill_q),
