@@ -468,6 +468,19 @@ reads the slot word and the descriptor of a popped slot with addresses from
 flops. The slot RAM, the link RAMs of the four lists and the ways of the
 hashed indexes do not follow the rule yet.
 
+The slot RAM and the link RAMs take the index answer of cycle 6 as their
+address in the same cycle, and their read words reach the decision in
+cycle 7 through logic. With an address flop and a read register on each, the
+decision would move to cycle 9 and its writes to cycle 10, and a third
+operation would be in flight. The lists would then have to forward the
+entries of the two operations ahead, because the operation two behind sends
+its lookup before the index is written. The drain and the commit stage would have to
+forward slot words to each other, and the issue stage would have to replay
+the two operations behind a chain. Two operations in flight would instead
+need the index answer in cycle 4, which takes a lookup in the issue cycle
+and an answer from the decide stage of the index rather than from its
+response register.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
