@@ -467,6 +467,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, abort walk pick registered, list heads and tails found by slot compare, removals applied from stage 5 | at least 0 | No failing end point: +41.0 ps register to register (`u_slots.write2_addr_q` to the stage 5 link write flops through the free decision, depth 33), +271.6 ps input to register, +325.8 ps register to output, +206.0 ps input to output; 197,968 cells, 31,619 registers, 80 `fakeram7_2048x39`; 494 s, 1.2 GB. `mdo_recv_list` alone: +916.7 ps register to register, +586.2 ps input to output | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `BLOCK=mdo_recv_list` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_resolver` before placement, slow corner, with the whole engine's mapping options, registered vertex table and circular completion queue | at least 0 | +549.3 ps register to register, +400.5 ps input to register, +302.4 ps register to output (`rsv_release_valid`), +218.8 ps input to output; 168,442 cells, 481,519 um2, 137 RAM macros (before: +599.8 ps, +32.2 ps into the vertex table's address pins, +512.5 ps, +53.4 ps; 160,701 cells, 127 macros); 374 s, 1.9 GB. Repeated runs of unchanged logic differed by up to 160 ps | `syn/run.sh mdo_resolver 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
+| Worst setup slack of `mdo_send` before placement, slow corner, with the whole engine's mapping options, free slot stack counts computed ahead of the pop | at least 0 | +75.4 ps input to register (issue choice to `u_free_stack.stored_count_q`, depth 31), +474.5 ps register to register, +108.7 ps input to output; 74,840 cells. Before the change: -3.0 ps, 1 failing end point, from `dsp_snd_desc` to the stack's stored count | `syn/run.sh mdo_send 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, ready link RAM in 17 groups of 8 macros with their own enable, address and write data flops | at least 0 | +500.6 ps register to register (`p4_sched_q` to a transfer count's `room_two_q`), +456.6 ps input to register, +743.3 ps register to output; 8 slew and 1 capacitance violations, all on the reset net (41 and 34 before); each copy drives about 40 fF against 680 fF for the single flops before; 234,613 cells, 31,275 flops | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
@@ -510,7 +511,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
-| Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of its hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. The descriptor RAM, the free slot stack and the drain's pending queue now follow the rule | Not reworked yet. The hashed index is shared with the receive engine |
+| Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of the hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. Before placement they have margin: +844.0 ps to the slot RAM's address and enables, +600.3 ps from its read data, +668.6 to +737.9 ps to the link RAMs' addresses, with the whole engine's mapping. The descriptor RAM, the free slot stack and the drain's pending queue follow the rule | An address flop and a read register move the decision from cycle 7 to cycle 9 of an operation, so a third operation is in flight. That needs list entries and keys forwarded two deep, two replayed operations behind a chain opener, and follow-up work one window later (an ANY_TAG RCV_RDY on one peer every 12 cycles instead of 8), or the index's answer in cycle 4 from its decide stage. Either reshapes the issue, commit, list and drain stages and needs a design review of its own. The hashed index's own ways would add about 2 cycles more |
 | Timing | `make synth BLOCK=mdo_mover` with the flat block flow did not finish within 45 minutes, twice, on the shared machine. The block was timed with the whole engine's settings (`syn/run.sh mdo_mover 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`): in2out +138.3 ps, reg2reg +470.1 ps, in2reg +231.8 ps, reg2out +381.4 ps, and the copy engine's path to the reorder buffer now ends at a bank's address flop (+496.1 ps) | abc's speed script on the flat mover |
 | Mutants | The eqy proof of row 7 (`mdo_xport_table`) runs close to its 300 s limit and timed out twice on a loaded machine | It proves the row equivalent when run alone |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
