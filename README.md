@@ -472,6 +472,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
+| Whole-engine synthesis, COE-H, commit 2b032b1 (COE-A's tree with the host queue's message slot, the dispatcher's grouped link RAM flops and the send engine's reply routing) | (no target) | 2,635,992 cells, 1,979,701 um2, 298,475 registers, the same 729 RAM macros as COE-A; the reduce datapath 990,139 cells; 2,684 s and 6.9 GB for synthesis, and 11.9 GB for the timing step, beside other builds at a load average of about 9 | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-H, commit 2b032b1 | at least 0 | -760.2 ps (missed): `u_recv` 1,680 failing end points, from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode, the update decision and the list to the stage 1 valid `op_valid_s1`, depth 70; no failing end point in any other unit, the reduce datapath included; in2reg +479.7 ps, reg2out +738.5 ps, in2out +178.1 ps on the gate path only; `repair_design` added no cell | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Whole-engine synthesis, COE-A, commit dcc469d (with the registered receive list link writes, the send engine's registered ports and posting order, the mover's registered reorder buffer and client FIFOs, and the one-hot abort pick) | (no target) | 1,948,071 cells, 1,903,640 um2, 285,424 registers, 729 RAM macros (386 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,126 s, 6.0 GB, at a load average of about 12 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit dcc469d | at least 0 | -695.4 ps (missed), total -958,377 ps: `u_recv` 1,680 failing end points, all from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode (`u_out`) and the update decision (`u_update`) to the list tails `u_list/tail_q`, depth 66; no failing end point in any other unit (the abort unit and the mover pass since their rework); in2reg +492.6 ps, reg2out +723.2 ps, in2out +202.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
