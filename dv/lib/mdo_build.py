@@ -252,6 +252,8 @@ def test(build_dir, toplevel, test_module, test_dir, testcase=None, seed=1, extr
     results_dir = Path(build_dir) / "results"
     results_dir.mkdir(exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "lib"), str(ROOT / "dv"), str(test_dir)])}
+    # NumPy's BLAS threads only spin in a simulation, which makes no matrix products
+    env["OPENBLAS_NUM_THREADS"] = "1"
     env.update(extra_env or {})
     plusargs = PLUSARGS + [f"+verilator+seed+{seed}"]
     group = Path(build_dir) / "mdo_coverage_group"
