@@ -7,7 +7,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, First, RisingEdge, SimTimeoutError, Timer, with_timeout
+from cocotb.triggers import Event, First, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import (
     AxiBus,
@@ -21,6 +21,7 @@ from cocotbext.axi import (
 from cocotbext.axi.axi_slave import AxiSlaveRead, AxiSlaveWrite
 from cocotbext.axi.memory import Memory
 
+from mdo_clock import ClockCycles
 from mdo_defs import D
 from mdo_ring import CQE_BYTES, SQE_BYTES, Completion
 

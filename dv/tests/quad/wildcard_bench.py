@@ -5,8 +5,8 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
 
+from mdo_clock import ClockCycles
 import mdo_compile
 from mdo_defs import D, error_name, status_name
 from mdo_env import top_test

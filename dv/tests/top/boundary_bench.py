@@ -2,9 +2,9 @@
 
 import heapq
 
-from cocotb.triggers import ClockCycles
 
 from errors_bench import HELD, stray_completion
+from mdo_clock import ClockCycles
 from mdo_defs import D, error_name
 from mdo_env import top_test
 from model.protocol import FIN, FIN_ACK, RCV_CANCEL, RCV_RDY, SND_RDY, Completion

@@ -5,10 +5,11 @@ import random
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from host_bench import PortLog, expect_bytes, wait_cq_settled
+from mdo_clock import ClockCycles, sample_edges
 from mdo_defs import D, error_name, status_name
 from mdo_env import CLOCK_NS, DATA_BASE, SQ_BASE, start, top_test
 from mdo_image import Buffer, ScheduleImage, Vertex
@@ -110,16 +111,21 @@ class StreamLog:
 
     async def _run(self):
         dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if not _int(dut.rst_n):
-                continue
+        wake = [RisingEdge(dut.m_axis_wr_tvalid), RisingEdge(dut.m_axis_ctl_tvalid)]
+        await sample_edges(dut.clk, CLOCK_NS * 1000, self._sample, wake)
+
+    def _sample(self):
+        """Record this cycle's handshakes; True while a valid is high."""
+        dut = self.dut
+        request = _int(dut.m_axis_wr_tvalid)
+        message = _int(dut.m_axis_ctl_tvalid)
+        if _int(dut.rst_n):
             cycle = int(get_sim_time("ns")) // CLOCK_NS
-            if _int(dut.m_axis_wr_tvalid) and _int(dut.m_axis_wr_tready):
+            if request and _int(dut.m_axis_wr_tready):
                 self.requests.append((cycle, WorkRequest.decode(_int(dut.m_axis_wr_tdata))))
-            if _int(dut.m_axis_ctl_tvalid) and _int(dut.m_axis_ctl_tready):
+            if message and _int(dut.m_axis_ctl_tready):
                 self.messages.append((cycle, Message.decode(_int(dut.m_axis_ctl_tdata))))
+        return request or message
 
     def requests_between(self, low, high):
         return [(cycle, wr) for cycle, wr in self.requests if low <= cycle < high]

@@ -5,10 +5,10 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from host_bench import PortLog
+from mdo_clock import ClockCycles
 from mdo_compile import copy_chain
 from mdo_defs import D, error_name, status_name
 from mdo_env import CQ_BASE, DATA_BASE, start, top_test

@@ -4,11 +4,12 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
 
 from errors_bench import outcome, xport_idle
+from mdo_clock import ClockCycles, sample_edges
 from mdo_defs import D, error_name
-from mdo_env import DATA_BASE, SCRATCH_BASE, top_test, variant
+from mdo_env import CLOCK_NS, DATA_BASE, SCRATCH_BASE, top_test, variant
 from mdo_image import Buffer, ScheduleImage, Vertex
 from mdo_ring import abort, run
 from model.protocol import BULK_TAGS, Completion
@@ -53,11 +54,14 @@ class BeatLog:
 
     async def _run(self):
         dut = self.env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.s_axis_rxd_tvalid.value):
-                self.offers.append((self.env.cycle, int(dut.s_axis_rxd_tuser.value), int(dut.s_axis_rxd_tready.value)))
+        await sample_edges(dut.clk, CLOCK_NS * 1000, self._sample, [RisingEdge(dut.s_axis_rxd_tvalid)])
+
+    def _sample(self):
+        dut = self.env.dut
+        if not int(dut.s_axis_rxd_tvalid.value):
+            return False
+        self.offers.append((self.env.cycle, int(dut.s_axis_rxd_tuser.value), int(dut.s_axis_rxd_tready.value)))
+        return True
 
     def first_offer(self, tag, since=0):
         return next((cycle for cycle, seen, _ in self.offers if seen == tag and cycle >= since), None)
@@ -286,16 +290,21 @@ class ResponseLog:
 
     async def _run(self):
         dut = self.env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.s_axis_rxd_tvalid.value):
-                self.offers.append(
-                    (self.env.cycle, int(dut.s_axis_rxd_tuser.value), int(dut.s_axis_rxd_tlast.value), int(dut.s_axis_rxd_tready.value))
-                )
-            if int(dut.s_axis_cpl_tvalid.value):
-                tag = Completion.decode(int(dut.s_axis_cpl_tdata.value)).tag
-                self.completions.append((self.env.cycle, tag, int(dut.s_axis_cpl_tready.value)))
+        wake = [RisingEdge(dut.s_axis_rxd_tvalid), RisingEdge(dut.s_axis_cpl_tvalid)]
+        await sample_edges(dut.clk, CLOCK_NS * 1000, self._sample, wake)
+
+    def _sample(self):
+        dut = self.env.dut
+        beat = int(dut.s_axis_rxd_tvalid.value)
+        completion = int(dut.s_axis_cpl_tvalid.value)
+        if beat:
+            self.offers.append(
+                (self.env.cycle, int(dut.s_axis_rxd_tuser.value), int(dut.s_axis_rxd_tlast.value), int(dut.s_axis_rxd_tready.value))
+            )
+        if completion:
+            tag = Completion.decode(int(dut.s_axis_cpl_tdata.value)).tag
+            self.completions.append((self.env.cycle, tag, int(dut.s_axis_cpl_tready.value)))
+        return bool(beat or completion)
 
     def completion(self, tag, since):
         """(first cycle offered, cycle taken) of the completion of `tag` after cycle `since`."""

@@ -3,12 +3,13 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiResp, AxiStreamFrame
 
+from mdo_clock import ClockCycles, sample_edges
 from mdo_compile import copy_chain, nop_chain
 from mdo_defs import D, error_name, status_name
-from mdo_env import CQ_BASE, DATA_BASE, IMAGE_BASE, IRQ_ADDR, SQ_BASE, start, top_test, variant
+from mdo_env import CLOCK_NS, CQ_BASE, DATA_BASE, IMAGE_BASE, IRQ_ADDR, SQ_BASE, start, top_test, variant
 from mdo_image import Buffer, ScheduleImage, Vertex
 from mdo_ring import CQE_BYTES, SQE_BYTES, Completion, abort, load, run, unload
 from model.interrupts import InterruptCoalescing, match_timeline
@@ -74,6 +75,17 @@ class PortLog:
     """Handshakes on m_axi and the subordinate streams, cycle by cycle."""
 
     STREAMS = ("s_axis_cpl", "s_axis_ctl", "s_axis_rxd", "m_axis_wr", "m_axis_ctl")
+    VALIDS = (
+        "m_axi_awvalid",
+        "m_axi_bvalid",
+        "m_axi_arvalid",
+        "m_axi_rvalid",
+        "s_axis_cpl_tvalid",
+        "s_axis_ctl_tvalid",
+        "s_axis_rxd_tvalid",
+        "m_axis_wr_tvalid",
+        "m_axis_ctl_tvalid",
+    )
     OUTPUTS = (
         "s_axis_cpl_tready",
         "s_axis_ctl_tready",
@@ -108,6 +120,8 @@ class PortLog:
         self.in_reset = []
         self.cq_entries = {}
         self.cq_written = []
+        readies = ["m_axi_awready", "m_axi_bready", "m_axi_arready", "m_axi_rready"] + [f"{name}_tready" for name in self.STREAMS]
+        self.port = {name: getattr(self.dut, name) for name in ("rst_n",) + self.VALIDS + self.OUTPUTS + tuple(readies)}
         env.mem.watch(CQ_BASE, CQ_BASE + (CQE_BYTES << 16), self._cq_data)
         cocotb.start_soon(self._run())
 
@@ -122,53 +136,58 @@ class PortLog:
 
     async def _run(self):
         dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            cycle = self.env.cycle
-            if not _int(dut.rst_n):
-                self.open_writes.clear()
-                self.open_reads.clear()
-                for name in self.OUTPUTS:
-                    if _int(getattr(dut, name)):
-                        self.in_reset.append((cycle, name))
-                continue
+        wake = [FallingEdge(dut.rst_n)] + [RisingEdge(self.port[name]) for name in self.VALIDS]
+        await sample_edges(dut.clk, CLOCK_NS * 1000, lambda: self._sample(self.env.cycle), wake)
 
-            # Record write bursts and their responses
-            if _int(dut.m_axi_awvalid) and _int(dut.m_axi_awready):
-                ident = _int(dut.m_axi_awid)
-                addr = _int(dut.m_axi_awaddr)
-                beats = _int(dut.m_axi_awlen) + 1
-                self.writes.append((cycle, ident, addr, beats))
-                self.open_writes.setdefault(ident, []).append(addr)
-            if _int(dut.m_axi_bvalid) and _int(dut.m_axi_bready):
-                ident = _int(dut.m_axi_bid)
-                pending = self.open_writes.get(ident)
-                addr = pending.pop(0) if pending else None
-                resp = _int(dut.m_axi_bresp)
-                self.responses.append((cycle, addr, resp))
-                queue = self.cq_entries.get(addr)
-                if queue:
-                    for entry in queue.pop(0):
-                        self.cq_written.append((cycle, entry, resp))
+    def _sample(self, cycle):
+        """Record this cycle's handshakes; True while a valid is high or rst_n is low."""
+        dut = self.dut
+        port = self.port
+        if not _int(port["rst_n"]):
+            self.open_writes.clear()
+            self.open_reads.clear()
+            for name in self.OUTPUTS:
+                if _int(port[name]):
+                    self.in_reset.append((cycle, name))
+            return True
+        valid = {name: _int(port[name]) for name in self.VALIDS}
 
-            # Record reads and count those outstanding
-            if _int(dut.m_axi_arvalid) and _int(dut.m_axi_arready):
-                ident = _int(dut.m_axi_arid)
-                addr = _int(dut.m_axi_araddr)
-                self.reads.append((cycle, ident, addr, _int(dut.m_axi_arlen) + 1))
-                self.open_reads[ident] = addr
-                self.peak_reads = max(self.peak_reads, len(self.open_reads))
-            if _int(dut.m_axi_rvalid) and _int(dut.m_axi_rready):
-                ident = _int(dut.m_axi_rid)
-                if _int(dut.m_axi_rresp):
-                    self.read_errors.append((cycle, self.open_reads.get(ident)))
-                if _int(dut.m_axi_rlast):
-                    self.read_ends.append((cycle, self.open_reads.pop(ident, None)))
+        # Record write bursts and their responses
+        if valid["m_axi_awvalid"] and _int(port["m_axi_awready"]):
+            ident = _int(dut.m_axi_awid)
+            addr = _int(dut.m_axi_awaddr)
+            beats = _int(dut.m_axi_awlen) + 1
+            self.writes.append((cycle, ident, addr, beats))
+            self.open_writes.setdefault(ident, []).append(addr)
+        if valid["m_axi_bvalid"] and _int(port["m_axi_bready"]):
+            ident = _int(dut.m_axi_bid)
+            pending = self.open_writes.get(ident)
+            addr = pending.pop(0) if pending else None
+            resp = _int(dut.m_axi_bresp)
+            self.responses.append((cycle, addr, resp))
+            queue = self.cq_entries.get(addr)
+            if queue:
+                for entry in queue.pop(0):
+                    self.cq_written.append((cycle, entry, resp))
 
-            for name in self.STREAMS:
-                if _int(getattr(dut, f"{name}_tvalid")) and _int(getattr(dut, f"{name}_tready")):
-                    self.handshakes[name].append(cycle)
+        # Record reads and count those outstanding
+        if valid["m_axi_arvalid"] and _int(port["m_axi_arready"]):
+            ident = _int(dut.m_axi_arid)
+            addr = _int(dut.m_axi_araddr)
+            self.reads.append((cycle, ident, addr, _int(dut.m_axi_arlen) + 1))
+            self.open_reads[ident] = addr
+            self.peak_reads = max(self.peak_reads, len(self.open_reads))
+        if valid["m_axi_rvalid"] and _int(port["m_axi_rready"]):
+            ident = _int(dut.m_axi_rid)
+            if _int(dut.m_axi_rresp):
+                self.read_errors.append((cycle, self.open_reads.get(ident)))
+            if _int(dut.m_axi_rlast):
+                self.read_ends.append((cycle, self.open_reads.pop(ident, None)))
+
+        for name in self.STREAMS:
+            if valid[f"{name}_tvalid"] and _int(port[f"{name}_tready"]):
+                self.handshakes[name].append(cycle)
+        return any(valid.values())
 
     # Filter the records
 

@@ -2,8 +2,8 @@
 
 import random
 
-from cocotb.triggers import ClockCycles
 
+from mdo_clock import ClockCycles
 from mdo_defs import D, error_name, status_name
 from mdo_env import DATA_BASE, SQ_BASE, TopEnv, top_test
 from mdo_image import Buffer, ScheduleImage, Vertex

@@ -3,8 +3,8 @@
 from collections import Counter
 from dataclasses import replace
 
-from cocotb.triggers import ClockCycles
 
+from mdo_clock import ClockCycles
 from mdo_defs import D
 from mdo_env import top_test
 from model.protocol import (

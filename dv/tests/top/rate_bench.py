@@ -1,9 +1,9 @@
 """Reduce-on-receive rates at the top level."""
 
 import numpy as np
-from cocotb.triggers import ClockCycles
 
 from host_bench import PortLog
+from mdo_clock import ClockCycles
 from mdo_defs import D, error_name, status_name
 from mdo_env import top_test, variant
 from mdo_image import Buffer, ScheduleImage

@@ -6,9 +6,10 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
+from mdo_clock import ClockCycles
 from mdo_compile import ELEMENT_BYTES
 from mdo_defs import D, error_name, status_name
 from mdo_env import DATA_BASE, SQ_BASE, start, top_test, variant

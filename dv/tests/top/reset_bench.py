@@ -4,10 +4,11 @@ import itertools
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 from host_bench import PortLog, ReadyWatch, _post_raw, _take, fill, rng, sweep_crossing, wait_cq_settled
+from mdo_clock import ClockCycles
 from mdo_compile import copy_chain
 from mdo_defs import D, error_name, status_name
 from mdo_env import DATA_BASE, IMAGE_BASE, SQ_BASE, start, top_test, variant

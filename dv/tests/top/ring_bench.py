@@ -1,9 +1,9 @@
 """Completion ring after failed writes and fatal errors, and CONTROL.ENABLE with fetched commands."""
 
-from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from host_bench import SLOW_BASE, IrqContent, PortLog, bad_handle, set_irq, wait_cq_settled
+from mdo_clock import ClockCycles
 from mdo_compile import nop_chain
 from mdo_defs import D
 from mdo_env import CQ_BASE, SQ_BASE, start, top_test

@@ -3,9 +3,10 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiResp
 
+from mdo_clock import ClockCycles
 from mdo_compile import copy_chain, nop_chain, nop_tree, random_dag
 from mdo_compile import binomial_broadcast, recursive_doubling_allreduce, ring_allreduce, sparse_neighbor_exchange
 from mdo_defs import D, error_name
