@@ -4,8 +4,8 @@ import logging
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
+from mdo_clock import ClockCycles
 from mdo_defs import D, error_name, status_name
 from mdo_env import SQ_BASE, TopEnv
 from mdo_ring import SQE_BYTES, run
@@ -142,7 +142,7 @@ class QuadFabric:
             # Gaps on the memory's address and write data channels
             if axi_busy:
                 for channel in (env.mem.write_if.aw_channel, env.mem.write_if.w_channel, env.mem.read_if.ar_channel):
-                    channel.set_pause_generator(pauses(random.Random(self.rng.random()), axi_busy))
+                    quad.transport.pauses.set(channel, pauses(random.Random(self.rng.random()), axi_busy))
 
     @property
     def cycle(self):

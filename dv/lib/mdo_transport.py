@@ -5,9 +5,11 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, First, RisingEdge, ValueChange
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
+from mdo_clock import ClockCycles
 from mdo_defs import D
 from model.protocol import BULK_TAGS, CONTROL_TAGS, Completion, FaultPlan, Message, WorkRequest
 
@@ -20,6 +22,46 @@ def pauses(rng, busy):
     """Endless pause flags, each set with probability busy."""
     while True:
         yield rng.random() < busy
+
+
+class Pauses:
+    """Pause generators of the streams on one clock, drawn by the owner's clock loop.
+
+    cocotbext-axi runs a task per pause generator, which resumes at every
+    edge. Here a short task sets a stream's first two flags as that task
+    would, and then step() draws the flags of every stream, so each stream
+    still gets its flags on the same edges. Removing a generator leaves the
+    last flag in place, as cocotbext-axi does.
+    """
+
+    def __init__(self, clock):
+        self.edge = RisingEdge(clock)
+        self.streams = {}
+        self.joining = {}
+
+    def set(self, stream, generator):
+        """Give `stream` a new generator, or none."""
+        key = id(stream)
+        self.streams.pop(key, None)
+        if key in self.joining:
+            self.joining.pop(key).cancel()
+        if generator is not None:
+            self.joining[key] = cocotb.start_soon(self._join(stream, generator))
+
+    async def _join(self, stream, generator):
+        stream.pause = next(generator)
+        await self.edge
+        stream.pause = next(generator)
+        del self.joining[id(stream)]
+        self.streams[id(stream)] = [stream, generator, get_sim_time("step")]
+
+    def step(self):
+        """Draw the flags of this edge; the owner calls it once per rising edge."""
+        now = get_sim_time("step")
+        for entry in self.streams.values():
+            # A stream that joined at this edge has its flag already
+            if entry[2] != now:
+                entry[0].pause = next(entry[1])
 
 
 def response_beats(data, length):
@@ -182,6 +224,9 @@ class EngineTransport:
         self.offered_completion = None
         self.sent_messages = 0
         self.received_messages = 0
+        self.response_queued = Event()
+        self.ports_active = True
+        self.ports_idle = Event()
 
         streams = dict(streams or {})
         self.wr_sink = streams.get("wr") or self._sink(prefix + "m_axis_wr")
@@ -190,13 +235,13 @@ class EngineTransport:
         self.ctl_source = streams.get("ctl_in") or self._source(prefix + "s_axis_ctl")
         self.rxd_source = streams.get("rxd") or self._source(prefix + "s_axis_rxd")
         self.ports = {name: self._signals(prefix + name) for name in ("m_axis_wr", "m_axis_ctl", "s_axis_ctl", "s_axis_cpl", "s_axis_rxd")}
+        self.valids = [port["tvalid"] for port in self.ports.values()]
+        self.pauses = Pauses(self.clock)
         self.set_busy(busy)
 
         fabric.attach(peer, self)
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._respond())
-        if not prompt_completions:
-            cocotb.start_soon(self._complete())
 
     def _sink(self, name):
         return AxiStreamSink(AxiStreamBus.from_prefix(self.dut, name), self.clock, self.reset, reset_active_level=False)
@@ -210,10 +255,7 @@ class EngineTransport:
     def set_busy(self, busy):
         """Random back-pressure on the outputs and gaps on the inputs."""
         for stream in (self.wr_sink, self.ctl_sink, self.cpl_source, self.ctl_source, self.rxd_source):
-            if busy:
-                stream.set_pause_generator(pauses(random.Random(self.rng.random()), busy))
-            else:
-                stream.clear_pause_generator()
+            self.pauses.set(stream, pauses(random.Random(self.rng.random()), busy) if busy else None)
 
     def watch(self, scoreboard):
         self.scoreboards.append(scoreboard)
@@ -259,32 +301,61 @@ class EngineTransport:
         return int(port["tvalid"].value) == 1 and int(port["tready"].value) == 1
 
     async def _monitor(self):
+        edge = RisingEdge(self.clock)
+        cocotb.start_soon(self._watch())
         while True:
-            await RisingEdge(self.clock)
-            if int(self.reset.value) == 0:
-                if self.prompt_completions:
-                    self.offered_completion = None
-                    self.ports["s_axis_cpl"]["tvalid"].value = 0
-                continue
-            if self._fired("s_axis_cpl"):
-                self._completion_taken(Completion.decode(int(self.ports["s_axis_cpl"]["tdata"].value)))
-            if self._fired("s_axis_rxd"):
-                self._beat_taken(int(self.ports["s_axis_rxd"]["tuser"].value), int(self.ports["s_axis_rxd"]["tlast"].value))
-            if self._fired("m_axis_wr"):
-                self._request_taken(WorkRequest.decode(int(self.ports["m_axis_wr"]["tdata"].value)))
-            if self._fired("m_axis_ctl"):
-                self.beats.append(Message.decode(int(self.ports["m_axis_ctl"]["tdata"].value)))
-            self._pair()
-            if self._fired("s_axis_ctl"):
-                src = int(self.ports["s_axis_ctl"]["tuser"].value)
-                message = Message.decode(int(self.ports["s_axis_ctl"]["tdata"].value))
-                self.received_messages += 1
-                for board in self.scoreboards:
-                    board.inbound(src, message)
+            await edge
+            self.pauses.step()
+            if self.ports_active:
+                self._sample()
+            if not self.prompt_completions:
+                self._send_completions()
+
+    async def _watch(self):
+        """Mark the ports active when a valid changes after the monitor found them idle."""
+        changes = [ValueChange(valid) for valid in self.valids]
+        while True:
+            await self.ports_idle.wait()
+            self.ports_idle.clear()
+            await First(*changes)
+            self.ports_active = True
+
+    def _sample(self):
+        """Take this edge's handshakes; the ports go idle once no valid is high."""
+        if int(self.reset.value) == 0:
             if self.prompt_completions:
-                self._offer_completion()
-            self.wr_sink.clear()
-            self.ctl_sink.clear()
+                self.offered_completion = None
+                self.ports["s_axis_cpl"]["tvalid"].value = 0
+            return
+        if self._fired("s_axis_cpl"):
+            self._completion_taken(Completion.decode(int(self.ports["s_axis_cpl"]["tdata"].value)))
+        if self._fired("s_axis_rxd"):
+            self._beat_taken(int(self.ports["s_axis_rxd"]["tuser"].value), int(self.ports["s_axis_rxd"]["tlast"].value))
+        if self._fired("m_axis_wr"):
+            self._request_taken(WorkRequest.decode(int(self.ports["m_axis_wr"]["tdata"].value)))
+        if self._fired("m_axis_ctl"):
+            self.beats.append(Message.decode(int(self.ports["m_axis_ctl"]["tdata"].value)))
+        self._pair()
+        if self._fired("s_axis_ctl"):
+            src = int(self.ports["s_axis_ctl"]["tuser"].value)
+            message = Message.decode(int(self.ports["s_axis_ctl"]["tdata"].value))
+            self.received_messages += 1
+            for board in self.scoreboards:
+                board.inbound(src, message)
+        if self.prompt_completions:
+            self._offer_completion()
+        self.wr_sink.clear()
+        self.ctl_sink.clear()
+
+        # Skip the ports until a valid changes, because no handshake can come before
+        if not self.prompt_completions and not any(int(valid.value) for valid in self.valids):
+            self.ports_active = False
+            self.ports_idle.set()
+
+    def _send_completions(self):
+        while self.completions and self.completions[0][0] <= self.cycle:
+            _, _, cpl = heapq.heappop(self.completions)
+            self.cpl_source.send_nowait(AxiStreamFrame(cpl.to_bytes()))
 
     def _offer_completion(self):
         """Drive s_axis_cpl for the next cycle: hold the offered completion until taken, then the next one due."""
@@ -344,6 +415,7 @@ class EngineTransport:
         due = self.cycle + self.rng.randint(*self.read_latency) + delay
         self.sequence += 1
         heapq.heappush(self.responses, (due, self.rng.random(), self.sequence, wr, status, with_data))
+        self.response_queued.set()
 
     def _schedule_write(self, wr):
         delay, status, _ = self.faults.completion(wr)
@@ -357,13 +429,28 @@ class EngineTransport:
         self.sequence += 1
         heapq.heappush(self.completions, (due, self.sequence, Completion(wr.opcode, wr.tag, status)))
 
+    async def _until_due(self, queue, queued):
+        """Return at the first edge at which the head of the heap `queue` is due.
+
+        Checking at every edge finds the same edge. This sleeps until the head
+        is due, or until `queued` says an item went in that may be due sooner.
+        """
+        while True:
+            queued.clear()
+            if not queue:
+                await queued.wait()
+                continue
+            if queue[0][0] <= self.cycle:
+                return
+            await First(queued.wait(), ClockCycles(self.clock, queue[0][0] - self.cycle))
+
     async def _respond(self):
         """One response at a time, chosen at random among those due."""
+        edge = RisingEdge(self.clock)
         while True:
-            await RisingEdge(self.clock)
+            await edge
+            await self._until_due(self.responses, self.response_queued)
             due = [item for item in self.responses if item[0] <= self.cycle]
-            if not due:
-                continue
             item = min(due, key=lambda entry: entry[1])
             self.responses.remove(item)
             heapq.heapify(self.responses)
@@ -373,13 +460,6 @@ class EngineTransport:
                 await self.rxd_source.send(AxiStreamFrame(data, tuser=[wr.tag] * len(data)))
                 await self.rxd_source.wait()
             self._schedule_completion(wr, self.cycle + self.rng.randint(*self.completion_gap), status)
-
-    async def _complete(self):
-        while True:
-            await RisingEdge(self.clock)
-            while self.completions and self.completions[0][0] <= self.cycle:
-                _, _, cpl = heapq.heappop(self.completions)
-                await self.cpl_source.send(AxiStreamFrame(cpl.to_bytes()))
 
     def problems(self):
         return list(self.violations) + list(self.fabric.violations)
