@@ -1,6 +1,5 @@
 """Reduction numerics."""
 
-import ml_dtypes
 import numpy as np
 import softfloatpy as sf
 
@@ -19,15 +18,25 @@ ELEMENT_BYTES = {
 UNSIGNED = {1: np.uint8, 2: np.uint16, 4: np.uint32, 8: np.uint64}
 SIGNED = {4: np.int32, 8: np.int64}
 
-# Floating-point view of the bits of each format
-FLOAT_TYPE = {
-    D.FMT_FP32: np.float32,
-    D.FMT_BF16: ml_dtypes.bfloat16,
-    D.FMT_FP16: np.float16,
-    D.FMT_E4M3: ml_dtypes.float8_e4m3fn,
-    D.FMT_E5M2: ml_dtypes.float8_e5m2,
-    D.FMT_FP64: np.float64,
-}
+
+class FloatTypes(dict):
+    """Floating-point view of the bits of each format.
+
+    The ml_dtypes formats are added at their first lookup. Importing ml_dtypes
+    takes about half a second of processor time, which a simulation that
+    never reduces BF16 or FP8 need not spend.
+    """
+
+    def __missing__(self, fmt):
+        import ml_dtypes
+
+        self.update({D.FMT_BF16: ml_dtypes.bfloat16, D.FMT_E4M3: ml_dtypes.float8_e4m3fn, D.FMT_E5M2: ml_dtypes.float8_e5m2})
+        if fmt not in self:
+            raise KeyError(fmt)
+        return self[fmt]
+
+
+FLOAT_TYPE = FloatTypes({D.FMT_FP32: np.float32, D.FMT_FP16: np.float16, D.FMT_FP64: np.float64})
 INTEGER_FORMATS = (D.FMT_INT32, D.FMT_INT64)
 CANONICAL_NAN = {
     D.FMT_FP64: 0x7FF8_0000_0000_0000,
