@@ -30,8 +30,11 @@ class Pauses:
     cocotbext-axi runs a task per pause generator, which resumes at every
     edge. Here a short task sets a stream's first two flags as that task
     would, and then step() draws the flags of every stream, so each stream
-    still gets its flags on the same edges. Removing a generator leaves the
-    last flag in place, as cocotbext-axi does.
+    still gets its flags on the same edges. The generator is also recorded on
+    the stream, so a bench that sets or clears a stream's generator through
+    cocotbext-axi takes the stream over, and set() takes it back, as with one
+    task per generator. Removing a generator leaves the last flag in place, as
+    cocotbext-axi does.
     """
 
     def __init__(self, clock):
@@ -45,23 +48,32 @@ class Pauses:
         self.streams.pop(key, None)
         if key in self.joining:
             self.joining.pop(key).cancel()
+        stream.clear_pause_generator()
         if generator is not None:
+            stream._pause_generator = generator
             self.joining[key] = cocotb.start_soon(self._join(stream, generator))
 
     async def _join(self, stream, generator):
-        stream.pause = next(generator)
+        if stream._pause_generator is generator:
+            stream.pause = next(generator)
         await self.edge
-        stream.pause = next(generator)
         del self.joining[id(stream)]
-        self.streams[id(stream)] = [stream, generator, get_sim_time("step")]
+        if stream._pause_generator is generator:
+            stream.pause = next(generator)
+            self.streams[id(stream)] = [stream, generator, get_sim_time("step")]
 
     def step(self):
         """Draw the flags of this edge; the owner calls it once per rising edge."""
         now = get_sim_time("step")
-        for entry in self.streams.values():
+        taken = None
+        for key, (stream, generator, joined) in self.streams.items():
+            if stream._pause_generator is not generator:
+                taken = (taken or []) + [key]
             # A stream that joined at this edge has its flag already
-            if entry[2] != now:
-                entry[0].pause = next(entry[1])
+            elif joined != now:
+                stream.pause = next(generator)
+        for key in taken or ():
+            del self.streams[key]
 
 
 def response_beats(data, length):
