@@ -80,6 +80,11 @@ parallel jobs. The long benches run one pytest item per cocotb case, so that
 `make test` spreads their cases over its workers and a mutant run stops at the
 first failing case.
 
+Benches wait out long runs of clock cycles with one timer between the first
+and the last edge (`dv/lib/mdo_clock.py`), and the port logs sleep through
+cycles in which no valid is high. The transport model draws the pauses of
+every stream of an engine in one loop per cycle.
+
 `make test` starts the four-rank cases first, then the top-level, unit and
 model cases (`dv/tests/conftest.py`), so that the cases left at the end of a
 run are short. It writes the time of every case to `build/test_report.xml`,
@@ -456,6 +461,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Processor time of one mutant row, loader rows 6 and 13, same load | (no target) | 28 s a row: the build 22 to 26 s with the runtime taken from the cache, then the first case (`good_loads`), which kills both | `make mutants` (`dv/mutants/run.py --ids 6,13 --jobs 1 --no-baseline`) |
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
+| Processor time of 25 top-level and four-rank cases, each run before and after the lighter clock waits, port logs and transport pauses, side by side on one build | (part of `.ci/run`: under 30 minutes on 8 cores, under 100 minutes on 2) | 452.8 s before and 397.6 s after (-12.2%), every case ending at the same simulated time; `abort_lost_then_rerun_a_640` 163.6 s to 134.6 s; coroutine resumes in the four-rank `ring_allreduce_fp32` from 68 to 26 a cycle. After the change the Verilator model takes 76% to 81% of the processor time of a top-level case | `perf stat -e task-clock` of single cases through `dv/lib/mdo_build.py`; `COCOTB_ENABLE_PROFILING=1` |
 | Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (6,109 of 6,138) and 98.4% of branches (5,970 of 6,070); COE-H 99.2% (6,129 of 6,176) and 97.4% (6,861 of 7,045); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit 0c74899 |
 | Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 192 of 194, COE-H 180 of 185 (missed). Not hit: `c_seek_taken` and `c_desc_replay_write` of the send checker (both variants' counts include the send unit bench), and on COE-H also `c_weighted_share` (`engine_cover.sv`), `c_fin_after_slot_reuse` and `c_local_pick_other_schedule` (`top_cover.sv`). On commit e66e195 every point was hit, 179 of 179 and 170 of 170 | `make coverage`, in the `.ci/run` on commit 0c74899 |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 574 s on 8 jobs | `make mutants`, in the `.ci/run` on commit e66e195 |
