@@ -405,6 +405,9 @@ class EngineTransport:
                 board.read_request(wr)
             self._schedule_read(wr)
         elif wr.opcode == D.WR_RDMA_WRITE:
+            for board in self.scoreboards:
+                if hasattr(board, "write_request"):
+                    board.write_request(wr)
             self._schedule_write(wr)
         else:
             self._schedule_completion(wr, self.cycle + 1, D.CPL_STATUS_OK)

@@ -1122,9 +1122,21 @@ class EngineScoreboard:
         self.stale = 0
         self.errors = []
         self.log = []
+        self.one_sided = []
 
     def error(self, text):
         self.errors.append(text)
+
+    def expect_one_sided(self, opcode, peer, local_addr, remote_addr, length):
+        """An RDMA read of a GET piece or the RDMA write of a PUT that the engine must issue once."""
+        self.one_sided.append((opcode, peer, local_addr, remote_addr, length))
+
+    def _take_one_sided(self, wr):
+        key = (wr.opcode, wr.peer, wr.local_addr, wr.remote_addr, wr.length)
+        if key in self.one_sided:
+            self.one_sided.remove(key)
+            return True
+        return False
 
     # Engine outputs
 
@@ -1335,12 +1347,19 @@ class EngineScoreboard:
         """An RDMA_READ work request."""
         for problem in wr.problems():
             self.error(f"RDMA_READ tag {wr.tag}: {problem}")
+        if self._take_one_sided(wr):
+            return
         offered = [a for a in self.announcements.values() if a.peer == wr.peer and a.message.addr <= wr.remote_addr and wr.remote_addr + wr.length <= a.message.addr + a.message.length]
         if not offered:
             self.error(f"RDMA_READ of {wr.remote_addr:#x}+{wr.length} at peer {wr.peer} that no announcement offered")
         # Key each read by its order, because a tag is reused once its completion is in
         self.open_reads[wr.tag] = len(self.reads)
         self.reads[len(self.reads)] = {"tag": wr.tag, "peer": wr.peer, "remote": wr.remote_addr, "length": wr.length, "local": wr.local_addr, "done": False, "owner": None}
+
+    def write_request(self, wr):
+        """An RDMA_WRITE work request, which only a PUT issues."""
+        if not self._take_one_sided(wr):
+            self.error(f"RDMA_WRITE of {wr.length} bytes from {wr.local_addr:#x} to {wr.remote_addr:#x} at peer {wr.peer} that no PUT asked for")
 
     def read_completed(self, tag, status=0):
         read = self.reads.get(self.open_reads.pop(tag, None))
@@ -1402,6 +1421,8 @@ class EngineScoreboard:
                     problems.append(f"receive {use.slot}.{use.gen:#x} never completed")
         if self.expected_sends:
             problems.append(f"sends never announced: {self.expected_sends}")
+        if self.one_sided:
+            problems.append(f"PUT and GET transfers never issued: {self.one_sided[:6]}")
         for read in self.reads.values():
             if read["owner"] is None and not self.aborts:
                 problems.append(f"read tag {read['tag']} of {read['remote']:#x} belongs to no FIN")
