@@ -15,7 +15,7 @@ export TMPDIR ?= /tmp
 START = @mkdir -p $(BUILD) && date +%s > $(BUILD)/.start_$@
 ELAPSED = @echo "make $@: $$(( $$(date +%s) - $$(cat $(BUILD)/.start_$@) )) s"
 
-.PHONY: all ci lint test coverage elab formal mutants synth model regs clean
+.PHONY: all ci lint test soak coverage elab formal mutants synth model regs clean
 
 all: lint test elab
 
@@ -74,6 +74,16 @@ test:
 	  $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=0 \
 	  --junitxml=$(BUILD)/test_report.xml dv/tests
 	@if [ -f $(BUILD)/times.txt ]; then echo "build times:"; sort -k6 -g -r $(BUILD)/times.txt; fi
+	$(ELAPSED)
+
+# Further seeds of the random stress bench, per variant, outside CI. The
+# seeds of make test stay the fixed list in dv/tests/top/test_top_stress.py.
+SOAK_SEEDS ?= 100
+soak:
+	$(START)
+	MDO_STRESS_SOAK=$(SOAK_SEEDS) MDO_BUILD_JOBS=$(JOBS) \
+	  $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=0 \
+	  --junitxml=$(BUILD)/soak_report.xml dv/tests/top/test_top_stress.py
 	$(ELAPSED)
 
 # Line and branch coverage of the shipped RTL per variant, merged from the data

@@ -34,6 +34,13 @@ Testbench
        model with set latencies, injected error responses and, on request,
        read data interleaved between IDs, and a transport model that
        emulates peer ranks.
+   * - Random stress
+     - ``dv/tests/top/stress_bench.py``, ``dv/tests/top/test_top_stress.py``
+     - Seeded random traffic on the single-engine top: several schedules at
+       once with random weights and limits, each a random graph of every
+       operation kind against three emulated peers, random latencies and
+       back-pressure on every port, and in some seeds one fault. Every
+       schedule runs twice.
    * - Four-rank top
      - ``dv/tests/quad``, ``dv/tb/mdo_quad_top.v``, ``dv/lib/mdo_fabric.py``
      - Four engines joined by a Python fabric that runs whole collectives.
@@ -95,6 +102,64 @@ does:
    MDO_COVERAGE_DIR=$PWD/build/coverage python -m pytest -p no:cacheprovider \
        "dv/tests/top/test_top_host.py::test_top_host[abort_64_reads]"
    make coverage
+
+Random stress
+-------------
+
+A seed of the stress bench draws two to eight schedules of 8 to 32
+vertices, loaded at once with random WEIGHT and LIMIT values. The vertices
+are NOPs, copies, sends, plain receives with a specific envelope, ANY_TAG
+and ANY_SOURCE receives, reduce receives in every format and operator of
+the variant, PUTs and GETs, joined by random edges. Copies, sends and PUTs
+may read what a predecessor wrote. The peers post their side of every
+transfer at random times, before or after the engine. The seed also draws
+the host memory latencies, reordered or interleaved read data, stalls on
+every ``m_axi`` channel, transport latencies and back-pressure, the peers'
+pace and the control and bulk credits.
+
+The seed number modulo 4 picks the fault of the first round: none, an
+SLVERR on one beat of a copy source or reduce operand, an error completion
+(with or without its data) for the first work request of a receive, PUT or
+GET, or a host ABORT of one schedule at a random time, which in half of
+these seeds holds a receive that cannot finish. The schedule with the fault
+has no wildcard receive, so that its leftover peer sends cannot reach
+another schedule. In the second round every schedule runs again without a
+fault, after the peers have aborted what the first round left, and every
+destination is refilled with its starting bytes.
+
+After each round the bench checks the following.
+
+* Every completion against the reference model. The schedule with the
+  fault must end ABORTED with its error, except that a RUN met by its ABORT
+  may also end OK. Every other schedule must end OK.
+* Every byte of every area the schedules use, in host memory and in each
+  peer's memory, against the bytes computed from the graph, including the
+  gaps between regions. Reductions are computed by the reference model, so
+  they are compared bit for bit. Only the destinations of a run that was
+  aborted are left out.
+* Each wildcard receive holds exactly one send of its group, and each send
+  of the group landed once.
+* No write strobe on ``m_axi`` falls outside a destination of some vertex or
+  the completion ring.
+* The protocol scoreboard, which also requires each GET piece and each PUT
+  as the specification splits them, and the credit and tag rules of the
+  transport model.
+
+At the end the bench compares counters 0 to 3 with the model, requires
+counters 6 and 7 to be 0 and STATUS.XPORT_IDLE to be set, and, in seeds
+without a fault, compares counter 4 with the stale drops that the
+scoreboard predicts. Counter 5 (unmatched drops) depends on timing and is
+not checked. A seed fails on its cycle watchdog.
+
+``make test`` runs seeds 1 to 8 on each variant, about 2.5 processor-minutes
+per variant. ``make soak`` runs ``SOAK_SEEDS`` other seeds per variant
+(from 1000 on, default 100) and is not part of CI. A failing seed stays in
+the list of ``test_top_stress.py`` as a strict expected failure with its
+reason. To run one seed, name it as a pytest item:
+
+.. code-block:: sh
+
+   python -m pytest -p no:cacheprovider "dv/tests/top/test_top_stress.py::test_top_stress[a-3]"
 
 Cover points
 ============
@@ -636,7 +701,8 @@ Errors and abort
        ``c_abort_run_timeout``, ``c_abort_index_full``, ``c_abort_host``,
        ``c_abort_truncated``
    * - An abort that completes while another schedule runs on
-     - ``top/test_top_errors.py`` ``reduce_read_errors``
+     - ``top/test_top_errors.py`` ``reduce_read_errors``;
+       ``top/test_top_stress.py`` (seeds with a fault)
      - ``top_cover.sv`` ``c_abort_beside_running``
    * - An error of a run that has ended, dropped while the next run of the
        handle runs, including one of a FIN_ACK or RCV_CANCEL that left after

@@ -7,7 +7,7 @@ from dataclasses import replace
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Event
 
 from mdo_compile import ELEMENT_BYTES
 from mdo_defs import D
@@ -139,6 +139,8 @@ class StressBench(ProtocolBench):
         self.seed = seed
         self.draw = random.Random(f"stress-{seed}-{variant()}")
         self.fault = FAULTS[seed % len(FAULTS)]
+        # Half of the seeds without a fault rerun each schedule on its own, without wildcard receives
+        self.pipelined = self.fault == "none" and seed // len(FAULTS) % 2 == 1
         rand = self.draw
         super().__init__(
             dut,
@@ -173,13 +175,12 @@ class StressBench(ProtocolBench):
         return rand.choice((rand.randint(1, 256), rand.randint(257, 2048), rand.randint(2049, 8192)))
 
     def source_of(self, schedule, preds, length):
-        """Host bytes for a read: the output of a predecessor or a fresh source region; returns (buffer, offset, data)."""
+        """Host bytes for a read: the output of a predecessor, cut to its length, or a fresh source region; returns (buffer, offset, data)."""
         rand = self.draw
-        ready = [op for op in preds if op.output is not None and len(op.output[1]) >= length]
-        if ready and rand.random() < 0.5:
-            op = rand.choice(ready)
-            offset = op.output[0]
-            return 1, offset, schedule.dest.read(offset, length)
+        ready = [op for op in preds if op.output is not None]
+        if ready and rand.random() < 0.6:
+            offset, output = rand.choice(ready).output
+            return 1, offset, schedule.dest.read(offset, min(length, len(output)))
         offset = schedule.source.take(length)
         return 0, offset, schedule.source.read(offset, length)
 
@@ -192,6 +193,7 @@ class StressBench(ProtocolBench):
         if kind == "copy":
             length = self.plain_length()
             buf_a, off_a, data = self.source_of(schedule, preds, length)
+            length = len(data)
             off_b = schedule.dest.take(length)
             schedule.dest.write(off_b, data)
             op = Operation(kind, Vertex(opcode=D.OPC_COPY, buf_a=buf_a, off_a=off_a, buf_b=1, off_b=off_b, length=length))
@@ -205,6 +207,7 @@ class StressBench(ProtocolBench):
             tag = self.next_tag()
             length = self.plain_length()
             buf_a, off_a, data = self.source_of(schedule, preds, length)
+            length = len(data)
             area = schedule.peer_recv[rank]
             room = length + rand.choice((0, 0, rand.randint(1, 700)))
             offset = area.take(room)
@@ -262,11 +265,18 @@ class StressBench(ProtocolBench):
             operator = rand.choice(LEGAL[variant()][fmt])
             saturate = rand.random() < 0.5
             element = ELEMENT_BYTES[fmt]
-            length = rand.randint(1, 8192 // 8) * 8
+            length = rand.randint(1, (32768 if rand.random() < 0.05 else 8192) // 8) * 8
             operand, received = operands(self.numbers, fmt, length)
-            off_a = schedule.source.take(length)
-            schedule.source.fill(off_a, operand)
             off_b = schedule.dest.take(length)
+
+            # Reduce in place in a quarter of the cases, with the operand in the result region
+            in_place = rand.random() < 0.25
+            if in_place:
+                buf_a, off_a = 1, off_b
+                schedule.dest.fill(off_b, operand)
+            else:
+                buf_a, off_a = 0, schedule.source.take(length)
+                schedule.source.fill(off_a, operand)
             result = self.reducer.combine(fmt, operator, saturate, operand, received)
             schedule.dest.write(off_b, result)
             area = schedule.peer_send[rank]
@@ -274,14 +284,14 @@ class StressBench(ProtocolBench):
             area.fill(offset, received)
             schedule.peer_ops.append((rank, SendOp(0, 0, tag, length, area.base + offset, schedule=number + 1, name=f"s{number}.send{tag}")))
             vertex = Vertex(
-                opcode=D.OPC_RECV_REDUCE, fmt=fmt, op=operator, saturate=saturate, buf_a=0, off_a=off_a, buf_b=1, off_b=off_b, length=length, comm=0, rank=rank, tag=tag
+                opcode=D.OPC_RECV_REDUCE, fmt=fmt, op=operator, saturate=saturate, buf_a=buf_a, off_a=off_a, buf_b=1, off_b=off_b, length=length, comm=0, rank=rank, tag=tag
             )
             op = Operation(kind, vertex)
             op.writes.append((off_b, length))
             op.output = (off_b, result)
             op.description = (
                 f"RECV_REDUCE {FORMAT_NAMES[fmt]} {OPERATOR_NAMES[operator]}{' saturating' if saturate else ''} of {length // element} elements "
-                f"from rank {rank} tag {tag}, operand {off_a:#x}, result {off_b:#x}"
+                f"from rank {rank} tag {tag}, " + (f"in place at {off_b:#x}" if in_place else f"operand {off_a:#x}, result {off_b:#x}")
             )
             return op
 
@@ -289,6 +299,7 @@ class StressBench(ProtocolBench):
             rank = rand.randint(1, 3)
             length = self.plain_length()
             buf_a, off_a, data = self.source_of(schedule, preds, length)
+            length = len(data)
             area = schedule.remote[rank]
             off_b = area.take(length)
             area.write(off_b, data)
@@ -321,7 +332,7 @@ class StressBench(ProtocolBench):
         rand = self.draw
         schedule = Schedule(number, rand, range(1, 4))
         schedule.victim = victim
-        kinds = [kind for kind in KINDS if not (victim and kind in ("any_tag", "any_source"))]
+        kinds = [kind for kind in KINDS if not ((victim or self.pipelined) and kind in ("any_tag", "any_source"))]
         weights = [KINDS[kind] for kind in kinds]
         count = rand.randint(8, 32)
         for index in range(count):
@@ -460,25 +471,26 @@ class StressBench(ProtocolBench):
 
     # Waiting and checking
 
-    async def collect(self, count, limit):
-        """Take `count` completions and check each against the model."""
+    async def take_completion(self, limit):
+        """Take the next completion, check it against the model and return it."""
         env = self.env
-        seen = {}
-        while len(seen) < count:
-            cqe = await env.next_completion(limit)
-            await env.write_reg(D.REG_CQ_HEAD, env.cq_head)
-            expect = env.model.pending.get(cqe.cookie)
-            if expect is None or cqe.cookie in seen:
-                env.soft(False, f"unexpected completion {cqe}")
-                continue
-            problems = expect.mismatches(cqe)
-            env.soft(not problems, f"{cqe}: {', '.join(problems)} ({expect})")
-            if cqe.cookie in self.race_cookies:
-                env.soft(env.model.run_outcome_allowed(cqe), f"{cqe}: a RUN that met its ABORT must end OK or ABORTED HOST_ABORT")
-            env.model.retire(cqe.cookie, cqe)
-            seen[cqe.cookie] = cqe
-            self.log.info("%s: %s", self.name, cqe)
-        return seen
+        cqe = await env.next_completion(limit)
+        await env.write_reg(D.REG_CQ_HEAD, env.cq_head)
+        expect = env.model.pending.get(cqe.cookie)
+        if expect is None:
+            env.soft(False, f"unexpected completion {cqe}")
+            return cqe
+        problems = expect.mismatches(cqe)
+        env.soft(not problems, f"{cqe}: {', '.join(problems)} ({expect})")
+        if cqe.cookie in self.race_cookies:
+            env.soft(env.model.run_outcome_allowed(cqe), f"{cqe}: a RUN that met its ABORT must end OK or ABORTED HOST_ABORT")
+        env.model.retire(cqe.cookie, cqe)
+        self.log.info("%s: %s", self.name, cqe)
+        return cqe
+
+    async def collect(self, count, limit):
+        for _ in range(count):
+            await self.take_completion(limit)
 
     async def settle_round(self, names, limit=200_000):
         """Wait until the peer operations `names` (rank, name) completed and nothing is in flight."""
@@ -498,18 +510,18 @@ class StressBench(ProtocolBench):
         await self.wait_for(lambda: self.fabric.quiet() and self.transport.idle(), "quiet after the peer aborts")
         await ClockCycles(self.clock, 200)
 
-    def reset_areas(self):
+    def reset_areas(self, schedules=None):
         """Write the starting bytes of every area again, so that a rerun must rewrite each result."""
-        for schedule in self.schedules:
+        for schedule in schedules or self.schedules:
             self.env.write_host(schedule.dest.base, bytes(schedule.dest.init))
             for rank in range(1, 4):
                 memory = self.ranks[rank].memory
                 for area in (schedule.peer_recv[rank], schedule.remote[rank]):
                     memory.write(area.base, bytes(area.init))
 
-    def check_areas(self, aborted):
+    def check_areas(self, aborted, schedules=None):
         """Compare every area with its expected bytes, except wildcard regions and what an aborted run wrote."""
-        for schedule in self.schedules:
+        for schedule in schedules or self.schedules:
             for name, rank, area in schedule.areas():
                 memory = self.env.mem if rank is None else self.ranks[rank].memory
                 seen = bytearray(memory.read(area.base, len(area.expect)))
@@ -653,8 +665,11 @@ async def stress(dut, seed):
     bench.watch_writes()
 
     # Run every schedule twice: the first round with the fault, the second as a clean rerun
-    for round_index in range(2):
-        await run_round(bench, round_index)
+    if bench.pipelined:
+        await run_pipelined(bench, 3)
+    else:
+        for round_index in range(2):
+            await run_round(bench, round_index)
 
     await bench.check_counters()
     await bench.finish()
@@ -721,6 +736,44 @@ async def run_round(bench, round_index):
             if key in bench.board.one_sided:
                 bench.board.one_sided.remove(key)
         await bench.abort_leftovers(victim)
+
+
+async def run_pipelined(bench, rounds):
+    """Each schedule reruns as soon as its last run is checked, so runs of different rounds overlap."""
+    env = bench.env
+    completions = {}
+    arrived = Event()
+
+    async def dispatch(total):
+        for _ in range(total):
+            cqe = await bench.take_completion(400_000)
+            completions[cqe.cookie] = cqe
+            arrived.set()
+
+    async def rounds_of(schedule):
+        rand = random.Random(bench.draw.random())
+        for round_index in range(rounds):
+            bench.reset_areas([schedule])
+            ops = [(rand.randint(0, 3000) if rand.random() < 0.8 else 0, rank, replace(op, name=f"{op.name}.r{round_index}")) for rank, op in schedule.peer_ops]
+            poster = cocotb.start_soon(bench.post_peer_ops(ops))
+            await bench.post_run(schedule, False)
+            while schedule.cookie not in completions:
+                arrived.clear()
+                await arrived.wait()
+            await poster
+            await bench.wait_for(
+                lambda: all(op.name in bench.peer_completed(rank) for _, rank, op in ops), f"peer operations of schedule {schedule.number} round {round_index}", 100_000
+            )
+            bench.check_areas(aborted=False, schedules=[schedule])
+            bench.log.info("%s: schedule %d round %d checked at cycle %d", bench.name, schedule.number, round_index, env.cycle)
+
+    dispatcher = cocotb.start_soon(dispatch(rounds * len(bench.schedules)))
+    tasks = [cocotb.start_soon(rounds_of(schedule)) for schedule in bench.schedules]
+    for task in tasks:
+        await task
+    await dispatcher
+    await bench.settle_round([])
+    env.soft(not bench.stray_writes, f"{len(bench.stray_writes)} host writes outside every destination, first (cycle, low, high) {bench.stray_writes[:4]}")
 
 
 @top_test(cycles=2_000_000)

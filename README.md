@@ -62,6 +62,7 @@ mutants` runs the same targets one after another.
 | `make ci` | `lint`, `test`, `elab` and `formal` side by side, then `coverage`, then `mutants` without baselines |
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on both variants; waivers and their reasons are in `rtl/lint.vlt` and the `Makefile` |
 | `make test` | Every cocotb bench under `dv/tests` on Verilator, with assertions on and random initial state, in parallel (`JOBS`, default all cores), with coverage counted unless `COVERAGE=0` |
+| `make soak` | The random stress bench (`dv/tests/top/test_top_stress.py`) on `SOAK_SEEDS` further seeds per variant, default 100, in place of the fixed seeds that `make test` runs (outside CI) |
 | `make coverage` | Verilator line and branch coverage of the shipped RTL, per variant, from the data of the last `make test`, and the hits of the checkers' cover points; fails when a variant has no data or a report cannot be read (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
