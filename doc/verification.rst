@@ -40,7 +40,7 @@ Testbench
        once with random weights and limits, each a random graph of every
        operation kind against three emulated peers, random latencies and
        back-pressure on every port, and in some seeds one fault. Every
-       schedule runs twice.
+       schedule runs two or three times.
    * - Four-rank top
      - ``dv/tests/quad``, ``dv/tb/mdo_quad_top.v``, ``dv/lib/mdo_fabric.py``
      - Four engines joined by a Python fabric that runs whole collectives.
@@ -106,16 +106,19 @@ does:
 Random stress
 -------------
 
-A seed of the stress bench draws two to eight schedules of 8 to 32
-vertices, loaded at once with random WEIGHT and LIMIT values. The vertices
-are NOPs, copies, sends, plain receives with a specific envelope, ANY_TAG
-and ANY_SOURCE receives, reduce receives in every format and operator of
-the variant, PUTs and GETs, joined by random edges. Copies, sends and PUTs
-may read what a predecessor wrote. The peers post their side of every
-transfer at random times, before or after the engine. The seed also draws
-the host memory latencies, reordered or interleaved read data, stalls on
-every ``m_axi`` channel, transport latencies and back-pressure, the peers'
-pace and the control and bulk credits.
+A seed of the stress bench draws two to eight schedules of 8 to 32 vertices,
+loaded at once with random WEIGHT and LIMIT values. The vertices are NOPs,
+copies, sends, plain receives with a specific envelope, ANY_TAG and
+ANY_SOURCE receives, reduce receives in a format and operator drawn from
+those of the variant (a quarter of them in place), PUTs and GETs, joined by
+random edges. Copies, sends and PUTs may read what a predecessor wrote. The
+peers post their side of every transfer at random times, before or after the
+engine. The seed also draws the host memory latencies, reordered or
+interleaved read data, stalls on every ``m_axi`` channel, transport
+latencies and back-pressure, the peers' pace and the window in which they
+post, the control and bulk credits, and whether WR_TIMEOUT and RUN_TIMEOUT
+are armed with values far beyond any wait of the bench, so that neither may
+fire.
 
 The seed number modulo 4 picks the fault of the first round: none, an
 SLVERR on one beat of a copy source or reduce operand, an error completion
@@ -126,6 +129,13 @@ has no wildcard receive, so that its leftover peer sends cannot reach
 another schedule. In the second round every schedule runs again without a
 fault, after the peers have aborted what the first round left, and every
 destination is refilled with its starting bytes.
+
+Half of the seeds without a fault (seed modulo 8 is 4) run in pipelined
+mode instead. Each schedule then runs three times on its own, and its next
+run starts as soon as its last one has been checked, so runs of different
+rounds and the last control messages of a run overlap the next run of
+other schedules. These seeds have no wildcard receive, because a wildcard
+receive of one round could take a send of another schedule's round.
 
 After each round the bench checks the following.
 
@@ -151,7 +161,7 @@ without a fault, compares counter 4 with the stale drops that the
 scoreboard predicts. Counter 5 (unmatched drops) depends on timing and is
 not checked. A seed fails on its cycle watchdog.
 
-``make test`` runs seeds 1 to 8 on each variant, about 2.5 processor-minutes
+``make test`` runs seeds 1 to 8 on each variant, under 3 processor-minutes
 per variant. ``make soak`` runs ``SOAK_SEEDS`` other seeds per variant
 (from 1000 on, default 100) and is not part of CI. A failing seed stays in
 the list of ``test_top_stress.py`` as a strict expected failure with its

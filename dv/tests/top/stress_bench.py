@@ -624,9 +624,18 @@ async def stress(dut, seed):
             channel.set_pause_generator(pauses(random.Random(rand.random()), stall))
     bench.transport.read_latency = rand.choice(((16, 64), (100, 400)))
     bench.transport.write_latency = rand.choice(((16, 64), (100, 400)))
+
+    # Draw how widely the peers spread their posts, which sets how much waits in the engine at once
+    bench.spread = rand.choice((500, 3000, 8000))
+
+    # Arm timeouts in some seeds, far beyond any wait of the bench, so that neither may fire
+    wr_timeout = rand.choice((0, 200_000))
+    run_timeout = rand.choice((0, 1_000_000))
+    await env.write_reg(D.REG_WR_TIMEOUT, wr_timeout)
+    await env.write_reg(D.REG_RUN_TIMEOUT, run_timeout)
     log.info(
         "seed %d, fault %s: memory read latency %d, write latency %d, reorder %s, interleave %s, AXI stalls %.1f, "
-        "transport busy %.1f, peers busy %.1f, credits %d control %d bulk",
+        "transport busy %.1f, peers busy %.1f, peer posts within %d cycles, credits %d control %d bulk, WR_TIMEOUT %d, RUN_TIMEOUT %d",
         seed,
         bench.fault,
         env.mem.read_latency,
@@ -636,8 +645,11 @@ async def stress(dut, seed):
         stall,
         bench.busy,
         bench.peer_busy,
+        bench.spread,
         bench.ctl_credits,
         bench.bulk_credits,
+        wr_timeout,
+        run_timeout,
     )
 
     # Draw and load the schedules
@@ -698,7 +710,7 @@ async def run_round(bench, round_index):
             if round_index == 0 and op.name in schedule.held:
                 continue
             op = replace(op, name=f"{op.name}.r{round_index}")
-            due = rand.randint(0, 8000) if rand.random() < 0.8 else 0
+            due = rand.randint(0, bench.spread) if rand.random() < 0.8 else 0
             peer_ops.append((due, rank, op, schedule))
     rand.shuffle(peer_ops)
     for due, rank, op, _ in peer_ops:
@@ -713,7 +725,7 @@ async def run_round(bench, round_index):
         commands += 1
         if faulty and schedule.victim and bench.fault == "host abort":
             commands += 1
-            cocotb.start_soon(bench.host_abort(schedule, rand.randint(0, 8000)))
+            cocotb.start_soon(bench.host_abort(schedule, rand.randint(0, bench.spread)))
         await ClockCycles(bench.clock, rand.choice((0, 1, 20, 300)))
 
     # Collect every completion and let the other schedules' transfers end
@@ -754,7 +766,7 @@ async def run_pipelined(bench, rounds):
         rand = random.Random(bench.draw.random())
         for round_index in range(rounds):
             bench.reset_areas([schedule])
-            ops = [(rand.randint(0, 3000) if rand.random() < 0.8 else 0, rank, replace(op, name=f"{op.name}.r{round_index}")) for rank, op in schedule.peer_ops]
+            ops = [(rand.randint(0, bench.spread) if rand.random() < 0.8 else 0, rank, replace(op, name=f"{op.name}.r{round_index}")) for rank, op in schedule.peer_ops]
             poster = cocotb.start_soon(bench.post_peer_ops(ops))
             await bench.post_run(schedule, False)
             while schedule.cookie not in completions:
