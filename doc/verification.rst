@@ -321,6 +321,12 @@ Transport
        ``rcv_cancel_from_peer`` (a PUT beside the send)
      - ``top_cover.sv`` ``c_wr_send_inline``, ``c_wr_rdma_read``,
        ``c_wr_rdma_write``
+   * - A GET split into one RDMA read per 2 KB piece of its local range and
+       its data written, and a PUT as one RDMA write of its whole length,
+       each against data that a predecessor wrote, beside receives and
+       sends of other schedules
+     - ``top/test_top_stress.py`` (all seeds)
+     - ``top_cover.sv`` ``c_wr_rdma_read``, ``c_wr_rdma_write``
    * - A SEND_INLINE and its control beat accepted in either order
      - ``top/test_top_protocol.py`` ``many_transfers_heavy_backpressure``
      - ``top_cover.sv`` ``c_ctl_ahead_of_wr``, ``c_wr_ahead_of_ctl``
