@@ -7,8 +7,9 @@ from dataclasses import replace
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, Event
+from cocotb.triggers import Event
 
+from mdo_clock import ClockCycles
 from mdo_compile import ELEMENT_BYTES
 from mdo_defs import D
 from mdo_env import CQ_BASE, DATA_BASE, SQ_BASE, top_test, variant
