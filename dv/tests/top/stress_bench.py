@@ -669,6 +669,7 @@ async def stress(dut, seed):
             for offset, length in op.writes:
                 bench.allow(schedule.dest.base + offset, schedule.dest.base + offset + length, f"schedule {number} {op}")
         log.info("%s", bench.describe(schedule))
+
         # Load through the ring directly, because TopEnv.load() takes `limit` as its own wait in cycles
         addr, length = env.place_image(schedule.image)
         _, (cqe,) = await env.command(load(addr, length, env.next_cookie(), weight=schedule.weight, limit=schedule.limit))
@@ -677,7 +678,7 @@ async def stress(dut, seed):
     bench.allow(CQ_BASE, CQ_BASE + (CQE_BYTES << env.cq_log2), "completion ring")
     bench.watch_writes()
 
-    # Run every schedule twice: the first round with the fault, the second as a clean rerun
+    # Run every schedule twice, the fault in the first round, or three times in a pipelined seed
     if bench.pipelined:
         await run_pipelined(bench, 3)
     else:
