@@ -742,6 +742,17 @@ returns three cycles after that. The three writes asked for in between are
 forwarded into stage 4, so an operation always sees every earlier operation
 on its slot, however close behind it follows.
 
+The forwarding is decided a cycle early, in stage 3. The write asked for in
+that cycle and the two before it are compared there with the read address.
+The result is registered, along with the newer of the two older writes that
+match, so stage 4 takes its word through one mux that is steered by flops.
+No address compare lies between the read data and the update logic.
+
+Stage 4 decides whether the slot is freed with one term per operation, taken
+from the old slot word, the payload and the withdrawal lookup in the control
+queue. The free steers the list removal and the stage 5 pushes, so it is kept
+out of the full update of the word, which follows the same rules.
+
 The slot word holds the run in which the receive was taken from the
 dispatcher, and so does the transfer's descriptor word (``u_xfer.u_desc``),
 which the piece sequencer reads when the transfer starts. That word is

@@ -154,7 +154,7 @@ module mdo_recv_update (
   input wire withdraw_found_s4;
   input wire [MDO_RANK_W-1:0] withdraw_rank_s4;
   output reg [SLOT_WORD_W-1:0] word_new_s4;
-  output reg do_free;
+  output wire do_free;
   output reg do_chunk_free;
   output reg do_delete;
   output reg do_back;
@@ -242,6 +242,35 @@ module mdo_recv_update (
   end
   wire truncated = (pay_length_s4 > old_length) | (old_reduce & misaligned);
 
+  // Decide the free from the old word directly, as one term per operation,
+  // because it steers the list removal at the end of stage 4. The updates
+  // below follow the same rules.
+  wire fin_ack_match = (old_st == ST_FINWAIT) && (old_owe == OWE_NONE) && (old_gen == pay_gen_s4) &&
+      (old_send_slot == pay_send_slot_s4) && (old_send_gen == pay_send_gen_s4);
+  wire unposted_match = (old_st == ST_UNPOSTING) && (old_gen == pay_gen_s4);
+  wire unposted_free = old_any_source ? ~copies_left :
+      ((old_owe == OWE_RCV_RDY) | withdraw_found_s4);
+  wire drain_free = (old_owe == OWE_CANCEL) |
+      ((old_owe == OWE_FIN) & old_aborting & ~old_walk) |
+      ((old_owe == OWE_NONE) & old_walk & (next_cancel >= old_copy) & (old_st == ST_CLOSING));
+  reg case_free;
+
+  always @(*) begin
+    case (op_s4)
+      OP_POST_DONE: case_free = (old_st == ST_POSTING) & ~pay_ok_s4;
+      OP_FIN_ACK: case_free = fin_ack_match & ~old_walk;
+      OP_UNPOSTED: case_free = unposted_match & unposted_free;
+      OP_DRAIN: case_free = drain_free;
+      default: case_free = 1'b0;
+    endcase
+  end
+
+  // An abort visit finds the other states unchanged, so only a slot left
+  // in FINWAIT with nothing owed is freed by it.
+  wire abort_free = abort_visit_s4 && (op_s4 == OP_SWEEP) && old_aborting &&
+      (old_st == ST_FINWAIT) && (old_owe == OWE_NONE) && !old_walk;
+  assign do_free = case_free | abort_free;
+
   // effects of stage 1
   reg [2:0] new_st;
   reg [1:0] new_owe;
@@ -274,7 +303,6 @@ module mdo_recv_update (
     new_copy = old_copy;
     new_cancel = old_cancel;
     new_queued = old_queued;
-    do_free = 1'b0;
     do_chunk_free = 1'b0;
     do_delete = 1'b0;
     do_back = 1'b0;
@@ -351,7 +379,6 @@ module mdo_recv_update (
               new_owe = OWE_RCV_RDY;
             end
           end else begin
-            do_free = 1'b1;
             do_back = 1'b1;
           end
         end
@@ -395,14 +422,11 @@ module mdo_recv_update (
       end
 
       OP_FIN_ACK: begin
-        if ((old_st == ST_FINWAIT) && (old_owe == OWE_NONE) && (old_gen == pay_gen_s4) &&
-            (old_send_slot == pay_send_slot_s4) && (old_send_gen == pay_send_gen_s4)) begin
+        if (fin_ack_match) begin
           do_delete = 1'b1;
           do_cpl = ~old_aborting;
           if (old_walk) begin
             new_st = ST_CLOSING;
-          end else begin
-            do_free = 1'b1;
           end
         end else begin
           do_stale = 1'b1;
@@ -441,7 +465,7 @@ module mdo_recv_update (
       end
 
       OP_UNPOSTED: begin
-        if ((old_st == ST_UNPOSTING) && (old_gen == pay_gen_s4)) begin
+        if (unposted_match) begin
           do_withdraw = 1'b1;
           if (old_any_source) begin
             if (copies_left) begin
@@ -451,12 +475,8 @@ module mdo_recv_update (
               new_copy = copy_end;
               new_cancel = abort_cancel;
               word_new_s4[SW_RANK+:MDO_RANK_W] = old_local;
-            end else begin
-              do_free = 1'b1;
             end
-          end else if ((old_owe == OWE_RCV_RDY) || withdraw_found_s4) begin
-            do_free = 1'b1;
-          end else begin
+          end else if (!unposted_free) begin
             new_owe = OWE_CANCEL;
           end
         end
@@ -464,24 +484,19 @@ module mdo_recv_update (
 
       OP_DRAIN: begin
         if (old_owe != OWE_NONE) begin
-          do_ctl = 1'b1;
+          do_ctl   = 1'b1;
           ctl_kind = old_owe;
-          new_owe = OWE_NONE;
+          new_owe  = OWE_NONE;
           if ((old_owe == OWE_RCV_RDY) && old_any_source) begin
             new_copy = next_copy;
             if (next_copy < old_size) begin
               new_owe = OWE_RCV_RDY;
             end
           end
-          if (old_owe == OWE_CANCEL) begin
-            do_free = 1'b1;
-          end
           if ((old_owe == OWE_FIN) && old_aborting) begin
             do_delete = 1'b1;
             if (old_walk) begin
               new_st = ST_CLOSING;
-            end else begin
-              do_free = 1'b1;
             end
           end
         end else if (old_walk) begin
@@ -491,7 +506,6 @@ module mdo_recv_update (
           new_cancel = next_cancel;
           if (next_cancel >= old_copy) begin
             new_walk = 1'b0;
-            do_free = (old_st == ST_CLOSING);
           end
         end
       end
@@ -504,16 +518,16 @@ module mdo_recv_update (
     // B response. An aborting receive expects writes only for the pieces
     // whose beats reached the mover, and must still wait for them, because
     // a late response would otherwise count toward the next use of the slot.
-    if (live_slot && !do_free && (new_st == ST_STARTED) && new_end &&
+    if (live_slot && !case_free && (new_st == ST_STARTED) && new_end &&
         (new_rdone == new_issued) && (new_wdone == (old_aborting ? new_fwd : new_issued))) begin
-      new_st = ST_FINWAIT;
+      new_st  = ST_FINWAIT;
       new_owe = OWE_FIN;
     end
 
     // Apply the abort to a slot in a state that waits for nothing else. Only
     // a visit of the abort walk does this, because it holds room in the
     // unpost and index queues from its grant.
-    if (live_slot && !do_free && old_aborting && abort_visit_s4) begin
+    if (live_slot && !case_free && old_aborting && abort_visit_s4) begin
       if (new_st == ST_POSTED) begin
         new_st = ST_UNPOSTING;
         do_unpost = 1'b1;
@@ -522,8 +536,6 @@ module mdo_recv_update (
         do_delete = 1'b1;
         if (new_walk) begin
           new_st = ST_CLOSING;
-        end else begin
-          do_free = 1'b1;
         end
       end
     end
@@ -597,7 +609,7 @@ module mdo_recv_update (
       default: begin
         ctl_data_s4[MDO_MSG_TYPE_LSB+:MDO_MSG_TYPE_W] = MDO_MSG_RCV_CANCEL;
         ctl_lookup_s4 = ctl_walk;
-        ctl_index_s4  = old_base + old_cancel[MDO_RANKMAP_W-1:0];
+        ctl_index_s4 = old_base + old_cancel[MDO_RANKMAP_W-1:0];
       end
     endcase
   end

@@ -468,3 +468,75 @@ module recv_list_checker (
 endmodule
 
 bind mdo_recv_list recv_list_checker u_recv_list_checker (.*);
+
+// Receive table checker
+
+module recv_table_checker #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 4096,
+    parameter int ADDR_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic tbl_read,
+    input logic [ADDR_W-1:0] tbl_read_addr,
+    input logic tbl_write,
+    input logic [ADDR_W-1:0] tbl_write_addr,
+    input logic [WIDTH-1:0] tbl_write_data,
+    input logic [WIDTH-1:0] tbl_read_data,
+    input logic newest_hit_q,
+    input logic older_hit_q
+);
+
+  // Shadow words as the writes are asked for
+  logic [WIDTH-1:0] shadow_q[DEPTH];
+  logic [DEPTH-1:0] known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) known_q <= '0;
+    else if (tbl_write) known_q[tbl_write_addr] <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (tbl_write) shadow_q[tbl_write_addr] <= tbl_write_data;
+  end
+
+  // Track each read to its return three cycles later
+  logic [2:0] read_q;
+  logic [ADDR_W-1:0] read_addr_q[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_q <= '0;
+    else read_q <= {read_q[1:0], tbl_read};
+  end
+
+  always_ff @(posedge clk) begin
+    read_addr_q[0] <= tbl_read_addr;
+    read_addr_q[1] <= read_addr_q[0];
+    read_addr_q[2] <= read_addr_q[1];
+  end
+
+  wire [ADDR_W-1:0] return_addr = read_addr_q[2];
+
+  // A returning read sees every write asked for before it returns
+  a_read_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_q[2] && known_q[return_addr] |-> tbl_read_data == shadow_q[return_addr]);
+
+  // forwarding of the write right ahead, of an older one, and of both
+  c_newest_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) read_q[2] && newest_hit_q);
+  c_older_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) read_q[2] && older_hit_q && !newest_hit_q);
+  c_both_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) read_q[2] && older_hit_q && newest_hit_q);
+
+endmodule
+
+bind mdo_recv_table recv_table_checker #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_recv_table_checker (
+    .*
+);
