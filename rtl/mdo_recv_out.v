@@ -296,20 +296,35 @@ module mdo_recv_out (
   // the queue from its head, then the one that enters the queue now.
   wire out_match = out_valid_q & out_live_q & out_ready_msg_q & (out_slot_q == withdraw_slot)
       & (out_gen_q == withdraw_gen);
-  reg queue_found;
+
+  // The first match from the head is the lowest matching entry at or above
+  // the head, or else the lowest one below it. Split that way, the pick is a
+  // balanced priority tree rather than a chain around the ring.
+  reg [QUEUE_DEPTH-1:0] from_head;
+  reg [QUEUE_DEPTH-1:0] pick;
+  reg [QUEUE_DEPTH-1:0] lower_seen;
   reg [MDO_RANK_W-1:0] queue_rank;
-  reg [QUEUE_W-1:0] position;
-  integer offset;
 
   always @(*) begin
-    queue_found = 1'b0;
-    queue_rank = in_rank;
-    for (offset = QUEUE_DEPTH - 1; offset >= 0; offset = offset - 1) begin
-      position = key_read_q + offset[QUEUE_W-1:0];
-      if (key_match[position]) begin
-        queue_found = 1'b1;
-        queue_rank  = key_rank_q[position];
-      end
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      from_head[entry] = (entry[QUEUE_W-1:0] >= key_read_q);
+    end
+  end
+
+  wire [QUEUE_DEPTH-1:0] match_upper = key_match & from_head;
+  wire [QUEUE_DEPTH-1:0] match_lower = key_match & ~from_head;
+  wire [QUEUE_DEPTH-1:0] match_side = (|match_upper) ? match_upper : match_lower;
+  wire queue_found = |key_match;
+
+  // pick the lowest entry of that side and its rank
+  always @(*) begin
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      lower_seen[entry] = |(match_side & ({QUEUE_DEPTH{1'b1}} >> (QUEUE_DEPTH - entry)));
+      pick[entry] = match_side[entry] & ~lower_seen[entry];
+    end
+    queue_rank = queue_found ? {MDO_RANK_W{1'b0}} : in_rank;
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      queue_rank = queue_rank | ({MDO_RANK_W{pick[entry]}} & key_rank_q[entry]);
     end
   end
 

@@ -224,8 +224,14 @@ module mdo_recv_update (
   // rank in SW_RANK (the starting sender, or the local rank after an abort).
   wire [MDO_RANK_W-1:0] first_copy = rank_past({MDO_RANK_W{1'b0}}, old_local, old_local);
   wire [MDO_RANK_W-1:0] next_copy = rank_past(old_copy + 1'b1, old_local, old_local);
-  wire copies_left = (copy_end != first_copy);
   wire [MDO_RANK_W-1:0] start_cancel = rank_past({MDO_RANK_W{1'b0}}, old_local, pay_src_s4);
+
+  // Compare both ends before the withdrawal lookup picks one, because the
+  // lookup result arrives last.
+  wire copies_left = withdraw_found_s4 ? (withdraw_rank_s4 != first_copy) :
+      (old_copy != first_copy);
+  wire start_walk = withdraw_found_s4 ? (start_cancel < withdraw_rank_s4) :
+      (start_cancel < old_copy);
   wire [MDO_RANK_W-1:0] abort_cancel = first_copy;
   wire [MDO_RANK_W-1:0] next_cancel = rank_past(old_cancel + 1'b1, old_local, old_rank);
 
@@ -396,7 +402,7 @@ module mdo_recv_update (
           if (old_any_source) begin
             new_copy   = copy_end;
             new_cancel = start_cancel;
-            new_walk   = (start_cancel < copy_end);
+            new_walk   = start_walk;
           end
           word_new_s4[SW_RANK+:MDO_RANK_W] = pay_src_s4;
           word_new_s4[SW_TAG+:MDO_TAG_W] = pay_tag_start_s4;
