@@ -753,6 +753,13 @@ from the old slot word, the payload and the withdrawal lookup in the control
 queue. The free steers the list removal and the stage 5 pushes, so it is kept
 out of the full update of the word, which follows the same rules.
 
+The withdrawal lookup is the last input of stage 4 to settle. It compares the
+rank of every queued RCV_RDY with the first copy rank and the cancel start of
+the receive before it picks the first match from the head, and returns those
+two comparisons with the rank. The pick splits the ring at the head into two
+halves and takes the lowest match of the upper half, or else of the lower
+half, so it is a short priority tree.
+
 The slot word holds the run in which the receive was taken from the
 dispatcher, and so does the transfer's descriptor word (``u_xfer.u_desc``),
 which the piece sequencer reads when the transfer starts. That word is

@@ -926,6 +926,10 @@ module mdo_recv (
   wire [MDO_RANKMAP_W-1:0] ctl_index_s4;
   wire withdraw_found_s4;
   wire [MDO_RANK_W-1:0] withdraw_rank_s4;
+  wire withdraw_past_first_s4;
+  wire withdraw_past_cancel_s4;
+  wire [MDO_RANK_W-1:0] first_copy_s4;
+  wire [MDO_RANK_W-1:0] start_cancel_s4;
 
   mdo_recv_update u_update (
       .op_s4(op_s4),
@@ -959,6 +963,10 @@ module mdo_recv (
       .abort_visit_s4(op_s4 == OP_SWEEP),
       .withdraw_found_s4(withdraw_found_s4),
       .withdraw_rank_s4(withdraw_rank_s4),
+      .withdraw_past_first_s4(withdraw_past_first_s4),
+      .withdraw_past_cancel_s4(withdraw_past_cancel_s4),
+      .first_copy_s4(first_copy_s4),
+      .start_cancel_s4(start_cancel_s4),
       .word_new_s4(word_new_s4),
       .do_free(do_free),
       .do_chunk_free(do_chunk_free),
@@ -1096,6 +1104,10 @@ module mdo_recv (
       .withdraw_gen(old_gen),
       .withdraw_found(withdraw_found_s4),
       .withdraw_rank(withdraw_rank_s4),
+      .withdraw_first(first_copy_s4),
+      .withdraw_cancel(start_cancel_s4),
+      .withdraw_past_first(withdraw_past_first_s4),
+      .withdraw_past_cancel(withdraw_past_cancel_s4),
       .hold_valid(op_valid_s4 & ((op_s4 == OP_START) | (op_s4 == OP_UNPOSTED))),
       .hold_slot(slot_s4),
       .rcv_rankmap_rd_valid(rcv_rankmap_rd_valid),
@@ -1159,11 +1171,11 @@ module mdo_recv (
 
   always @(posedge clk) begin
     if (grant_post) begin
-      post_slot_q  <= free_top_slot;
+      post_slot_q <= free_top_slot;
       post_sched_q <= dsc_sched;
-      post_comm_q  <= dsc_comm;
-      post_rank_q  <= dsc_rank;
-      post_tag_q   <= dsc_tag;
+      post_comm_q <= dsc_comm;
+      post_rank_q <= dsc_rank;
+      post_tag_q <= dsc_tag;
       post_any_source_q <= dsc_any_source;
       post_any_tag_q <= dsc_any_tag;
     end

@@ -20,6 +20,10 @@ module mdo_recv_out (
     withdraw_gen,
     withdraw_found,
     withdraw_rank,
+    withdraw_first,
+    withdraw_cancel,
+    withdraw_past_first,
+    withdraw_past_cancel,
     hold_valid,
     hold_slot,
     rcv_rankmap_rd_valid,
@@ -88,6 +92,10 @@ module mdo_recv_out (
   input wire [MDO_GEN_W-1:0] withdraw_gen;
   output wire withdraw_found;
   output wire [MDO_RANK_W-1:0] withdraw_rank;
+  input wire [MDO_RANK_W-1:0] withdraw_first;
+  input wire [MDO_RANK_W-1:0] withdraw_cancel;
+  output wire withdraw_past_first;
+  output wire withdraw_past_cancel;
   input wire hold_valid;
   input wire [MDO_SLOT_W-1:0] hold_slot;
   output wire rcv_rankmap_rd_valid;
@@ -304,6 +312,8 @@ module mdo_recv_out (
   reg [QUEUE_DEPTH-1:0] pick;
   reg [QUEUE_DEPTH-1:0] lower_seen;
   reg [MDO_RANK_W-1:0] queue_rank;
+  reg [QUEUE_DEPTH-1:0] entry_past_first;
+  reg [QUEUE_DEPTH-1:0] entry_past_cancel;
 
   always @(*) begin
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
@@ -328,8 +338,24 @@ module mdo_recv_out (
     end
   end
 
+  // Compare every candidate rank with the first copy and the cancel start
+  // of stage 4 ahead of the pick, so the rank compares of stage 4 do not
+  // wait for the lookup.
+  always @(*) begin
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      entry_past_first[entry]  = (key_rank_q[entry] != withdraw_first);
+      entry_past_cancel[entry] = (withdraw_cancel < key_rank_q[entry]);
+    end
+  end
+
+  wire [MDO_RANK_W-1:0] out_rank = out_data_q[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W];
+  wire queue_past_first = queue_found ? |(pick & entry_past_first) : (in_rank != withdraw_first);
+  wire queue_past_cancel = queue_found ? |(pick & entry_past_cancel) : (withdraw_cancel < in_rank);
+
   assign withdraw_found = out_match | queue_found | (ctl_push & in_match);
-  assign withdraw_rank = out_match ? out_data_q[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W] : queue_rank;
+  assign withdraw_past_first = out_match ? (out_rank != withdraw_first) : queue_past_first;
+  assign withdraw_past_cancel = out_match ? (withdraw_cancel < out_rank) : queue_past_cancel;
+  assign withdraw_rank = out_match ? out_rank : queue_rank;
 
   assign rcv_rankmap_rd_valid = ctl_take & head_lookup;
   assign rcv_rankmap_rd_index = ctl_out[CTL_W-2-:MDO_RANKMAP_W];

@@ -32,6 +32,10 @@ module mdo_recv_update (
     abort_visit_s4,
     withdraw_found_s4,
     withdraw_rank_s4,
+    withdraw_past_first_s4,
+    withdraw_past_cancel_s4,
+    first_copy_s4,
+    start_cancel_s4,
     word_new_s4,
     do_free,
     do_chunk_free,
@@ -153,6 +157,10 @@ module mdo_recv_update (
   input wire abort_visit_s4;
   input wire withdraw_found_s4;
   input wire [MDO_RANK_W-1:0] withdraw_rank_s4;
+  input wire withdraw_past_first_s4;
+  input wire withdraw_past_cancel_s4;
+  output wire [MDO_RANK_W-1:0] first_copy_s4;
+  output wire [MDO_RANK_W-1:0] start_cancel_s4;
   output reg [SLOT_WORD_W-1:0] word_new_s4;
   output wire do_free;
   output reg do_chunk_free;
@@ -226,12 +234,12 @@ module mdo_recv_update (
   wire [MDO_RANK_W-1:0] next_copy = rank_past(old_copy + 1'b1, old_local, old_local);
   wire [MDO_RANK_W-1:0] start_cancel = rank_past({MDO_RANK_W{1'b0}}, old_local, pay_src_s4);
 
-  // Compare both ends before the withdrawal lookup picks one, because the
-  // lookup result arrives last.
-  wire copies_left = withdraw_found_s4 ? (withdraw_rank_s4 != first_copy) :
-      (old_copy != first_copy);
-  wire start_walk = withdraw_found_s4 ? (start_cancel < withdraw_rank_s4) :
-      (start_cancel < old_copy);
+  // The withdrawal lookup compares its own ranks with the first copy and the
+  // cancel start, because its result arrives last.
+  assign first_copy_s4   = first_copy;
+  assign start_cancel_s4 = start_cancel;
+  wire copies_left = withdraw_found_s4 ? withdraw_past_first_s4 : (old_copy != first_copy);
+  wire start_walk = withdraw_found_s4 ? withdraw_past_cancel_s4 : (start_cancel < old_copy);
   wire [MDO_RANK_W-1:0] abort_cancel = first_copy;
   wire [MDO_RANK_W-1:0] next_cancel = rank_past(old_cancel + 1'b1, old_local, old_rank);
 
