@@ -20,6 +20,10 @@ module mdo_recv_out (
     withdraw_gen,
     withdraw_found,
     withdraw_rank,
+    withdraw_first,
+    withdraw_cancel,
+    withdraw_past_first,
+    withdraw_past_cancel,
     hold_valid,
     hold_slot,
     rcv_rankmap_rd_valid,
@@ -88,6 +92,10 @@ module mdo_recv_out (
   input wire [MDO_GEN_W-1:0] withdraw_gen;
   output wire withdraw_found;
   output wire [MDO_RANK_W-1:0] withdraw_rank;
+  input wire [MDO_RANK_W-1:0] withdraw_first;
+  input wire [MDO_RANK_W-1:0] withdraw_cancel;
+  output wire withdraw_past_first;
+  output wire withdraw_past_cancel;
   input wire hold_valid;
   input wire [MDO_SLOT_W-1:0] hold_slot;
   output wire rcv_rankmap_rd_valid;
@@ -296,25 +304,58 @@ module mdo_recv_out (
   // the queue from its head, then the one that enters the queue now.
   wire out_match = out_valid_q & out_live_q & out_ready_msg_q & (out_slot_q == withdraw_slot)
       & (out_gen_q == withdraw_gen);
-  reg queue_found;
+
+  // The first match from the head is the lowest matching entry at or above
+  // the head, or else the lowest one below it. Split that way, the pick is a
+  // balanced priority tree rather than a chain around the ring.
+  reg [QUEUE_DEPTH-1:0] from_head;
+  reg [QUEUE_DEPTH-1:0] pick;
+  reg [QUEUE_DEPTH-1:0] lower_seen;
   reg [MDO_RANK_W-1:0] queue_rank;
-  reg [QUEUE_W-1:0] position;
-  integer offset;
+  reg [QUEUE_DEPTH-1:0] entry_past_first;
+  reg [QUEUE_DEPTH-1:0] entry_past_cancel;
 
   always @(*) begin
-    queue_found = 1'b0;
-    queue_rank = in_rank;
-    for (offset = QUEUE_DEPTH - 1; offset >= 0; offset = offset - 1) begin
-      position = key_read_q + offset[QUEUE_W-1:0];
-      if (key_match[position]) begin
-        queue_found = 1'b1;
-        queue_rank  = key_rank_q[position];
-      end
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      from_head[entry] = (entry[QUEUE_W-1:0] >= key_read_q);
     end
   end
 
+  wire [QUEUE_DEPTH-1:0] match_upper = key_match & from_head;
+  wire [QUEUE_DEPTH-1:0] match_lower = key_match & ~from_head;
+  wire [QUEUE_DEPTH-1:0] match_side = (|match_upper) ? match_upper : match_lower;
+  wire queue_found = |key_match;
+
+  // pick the lowest entry of that side and its rank
+  always @(*) begin
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      lower_seen[entry] = |(match_side & ({QUEUE_DEPTH{1'b1}} >> (QUEUE_DEPTH - entry)));
+      pick[entry] = match_side[entry] & ~lower_seen[entry];
+    end
+    queue_rank = queue_found ? {MDO_RANK_W{1'b0}} : in_rank;
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      queue_rank = queue_rank | ({MDO_RANK_W{pick[entry]}} & key_rank_q[entry]);
+    end
+  end
+
+  // Compare every candidate rank with the first copy and the cancel start
+  // of stage 4 ahead of the pick, so the rank compares of stage 4 do not
+  // wait for the lookup.
+  always @(*) begin
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+      entry_past_first[entry]  = (key_rank_q[entry] != withdraw_first);
+      entry_past_cancel[entry] = (withdraw_cancel < key_rank_q[entry]);
+    end
+  end
+
+  wire [MDO_RANK_W-1:0] out_rank = out_data_q[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W];
+  wire queue_past_first = queue_found ? |(pick & entry_past_first) : (in_rank != withdraw_first);
+  wire queue_past_cancel = queue_found ? |(pick & entry_past_cancel) : (withdraw_cancel < in_rank);
+
   assign withdraw_found = out_match | queue_found | (ctl_push & in_match);
-  assign withdraw_rank = out_match ? out_data_q[MDO_MSG_SRC_RANK_LSB+:MDO_RANK_W] : queue_rank;
+  assign withdraw_past_first = out_match ? (out_rank != withdraw_first) : queue_past_first;
+  assign withdraw_past_cancel = out_match ? (withdraw_cancel < out_rank) : queue_past_cancel;
+  assign withdraw_rank = out_match ? out_rank : queue_rank;
 
   assign rcv_rankmap_rd_valid = ctl_take & head_lookup;
   assign rcv_rankmap_rd_index = ctl_out[CTL_W-2-:MDO_RANKMAP_W];
