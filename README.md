@@ -472,6 +472,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +495.2 ps `mdo_abort`, input to register; +942.2 ps register to register; 13,033 cells; no net buffered. With the whole engine's mapping options: +1,152.3 ps register to register and +612.6 ps input to register, against -81.7 ps (194 failing end points, depth 50) before the one-hot pick | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, link writes registered in stage 5 | at least 0 | -35.1 ps `mdo_recv` (missed; input to register, `abt_aborting` to `u_list.walk_ptr_q`, depth 31, 13 failing end points, all in `u_list`); +16.0 ps register to register; +408.9 ps register to output; 195,922 cells, 31,394 registers, 80 `fakeram7_2048x39`; 1,327 s, 1.25 GB. `mdo_recv_list` alone: -247.7 ps input to output, +555.6 ps register to register (-259.0 ps and +606.9 ps before the change) | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `NUM_CORES=2 make synth BLOCK=mdo_recv_list VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, abort walk pick registered, list heads and tails found by slot compare, removals applied from stage 5 | at least 0 | No failing end point: +41.0 ps register to register (`u_slots.write2_addr_q` to the stage 5 link write flops through the free decision, depth 33), +271.6 ps input to register, +325.8 ps register to output, +206.0 ps input to output; 197,968 cells, 31,619 registers, 80 `fakeram7_2048x39`; 494 s, 1.2 GB. `mdo_recv_list` alone: +916.7 ps register to register, +586.2 ps input to output | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `BLOCK=mdo_recv_list` |
+| Worst setup slack of `mdo_recv` before placement, slow corner, with the whole engine's mapping options, table forwarding decided in stage 3, the free decision per operation and a two-half withdrawal lookup | at least 0 | No failing end point: +135.1 ps register to register (`u_slots/read4_copy_q` through `u_update` to `u_list/next_write_s5`, depth 44), +283.1 ps input to register, +379.9 ps register to output, +202.5 ps input to output; 206,668 cells, 33,268 registers. Before the change, with the same options: -424.6 ps, 48 failing end points. With the block flow's speed script: +422.8 ps register to register | `syn/run.sh mdo_recv 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`; `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_resolver` before placement, slow corner, with the whole engine's mapping options, registered vertex table and circular completion queue | at least 0 | +549.3 ps register to register, +400.5 ps input to register, +302.4 ps register to output (`rsv_release_valid`), +218.8 ps input to output; 168,442 cells, 481,519 um2, 137 RAM macros (before: +599.8 ps, +32.2 ps into the vertex table's address pins, +512.5 ps, +53.4 ps; 160,701 cells, 127 macros); 374 s, 1.9 GB. Repeated runs of unchanged logic differed by up to 160 ps | `syn/run.sh mdo_resolver 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_send` before placement, slow corner, with the whole engine's mapping options, free slot stack counts computed ahead of the pop | at least 0 | +75.4 ps input to register (issue choice to `u_free_stack.stored_count_q`, depth 31), +474.5 ps register to register, +108.7 ps input to output; 74,840 cells. Before the change: -3.0 ps, 1 failing end point, from `dsp_snd_desc` to the stack's stored count | `syn/run.sh mdo_send 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1` |
@@ -479,6 +480,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
+| Whole-engine synthesis, COE-A, commit 91b08b9 (with the registered abort walk pick and stage 5 list removals, the resolver's registered arrays, the transport's deferred completions and the send stack's counts) | (no target) | 1,966,212 cells, 1,939,408 um2, 739 RAM macros (396 `fakeram7_2048x39`, the others as on commit dcc469d); 2,412 s, 6.0 GB | `make synth` (`syn/run.sh mdo_coe_top 0`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 91b08b9 | at least 0 | -501.4 ps (missed): `u_recv` 48 failing end points, from `u_slots/read4_addr_q` through the table, the withdrawal lookup and the free decision to the stage 5 link write flops `u_list/next_write_s5` and `prev_write_data_s5`, depth 64; no failing end point in any other unit, the resolver's unregistered release included; in2reg +579.4 ps, reg2out +716.5 ps, in2out +249.6 ps on the gate path only | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-H, commit 2b032b1 (COE-A's tree with the host queue's message slot, the dispatcher's grouped link RAM flops and the send engine's reply routing) | (no target) | 2,635,992 cells, 1,979,701 um2, 298,475 registers, the same 729 RAM macros as COE-A; the reduce datapath 990,139 cells; 2,684 s and 6.9 GB for synthesis, and 11.9 GB for the timing step, beside other builds at a load average of about 9 | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-H, commit 2b032b1 | at least 0 | -760.2 ps (missed): `u_recv` 1,680 failing end points, from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode, the update decision and the list to the stage 1 valid `op_valid_s1`, depth 70; no failing end point in any other unit, the reduce datapath included; in2reg +479.7 ps, reg2out +738.5 ps, in2out +178.1 ps on the gate path only; `repair_design` added no cell | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Whole-engine synthesis, COE-A, commit dcc469d (with the registered receive list link writes, the send engine's registered ports and posting order, the mover's registered reorder buffer and client FIFOs, and the one-hot abort pick) | (no target) | 1,948,071 cells, 1,903,640 um2, 285,424 registers, 729 RAM macros (386 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,126 s, 6.0 GB, at a load average of about 12 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -515,7 +518,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | An interrupt message can still wait in the mover's write engine behind receive data, copies or a lack of free write tags, and that wait grows with memory latency under heavy traffic. No case measures it. The completion writer keeps four entry writes in flight, about four completions per 650 cycles at a 640-cycle host memory | The writer now keeps its fifth tracked write for a message, so entry writes awaiting responses no longer hold a timer message back (`test_top_host_slow_memory[irq_by_timer_*]`, `timer_behind_slow_entries` in the host queue bench) |
 | Timing | The whole engine misses 533 MHz before placement: -695.4 ps on COE-A in the last completed `make synth`, on commit dcc469d (see Measured results), the best figure so far against -1,280.7 ps on commit b754c19, -1,298.7 ps on commit 0d33835 and -6,251.5 ps on the earlier tree. Every failing path is in the receive engine: 1,680 end points, from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode and the update decision to the list tails `u_list/tail_q`, depth 66. The abort unit and the mover now pass inside the engine. The changes that follow that commit have not been through a whole-engine synthesis | This is past the second attempt at the whole-engine clock, so the miss is listed with its best figure. The receive engine's slot word goes from the table's read data through the decision logic to the list flops in one cycle. Timed alone with its speed mapping, `mdo_recv` shows +16.0 ps on the same kind of path, so the engine's area mapping (`ABC_AREA=1`, `-noabc` for the hierarchy) costs the rest |
-| Timing | `mdo_recv` alone passes with +41.0 ps register to register before placement, and the next paths are close behind (`u_slots.write1_data_q` +77.0 ps, `owe_push_s5` +93.5 ps, `u_list.remove_s5` +115.8 ps), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list and the walk have no formal proof, only the checker's assertions | Choosing the link write address and data at stage 5 from the removal flops would gain about 36 ps at the cost of a weaker forwarding check. The walk change has had no design review of its own |
+| Timing | `mdo_recv` alone passes with +135.1 ps register to register before placement under the whole engine's mapping, and the worst path is about 1,020 ps inside the update decision (depth 44), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list, the walk and the table forwarding have no formal proof, only the checker's assertions, and the equivalence of the restructured free decision and withdrawal lookup with their earlier form was shown by one-off Yosys SAT runs that are not part of `make formal` | The walk change and the table forwarding change have had no design review of their own |
 | Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
 | Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
