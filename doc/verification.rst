@@ -748,6 +748,15 @@ Errors and abort
      - ``unit/recv/test_recv.py`` ``test_abort_walks_own_slots``,
        ``test_prefetch_limit``
      - ``recv_checker.sv`` ``c_walk_offer_freed``
+   * - A read of the receive slot table or a link table that returns while
+       writes asked for before it are still on their way, taken from the
+       newest of them (``recv_checker.sv`` ``recv_table_checker``
+       ``a_read_newest``, against a shadow copy of each table)
+     - ``unit/recv/test_recv.py`` (all cases)
+     - ``recv_table_checker`` ``c_newest_forwarded``,
+       ``c_older_forwarded``, ``c_both_forwarded`` (counted over the three
+       tables together; on the link tables alone ``c_both_forwarded`` is
+       not reached)
 
 Hashed indexes
 --------------
