@@ -15,7 +15,7 @@ export TMPDIR ?= /tmp
 START = @mkdir -p $(BUILD) && date +%s > $(BUILD)/.start_$@
 ELAPSED = @echo "make $@: $$(( $$(date +%s) - $$(cat $(BUILD)/.start_$@) )) s"
 
-.PHONY: all ci lint test coverage elab formal mutants synth model regs clean
+.PHONY: all ci lint test coverage elab formal mutants synth gate-test gate-reset model regs clean
 
 all: lint test elab
 
@@ -72,7 +72,7 @@ test:
 	@rm -rf $(BUILD)/coverage $(BUILD)/times.txt
 	$(if $(filter 1,$(COVERAGE)),MDO_COVERAGE_DIR=$(abspath $(BUILD))/coverage) MDO_BUILD_JOBS=$(JOBS) \
 	  $(PYTHON) -m pytest -n $(JOBS) --dist worksteal -p no:cacheprovider -v -rA --durations=0 \
-	  --junitxml=$(BUILD)/test_report.xml dv/tests
+	  --junitxml=$(BUILD)/test_report.xml --ignore=dv/tests/gate dv/tests
 	@if [ -f $(BUILD)/times.txt ]; then echo "build times:"; sort -k6 -g -r $(BUILD)/times.txt; fi
 	$(ELAPSED)
 
@@ -120,6 +120,26 @@ synth:
 	else \
 	  bash syn/run.sh $(TOP) $(VARIANT_a) && bash syn/run.sh $(TOP) $(VARIANT_h); \
 	fi
+
+# Gate-level runs on the netlist that make synth wrote (MDO_SYNTH_DIR, default
+# build/synth), with the platform's cell and macro models: the top-level
+# receive test in Verilator, and a reset from unknown state in Icarus, for both
+# variants, or for one block with its unit bench, as in
+# make gate-test BLOCK=mdo_abort VARIANT=0
+GATE_BLOCK = $(if $(BLOCK),$(BLOCK),$(TOP))
+GATE_VARIANTS = $(if $(BLOCK),$(VARIANT),$(VARIANT_a) $(VARIANT_h))
+GATE_PYTEST = MDO_GATE_BLOCK=$(GATE_BLOCK) MDO_GATE_VARIANTS="$(GATE_VARIANTS)" MDO_BUILD_JOBS=$(JOBS) \
+  $(PYTHON) -m pytest -p no:cacheprovider -v -rA dv/tests/gate/test_gate.py
+
+gate-test:
+	$(START)
+	$(GATE_PYTEST) -k test_gate_bench
+	$(ELAPSED)
+
+gate-reset:
+	$(START)
+	$(GATE_PYTEST) -k test_gate_reset
+	$(ELAPSED)
 
 # SymbiYosys proofs at reduced sizes, dv/formal/*.sby
 formal:
