@@ -67,8 +67,8 @@ mutants` runs the same targets one after another.
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, then OpenROAD's `repair_design` with a fan-out limit of 16 (`MDO_MAX_FANOUT`) to buffer high-fan-out nets, and setup slack at the slow corner before placement, with a table of cells, flops, RAM macros and RAM bits per unit (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block, and `MDO_RETIME=1` times the last netlist again without synthesizing. It lists every input-to-output path by start and end port with its worst slack and prints the slack of the receive data gate path (`s_axis_rxd_tuser` to `s_axis_rxd_tready`) on a line of its own. For the whole engine it exits non-zero on any other such path, or when the report does not say that the check passed |
 | `make formal` | The SymbiYosys proofs of `dv/formal` at reduced sizes (see Formal proofs); fails on any proof that does not pass, is undecided, errors or runs past its time limit |
-| `make gate-test` | A block's bench on the netlist that `make synth` wrote (`MDO_SYNTH_DIR`, default `build/synth`), in Verilator with the platform's ASAP7 cell and RAM macro models, as in `make gate-test BLOCK=mdo_abort VARIANT=0` (outside CI). A unit bench runs every case that reads ports only. Without `BLOCK` it runs the top-level receive test (`reduce_bf16_8k` on COE-A, `reduce_fp64_8k` on COE-H) on the whole engine of both variants. It fails when a netlist is missing. Whole-engine runs stop before simulation (see Known issues) |
-| `make gate-reset` | Holds reset from time 0 on the same netlists in Icarus, with every flop and RAM word unknown and every other input at 0, releases it, and checks that every control output is 0 or 1 in every cycle of reset and of the 64 cycles after it. Valids, readies, responses, interrupts and every output that no output valid qualifies count as control, and data behind a valid must be known while that valid is high. Whole-engine runs stop before simulation (see Known issues) |
+| `make gate-test` | A block's bench on the netlist that `make synth` wrote (`MDO_SYNTH_DIR`, default `build/synth`), in Verilator with the platform's ASAP7 cell and RAM macro models, as in `make gate-test BLOCK=mdo_abort VARIANT=0` (outside CI). The blocks with a bench are `mdo_abort`, `mdo_hostq` and `mdo_csr`, and a unit bench runs every case that reads ports only. Without `BLOCK` it runs the top-level receive test (`reduce_bf16_8k` on COE-A, `reduce_fp64_8k` on COE-H) on the whole engine of both variants. It fails when a netlist is missing. Whole-engine runs stop before simulation (see Known issues) |
+| `make gate-reset` | Holds reset from time 0 on the same netlists in Icarus, with every flop and RAM word unknown and every other input at 0, releases it, and checks that every control output is 0 or 1 in every cycle of reset and of the 64 cycles after it. Valids, readies, responses, interrupts and every output that no output valid qualifies count as control, and data behind a valid must be known while that valid is high. It takes any block. Whole-engine runs stop before simulation (see Known issues) |
 | `make model` | The Murphi model of the rendezvous protocol under rumur, in three configurations (outside CI; needs the Debian package `rumur`) |
 | `make regs` | Regenerates the C register header |
 
