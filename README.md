@@ -469,7 +469,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
-| Gate-level runs of block netlists without RAM macros, COE-A | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,381 cells): 14 of 14 pass, and the 3 cases that read `handle_running` inside the block are left out. In Icarus, every control output of both is known in reset and in the 64 cycles after it | `make synth BLOCK=<module> VARIANT=0`, then `make gate-test BLOCK=<module> VARIANT=0` and `make gate-reset BLOCK=<module> VARIANT=0` |
+| Gate-level runs of block netlists without RAM macros, COE-A | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,381 cells): 14 of 14 pass, and the 3 cases that read `handle_running` inside the block are left out. In Icarus, every control output of both, and of `mdo_reduce` (233,709 cells), is known in reset and in the 64 cycles after it. The `mdo_reduce` run compiled in 17 s, simulated its 71 cycles in 3.9 s and peaked at 2.5 GB | `make synth BLOCK=<module> VARIANT=0`, then `make gate-test BLOCK=<module> VARIANT=0` and `make gate-reset BLOCK=<module> VARIANT=0` |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit b754c19 | at least 0 | -1,280.7 ps (missed): `u_recv` 1,760 failing end points (worst -1,280.7 ps, depth 87, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next` and to the list tails), `u_abort` 200 (-56.2 ps, `done_ptr_q` to `running_q`), `u_mover` 48 (-107.0 ps, the copy engine's read pointer to a reorder-buffer bank enable); no failing end point in the dispatcher or any other unit; in2reg +481.1 ps, reg2out +726.5 ps, in2out +179.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
