@@ -469,7 +469,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
-| Gate-level runs of block netlists without RAM macros, COE-A | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,381 cells): 14 of 14 pass, and the 3 cases that read `handle_running` inside the block are left out. In Icarus, every control output of both, and of `mdo_reduce` (233,709 cells), is known in reset and in the 64 cycles after it. The `mdo_reduce` run compiled in 17 s, simulated its 71 cycles in 3.9 s and peaked at 2.5 GB | `make synth BLOCK=<module> VARIANT=0`, then `make gate-test BLOCK=<module> VARIANT=0` and `make gate-reset BLOCK=<module> VARIANT=0` |
+| Gate-level runs of block netlists without RAM macros | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,381 cells): 14 of 14 pass, and the 3 cases that read `handle_running` inside the block are left out. In Icarus, every control output of both, and of `mdo_reduce` in both variants, is known in reset and in the 64 cycles after it. The `mdo_reduce` runs compiled in 17 s and 43 s, simulated their 71 cycles in 3.9 s and 6.3 s, and peaked at 2.5 GB and 6.7 GB, for 233,709 cells on COE-A and 622,904 on COE-H | `make synth BLOCK=<module> VARIANT=<0 or 1>`, then `make gate-test` and `make gate-reset` with the same `BLOCK` and `VARIANT` |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit b754c19 | at least 0 | -1,280.7 ps (missed): `u_recv` 1,760 failing end points (worst -1,280.7 ps, depth 87, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next` and to the list tails), `u_abort` 200 (-56.2 ps, `done_ptr_q` to `running_q`), `u_mover` 48 (-107.0 ps, the copy engine's read pointer to a reorder-buffer bank enable); no failing end point in the dispatcher or any other unit; in2reg +481.1 ps, reg2out +726.5 ps, in2out +179.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -506,7 +506,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | `mdo_recv` alone misses by 35.1 ps (the abort walk's pick into `u_list.walk_ptr_q`, from the `abt_aborting` port against the standard input budget, 13 failing end points), with +16.0 ps register to register (`u_slots.write2_addr_q` to `u_list.tail_q`). `mdo_recv_list` alone shows -247.7 ps on its input-to-output path `list_remove_sched_s4` to `walk_valid`, which inside the engine starts at flops of the receive pipeline. The slot table's read data still reaches the list's head, tail and walk flops in the same cycle | The walk pick is a 64-way rotating priority search followed by a head lookup in one cycle, and registering it a cycle ahead is the next step. The link writes now reach the link tables from flops, which removes the path that failed in the whole engine, but no whole-engine synthesis has run since |
 | Timing | `make synth` of the whole engine took 129 minutes for COE-A on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
-| Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
+| Timing | The COE-H reduce datapath misses 533 MHz when synthesized alone. `make synth BLOCK=mdo_reduce VARIANT=1` (flat, 622,904 cells, 2,870 s and 3.1 GB on a shared machine) shows -191.2 ps register to register at 135 end points, from the stage 0 operand register (`red_a_s0`) into the FP64 adder's `add_big_s1` (depth 39), and -15.5 ps into the stage 7 register `red_out_data`. COE-A shows +584.6 ps (233,709 cells, 865 s, 2.3 GB). The COE-H lane alone (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane has its own copy of the format and operator pipeline | The datapath holds 16 FP64 lanes with a 64-bit multiplier each. The failing paths are not reworked yet |
 | Dispatcher | Before placement the ready link RAM's read address (`p2_entry_q`), write data (`r4_entry_q`) and write address (`r4_tail_q`) flops each drive all 136 of its macros (about 680 fF), and `repair_design` buffers none. The operation RAM's write data now has flops per group | Not reworked yet; a copy per bank group is needed. `repair_design` added no buffer in any block timed before placement, so every figure before placement carries unbuffered slews |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
 | Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of its hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. The descriptor RAM, the free slot stack and the drain's pending queue now follow the rule | Not reworked yet. The hashed index is shared with the receive engine |
@@ -518,7 +518,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
 | Gate level | `make gate-test` and `make gate-reset` stop on the whole engine before simulation and are marked as expected failures. The platform has only black-box stubs of `fakeram7_64x256` and `fakeram7_128x64`, and its `fakeregfile_64x64` and `fakeregfile_128x64` models have the pins of a single-port `fakeram7` (`addr_in`, `we_in`, `ce_in`) instead of the macros' read and write ports. Icarus 13 also rejects every `fakeram7` model at its edge-sensitive path `(posedge clk *> rd_out)`, so `make gate-reset` fails on any netlist with a `fakeram7` | The platform's models are used where they lie, and the project writes no model of a PDK macro |
 | Gate level | The platform's `fakeram7` and `fakeregfile` models OR the write data into the old word, and drive X on the read port in every cycle that the macro is not enabled, while the synthesis views rely on a macro holding its read data until the next read. On the `mdo_csr` netlist in Verilator, 10 of the 11 unit cases that read ports only pass, and `rank_map` reads back wrong peers because of the OR | The fake macros have no datasheet, so the hold of the read data must be confirmed on the macros that replace them |
-| Gate level | The whole-engine netlist of COE-A (1,948,071 cells) does not fit a gate-level simulation on a 24 GB machine shared with other builds. Verilator's lint of it grew past 13 GB within 90 s and was stopped. Icarus, given the cell models alone, parsed it in 34 s and held 7.0 GB when elaboration stopped at the first RAM macro | Neither run reached simulation, so the memory that a run needs is not known |
+| Gate level | The whole-engine netlist of COE-A (1,948,071 cells) does not fit a gate-level simulation on a 24 GB machine shared with other builds. Verilator's lint of it grew past 13 GB within 90 s and was stopped. Icarus, given the cell models alone, parsed it in 34 s and held 7.0 GB when elaboration stopped at the first RAM macro. At the 10.7 KB per cell that Icarus took for the COE-H reduce datapath, the whole engine would need about 21 GB | Neither run reached simulation, so the figure for the whole engine is an estimate |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` on 8 cores took 45.7 minutes on commit 0c74899 against the 30-minute target, after 31.5 and 32.9 minutes on the two commits before it and 29.5 minutes on an earlier, smaller tree (see Measured results). `make test` took 1,869 s of it and the mutants 845 s | The tree now runs 470 cases instead of 445, among them host queue cases with a 640-cycle host memory, and the reworked host benches poll longer so that a slow memory fits. Past the attempts at this figure, so the miss is listed with its best figure |
