@@ -26,6 +26,7 @@ BENCHES = {
     "mdo_csr": ("csr_tests", TESTS / "unit" / "csr", None),
     "mdo_abort": ("abort_tb", TESTS / "unit" / "abort", None),
     "mdo_hostq": ("hostq_tests", TESTS / "unit" / "hostq", None),
+    "mdo_reduce": ("reduce_tb", TESTS / "unit" / "reduce", {0: ["mixed", "reset_in_traffic"], 1: ["mixed", "reset_in_traffic"]}),
 }
 
 # Unit cases that read a signal inside the block, which the netlist does not keep

@@ -67,7 +67,7 @@ mutants` runs the same targets one after another.
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, then OpenROAD's `repair_design` with a fan-out limit of 16 (`MDO_MAX_FANOUT`) to buffer high-fan-out nets, and setup slack at the slow corner before placement, with a table of cells, flops, RAM macros and RAM bits per unit (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block, and `MDO_RETIME=1` times the last netlist again without synthesizing. It lists every input-to-output path by start and end port with its worst slack and prints the slack of the receive data gate path (`s_axis_rxd_tuser` to `s_axis_rxd_tready`) on a line of its own. For the whole engine it exits non-zero on any other such path, or when the report does not say that the check passed |
 | `make formal` | The SymbiYosys proofs of `dv/formal` at reduced sizes (see Formal proofs); fails on any proof that does not pass, is undecided, errors or runs past its time limit |
-| `make gate-test` | A block's bench on the netlist that `make synth` wrote (`MDO_SYNTH_DIR`, default `build/synth`), in Verilator with the platform's ASAP7 cell and RAM macro models, as in `make gate-test BLOCK=mdo_abort VARIANT=0` (outside CI). The blocks with a bench are `mdo_abort`, `mdo_hostq` and `mdo_csr`, and a unit bench runs every case that reads ports only. Without `BLOCK` it runs the top-level receive test (`reduce_bf16_8k` on COE-A, `reduce_fp64_8k` on COE-H) on the whole engine of both variants. It fails when a netlist is missing. Whole-engine runs stop before simulation (see Known issues) |
+| `make gate-test` | A block's bench on the netlist that `make synth` wrote (`MDO_SYNTH_DIR`, default `build/synth`), in Verilator with the platform's ASAP7 cell and RAM macro models, as in `make gate-test BLOCK=mdo_abort VARIANT=0` (outside CI). The blocks with a bench are `mdo_abort`, `mdo_hostq`, `mdo_csr` and `mdo_reduce` (its `mixed` and `reset_in_traffic` cases), and a unit bench runs every case that reads ports only. Without `BLOCK` it runs the top-level receive test (`reduce_bf16_8k` on COE-A, `reduce_fp64_8k` on COE-H) on the whole engine of both variants. It fails when a netlist is missing. Whole-engine runs stop before simulation (see Known issues) |
 | `make gate-reset` | Holds reset from time 0 on the same netlists in Icarus, with every flop and RAM word unknown and every other input at 0, releases it, and checks that every control output is 0 or 1 in every cycle of reset and of the 64 cycles after it. Valids, readies, responses, interrupts and every output that no output valid qualifies count as control, and data behind a valid must be known while that valid is high. It takes any block. Whole-engine runs stop before simulation (see Known issues) |
 | `make model` | The Murphi model of the rendezvous protocol under rumur, in three configurations (outside CI; needs the Debian package `rumur`) |
 | `make regs` | Regenerates the C register header |
@@ -469,7 +469,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
-| Gate-level runs of block netlists without RAM macros | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,381 cells): 14 of 14 pass, and the 3 cases that read `handle_running` inside the block are left out. In Icarus, every control output of both, and of `mdo_reduce` in both variants, is known in reset and in the 64 cycles after it. The `mdo_reduce` runs compiled in 17 s and 43 s, simulated their 71 cycles in 3.9 s and 6.3 s, and peaked at 2.5 GB and 6.7 GB, for 233,709 cells on COE-A and 622,904 on COE-H | `make synth BLOCK=<module> VARIANT=<0 or 1>`, then `make gate-test` and `make gate-reset` with the same `BLOCK` and `VARIANT` |
+| Gate-level runs of block netlists without RAM macros | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,381 cells): 14 of 14 pass, and the 3 cases that read `handle_running` inside the block are left out. `mdo_reduce` on COE-A (233,709 cells): `mixed` (1,500 beats of every legal pair, bit-exact against the model) and `reset_in_traffic` pass, after 1,282 s of verilation and 907 s of compiling at 5.7 GB peak. The COE-H reduce bench was not run. In Icarus, every control output of both, and of `mdo_reduce` in both variants, is known in reset and in the 64 cycles after it. The `mdo_reduce` runs compiled in 17 s and 43 s, simulated their 71 cycles in 3.9 s and 6.3 s, and peaked at 2.5 GB and 6.7 GB, for 233,709 cells on COE-A and 622,904 on COE-H | `make synth BLOCK=<module> VARIANT=<0 or 1>`, then `make gate-test` and `make gate-reset` with the same `BLOCK` and `VARIANT` |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit b754c19 | at least 0 | -1,280.7 ps (missed): `u_recv` 1,760 failing end points (worst -1,280.7 ps, depth 87, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next` and to the list tails), `u_abort` 200 (-56.2 ps, `done_ptr_q` to `running_q`), `u_mover` 48 (-107.0 ps, the copy engine's read pointer to a reorder-buffer bank enable); no failing end point in the dispatcher or any other unit; in2reg +481.1 ps, reg2out +726.5 ps, in2out +179.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
