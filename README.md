@@ -68,6 +68,8 @@ mutants` runs the same targets one after another.
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, then OpenROAD's `repair_design` with a fan-out limit of 16 (`MDO_MAX_FANOUT`) to buffer high-fan-out nets, and setup slack at the slow corner before placement, with a table of cells, flops, RAM macros and RAM bits per unit (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block, and `MDO_RETIME=1` times the last netlist again without synthesizing. It lists every input-to-output path by start and end port with its worst slack and prints the slack of the receive data gate path (`s_axis_rxd_tuser` to `s_axis_rxd_tready`) on a line of its own. For the whole engine it exits non-zero on any other such path, or when the report does not say that the check passed |
 | `make formal` | The SymbiYosys proofs of `dv/formal` at reduced sizes (see Formal proofs); fails on any proof that does not pass, is undecided, errors or runs past its time limit |
+| `make gate-test` | A block's bench on the netlist that `make synth` wrote (`MDO_SYNTH_DIR`, default `build/synth`), in Verilator with the platform's ASAP7 cell and RAM macro models, as in `make gate-test BLOCK=mdo_abort VARIANT=0` (outside CI). The blocks with a bench are `mdo_abort`, `mdo_hostq`, `mdo_csr` and `mdo_reduce` (its `mixed` and `reset_in_traffic` cases), and a unit bench runs every case that reads ports only. Without `BLOCK` it runs the top-level receive test (`reduce_bf16_8k` on COE-A, `reduce_fp64_8k` on COE-H) on the whole engine of both variants. It fails when a netlist is missing. Whole-engine runs stop before simulation (see Known issues) |
+| `make gate-reset` | Holds reset from time 0 on the same netlists in Icarus, with every flop and RAM word unknown and every other input at 0, releases it, and checks that every control output is 0 or 1 in every cycle of reset and of the 64 cycles after it. Valids, readies, responses, interrupts and every output that no output valid qualifies count as control, and data behind a valid must be known while that valid is high. It takes any block. Whole-engine runs stop before simulation (see Known issues) |
 | `make model` | The Murphi model of the rendezvous protocol under rumur, in three configurations (outside CI; needs the Debian package `rumur`) |
 | `make regs` | Regenerates the C register header |
 
@@ -486,6 +488,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack of the whole engine before placement, slow corner, COE-H, commit 2b032b1 | at least 0 | -760.2 ps (missed): `u_recv` 1,680 failing end points, from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode, the update decision and the list to the stage 1 valid `op_valid_s1`, depth 70; no failing end point in any other unit, the reduce datapath included; in2reg +479.7 ps, reg2out +738.5 ps, in2out +178.1 ps on the gate path only; `repair_design` added no cell | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Whole-engine synthesis, COE-A, commit dcc469d (with the registered receive list link writes, the send engine's registered ports and posting order, the mover's registered reorder buffer and client FIFOs, and the one-hot abort pick) | (no target) | 1,948,071 cells, 1,903,640 um2, 285,424 registers, 729 RAM macros (386 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,126 s, 6.0 GB, at a load average of about 12 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit dcc469d | at least 0 | -695.4 ps (missed), total -958,377 ps: `u_recv` 1,680 failing end points, all from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode (`u_out`) and the update decision (`u_update`) to the list tails `u_list/tail_q`, depth 66; no failing end point in any other unit (the abort unit and the mover pass since their rework); in2reg +492.6 ps, reg2out +723.2 ps, in2out +202.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
+| Gate-level runs of block netlists without RAM macros | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,381 cells): 14 of 14 pass, and the 3 cases that read `handle_running` inside the block are left out. `mdo_reduce` on COE-A (233,709 cells): `mixed` (1,500 beats of every legal pair, bit-exact against the model) and `reset_in_traffic` pass, after 1,282 s of verilation and 907 s of compiling at 5.7 GB peak. The COE-H reduce bench was not run. In Icarus, every control output of both, and of `mdo_reduce` in both variants, is known in reset and in the 64 cycles after it. The `mdo_reduce` runs compiled in 17 s and 43 s, simulated their 71 cycles in 3.9 s and 6.3 s, and peaked at 2.5 GB and 6.7 GB, for 233,709 cells on COE-A and 622,904 on COE-H | `make synth BLOCK=<module> VARIANT=<0 or 1>`, then `make gate-test` and `make gate-reset` with the same `BLOCK` and `VARIANT` |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit b754c19 | at least 0 | -1,280.7 ps (missed): `u_recv` 1,760 failing end points (worst -1,280.7 ps, depth 87, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next` and to the list tails), `u_abort` 200 (-56.2 ps, `done_ptr_q` to `running_q`), `u_mover` 48 (-107.0 ps, the copy engine's read pointer to a reorder-buffer bank enable); no failing end point in the dispatcher or any other unit; in2reg +481.1 ps, reg2out +726.5 ps, in2out +179.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -521,7 +524,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | `mdo_recv` alone passes with +135.1 ps register to register before placement under the whole engine's mapping, and the worst path is about 1,020 ps inside the update decision (depth 44), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list, the walk and the table forwarding have no formal proof, only the checker's assertions, and the equivalence of the restructured free decision and withdrawal lookup with their earlier form was shown by one-off Yosys SAT runs that are not part of `make formal` | The walk change and the table forwarding change have had no design review of their own |
 | Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
-| Timing | The COE-H reduce lane (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget when synthesized alone. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane now has its own copy of the format and operator pipeline. `make synth BLOCK=mdo_reduce VARIANT=1` was started twice and not finished: flat, abc mapped the whole datapath for over an hour, and with the lanes kept as modules it was still mapping the lane multipliers after 40 minutes. `VARIANT=0` was not run | The datapath holds 16 FP64 lanes with a 64-bit multiplier each, and abc maps every lane instance apart |
+| Timing | The COE-H reduce datapath misses 533 MHz when synthesized alone. `make synth BLOCK=mdo_reduce VARIANT=1` (flat, 622,904 cells, 2,870 s and 3.1 GB on a shared machine) shows -191.2 ps register to register at 135 end points, from the stage 0 operand register (`red_a_s0`) into the FP64 adder's `add_big_s1` (depth 39), and -15.5 ps into the stage 7 register `red_out_data`. COE-A shows +584.6 ps (233,709 cells, 865 s, 2.3 GB). The COE-H lane alone (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane has its own copy of the format and operator pipeline Inside the whole engine on COE-H (commit 2b032b1), with the engine's area mapping, the reduce datapath has no failing end point | The datapath holds 16 FP64 lanes with a 64-bit multiplier each. The failing paths are not reworked yet |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
 | Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of the hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. Before placement they have margin: +844.0 ps to the slot RAM's address and enables, +600.3 ps from its read data, +668.6 to +737.9 ps to the link RAMs' addresses, with the whole engine's mapping. The descriptor RAM, the free slot stack and the drain's pending queue follow the rule | An address flop and a read register move the decision from cycle 7 to cycle 9 of an operation, so a third operation is in flight. That needs list entries and keys forwarded two deep, two replayed operations behind a chain opener, and follow-up work one window later (an ANY_TAG RCV_RDY on one peer every 12 cycles instead of 8), or the index's answer in cycle 4 from its decide stage. Either reshapes the issue, commit, list and drain stages and needs a design review of its own. The hashed index's own ways would add about 2 cycles more |
 | Timing | `make synth BLOCK=mdo_mover` with the flat block flow did not finish within 45 minutes, twice, on the shared machine. The block was timed with the whole engine's settings (`syn/run.sh mdo_mover 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`): in2out +138.3 ps, reg2reg +470.1 ps, in2reg +231.8 ps, reg2out +381.4 ps, and the copy engine's path to the reorder buffer now ends at a bank's address flop (+496.1 ps) | abc's speed script on the flat mover |
@@ -530,6 +533,9 @@ found by a test, a probe or by reading. None of them fails CI.
 | Mover | A read of the bank that an R beat is writing waits one cycle, so the unit bench's `reduce_rate` with R interleaved at full rate falls from 1.000 to 0.938 beats per cycle. The top-level rates are unchanged | Two writes in one cycle would need a second write data source per bank, which the array rule does not allow |
 | RAM macros | The mover's client FIFOs add 50 `fakeregfile_64x64` (17 for each stream, 16 for copies), and the banks' read registers add 16,384 flops | A 4-cycle buffer read needs at least 6 beats per client, past the flow's 4,096-bit limit for flops |
 | RAM macros | The dispatcher's ready link RAM uses 136 `fakeregfile_128x64` macros, a fifth of the engine's RAM macros | It needs one read and one write per cycle; banking over single-port macros is later work |
+| Gate level | `make gate-test` and `make gate-reset` fail on the whole engine before simulation, on both variants, with the names of the macro models they cannot use. The platform has only black-box stubs of `fakeram7_64x256` and `fakeram7_128x64`, and its `fakeregfile_64x64` and `fakeregfile_128x64` models have the pins of a single-port `fakeram7` (`addr_in`, `we_in`, `ce_in`) instead of the macros' read and write ports. Icarus 13 also rejects every `fakeram7` model at its edge-sensitive path `(posedge clk *> rd_out)`, so `make gate-reset` fails on any netlist with a `fakeram7` | The platform's models are used where they lie, and the project writes no model of a PDK macro |
+| Gate level | The platform's `fakeram7` and `fakeregfile` models OR the write data into the old word, and drive X on the read port in every cycle that the macro is not enabled, while the synthesis views rely on a macro holding its read data until the next read. On the `mdo_csr` netlist in Verilator, 10 of the 11 unit cases that read ports only pass, and `rank_map` reads back wrong peers because of the OR, so `make gate-test BLOCK=mdo_csr` fails | The fake macros have no datasheet, so the hold of the read data must be confirmed on the macros that replace them |
+| Gate level | The whole-engine netlist of COE-A (1,948,071 cells) does not fit a gate-level simulation on a 24 GB machine shared with other builds. Verilator's lint of it grew past 13 GB within 90 s and was stopped. Icarus, given the cell models alone, parsed it in 34 s and held 7.0 GB when elaboration stopped at the first RAM macro. At the 10.7 KB per cell that Icarus took for the COE-H reduce datapath, the whole engine would need about 21 GB | Neither run reached simulation, so the figure for the whole engine is an estimate |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
 | CI | `.ci/run` on 8 cores took 45.7 minutes on commit 0c74899 against the 30-minute target, after 31.5 and 32.9 minutes on the two commits before it and 29.5 minutes on an earlier, smaller tree (see Measured results). `make test` took 1,869 s of it and the mutants 845 s | The tree now runs 470 cases instead of 445, among them host queue cases with a 640-cycle host memory, and the reworked host benches poll longer so that a slow memory fits. Past the attempts at this figure, so the miss is listed with its best figure |
