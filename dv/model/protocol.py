@@ -1123,12 +1123,18 @@ class EngineScoreboard:
         self.errors = []
         self.log = []
         self.one_sided = []
+        self.check_one_sided = False
 
     def error(self, text):
         self.errors.append(text)
 
     def expect_one_sided(self, opcode, peer, local_addr, remote_addr, length):
-        """An RDMA read of a GET piece or the RDMA write of a PUT that the engine must issue once."""
+        """An RDMA read of a GET piece or the RDMA write of a PUT that the engine must issue once.
+
+        A bench that names its PUTs this way has every RDMA write checked against them; other
+        benches check what a PUT leaves in the peer's memory instead.
+        """
+        self.check_one_sided = True
         self.one_sided.append((opcode, peer, local_addr, remote_addr, length))
 
     def _take_one_sided(self, wr):
@@ -1358,7 +1364,7 @@ class EngineScoreboard:
 
     def write_request(self, wr):
         """An RDMA_WRITE work request, which only a PUT issues."""
-        if not self._take_one_sided(wr):
+        if not self._take_one_sided(wr) and self.check_one_sided:
             self.error(f"RDMA_WRITE of {wr.length} bytes from {wr.local_addr:#x} to {wr.remote_addr:#x} at peer {wr.peer} that no PUT asked for")
 
     def read_completed(self, tag, status=0):
