@@ -547,7 +547,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | The top-level scoreboard (`dv/model/protocol.py`) requires every SND_RDY and ACK of a send at the peer of its first SND_RDY, and an ACK to answer a RCV_RDY of the peer that it goes to. Since the engine sends ACK to the requesting peer, the two rules disagree when the rank map gives the send's rank to another peer than the request's, and no top-level case sends a specific RCV_RDY from such a peer | The unit bench checks that case. The scoreboard rule was written for a consistent rank map |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
-| Verification | The reference model predicts completions, counters, reductions and the protocol rules, but not the bytes that SEND, RECV, RECV_REDUCE, PUT and GET leave in memory (it raises `NotModelled`); the stress bench (`test_top_stress.py`) computes them from the graph. The stress bench does not check counter 5, which of several eligible wildcard receives takes a send, dispatch order, weight shares or LIMIT, and does not reach message loss, WR_TIMEOUT or RUN_TIMEOUT firing, reset in traffic, receives with both wildcards, truncation or two faults in one seed. `TopEnv.load()` takes a wait in cycles named `limit`, which a caller can mistake for LIMIT | Those are checked by the directed top-level and unit cases named in `doc/verification.rst`. The stress bench found no design failure in 16 CI seeds and 277 soak seeds |
+| Verification | The reference model predicts completions, counters, reductions and the protocol rules, but not the bytes that SEND, RECV, RECV_REDUCE, PUT and GET leave in memory (it raises `NotModelled`); the stress bench (`test_top_stress.py`) computes them from the graph. The stress bench does not check counter 5, which of several eligible wildcard receives takes a send, dispatch order, weight shares or LIMIT, and does not reach message loss, WR_TIMEOUT or RUN_TIMEOUT firing, reset in traffic, receives with both wildcards, truncation or two faults in one seed. `TopEnv.load()` takes a wait in cycles named `limit`, which a caller can mistake for LIMIT. The protocol scoreboard checks each RDMA read and write against the GET pieces and PUTs that a bench names, and only the stress bench names them; the other benches check what a PUT or GET leaves in memory | Those are checked by the directed top-level and unit cases named in `doc/verification.rst`. The stress bench found no design failure in 16 CI seeds and 277 soak seeds |
 | Verification | Not yet built: place and route (`make pnr`) | Later work |
 | Formal | Send slot ownership is proved without a bound only for the stack alone (`send_stack_owner`). Over the whole engine, `send_slot_owner` checks 32 cycles at 4 slots. A slot that the engine keeps after its send has ended still counts as held, so no proof or check finds such a leak | An induction over the whole engine needs invariants on every list, queue and pipeline register that can name a slot |
 | Verification | The send checker, with its slot ownership checks, is bound only in the send unit bench. The top-level builds bind the port checker and cover modules only | Unit checkers are not part of the shared top-level builds. `test_top_protocol.py` passed with `send_checker.sv` added to a private build |
