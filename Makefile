@@ -15,7 +15,7 @@ export TMPDIR ?= /tmp
 START = @mkdir -p $(BUILD) && date +%s > $(BUILD)/.start_$@
 ELAPSED = @echo "make $@: $$(( $$(date +%s) - $$(cat $(BUILD)/.start_$@) )) s"
 
-.PHONY: all ci lint test coverage elab formal mutants synth model regs clean
+.PHONY: all ci lint test coverage elab formal mutants synth pnr model regs clean
 
 all: lint test elab
 
@@ -120,6 +120,32 @@ synth:
 	else \
 	  bash syn/run.sh $(TOP) $(VARIANT_a) && bash syn/run.sh $(TOP) $(VARIANT_h); \
 	fi
+
+# Place and route of one block with the OpenROAD flow, through the final
+# report, then the check of its reports (syn/pnr_report.py). Without BLOCK,
+# every block of PNR_BLOCKS is laid out in turn.
+FLOW_HOME ?= /opt/orfs/flow
+MDO_PNR_DIR ?= $(BUILD)/pnr
+NUM_CORES ?= 4
+PNR_BLOCKS := mdo_abort mdo_hostq
+pnr:
+	@set -e; work=$(abspath $(MDO_PNR_DIR)); mkdir -p $$work; \
+	for block in $(if $(BLOCK),$(BLOCK),$(PNR_BLOCKS)); do \
+	  name=$${block}_v$(VARIANT); \
+	  echo "pnr: laying out $$block, variant $(VARIANT), $(NUM_CORES) cores, log in $$work/$${name}_flow.log"; \
+	  start=$$(date +%s); \
+	  if ! /usr/bin/time -v -o $$work/$${name}_time.txt \
+	    $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$$work \
+	    BLOCK=$$block VARIANT=$(VARIANT) NUM_CORES=$(NUM_CORES) $$work/logs/asap7/$$name/base/6_report.log \
+	    > $$work/$${name}_flow.log 2>&1; then \
+	    tail -30 $$work/$${name}_flow.log; \
+	    echo "pnr: flow failed for $$block"; \
+	    exit 1; \
+	  fi; \
+	  memory=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' $$work/$${name}_time.txt); \
+	  echo "pnr: flow took $$(( $$(date +%s) - start )) s, peak memory $$(( memory / 1024 )) MB"; \
+	  $(PYTHON) syn/pnr_report.py $$work $$block $(VARIANT); \
+	done
 
 # SymbiYosys proofs at reduced sizes, dv/formal/*.sby
 formal:

@@ -72,10 +72,14 @@ export SYNTH_ARGS = -noabc
 export ABC_AREA = 1
 endif
 
-# floorplan, used only by later stages
+# floorplan and layout, used only by make pnr
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Write the slack of each corner and the unrouted net count after the final
+# report, where the flow itself reports only the worst over both corners.
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl
