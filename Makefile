@@ -127,7 +127,7 @@ synth:
 FLOW_HOME ?= /opt/orfs/flow
 MDO_PNR_DIR ?= $(BUILD)/pnr
 NUM_CORES ?= 4
-PNR_BLOCKS := mdo_abort mdo_hostq
+PNR_BLOCKS := mdo_abort
 pnr:
 	@set -e; work=$(abspath $(MDO_PNR_DIR)); mkdir -p $$work; \
 	for block in $(if $(BLOCK),$(BLOCK),$(PNR_BLOCKS)); do \

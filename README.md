@@ -66,6 +66,7 @@ mutants` runs the same targets one after another.
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, then OpenROAD's `repair_design` with a fan-out limit of 16 (`MDO_MAX_FANOUT`) to buffer high-fan-out nets, and setup slack at the slow corner before placement, with a table of cells, flops, RAM macros and RAM bits per unit (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block, and `MDO_RETIME=1` times the last netlist again without synthesizing. It lists every input-to-output path by start and end port with its worst slack and prints the slack of the receive data gate path (`s_axis_rxd_tuser` to `s_axis_rxd_tready`) on a line of its own. For the whole engine it exits non-zero on any other such path, or when the report does not say that the check passed |
+| `make pnr` | Place and route of single blocks with the stock OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, through detailed routing and the final report, into `build/pnr` (`MDO_PNR_DIR`), then `syn/pnr_report.py` on the reports; `make pnr BLOCK=<module> VARIANT=<0 or 1>` takes one block, and without `BLOCK` it lays out the blocks listed in Place and route one after another (outside CI) |
 | `make formal` | The SymbiYosys proofs of `dv/formal` at reduced sizes (see Formal proofs); fails on any proof that does not pass, is undecided, errors or runs past its time limit |
 | `make model` | The Murphi model of the rendezvous protocol under rumur, in three configurations (outside CI; needs the Debian package `rumur`) |
 | `make regs` | Regenerates the C register header |
@@ -150,6 +151,41 @@ when a variant has no data, when `verilator_coverage` fails, when a line of
 its output cannot be parsed, or when an exclusion covers no point. Each
 exclusion in `dv/coverage/exclusions.txt` is one line: the variants, a file
 and line range, and the reason.
+
+### Place and route
+
+`make pnr` lays out a block with the stock OpenROAD flow scripts, from the
+same configuration and constraints as `make synth`, and runs the flow through
+detailed routing and its final report. For example:
+
+```
+NUM_CORES=2 make pnr BLOCK=mdo_abort VARIANT=0
+```
+
+The flow works in `build/pnr` (`MDO_PNR_DIR`) and writes its output to
+`build/pnr/<block>_v<variant>_flow.log`. `NUM_CORES` sets its threads
+(default 4). Without `BLOCK`, the blocks of this table are laid out one after
+another. The die is sized for 40% utilization.
+
+| Block | Variant | Cells after synthesis | RAM macros |
+| --- | --- | --- | --- |
+| `mdo_abort` | 0 | 13,033 | none |
+
+A block is timed at the slow corner (WC) and the fast corner (BC), with the
+port delays of `syn/constraints.sdc`, which gives every input and output a
+maximum and a minimum delay. The flow's final report gives only the worst
+slack over both corners, so `syn/pnr_corners.tcl` runs after it
+(`POST_FINAL_REPORT_TCL`) and writes the worst setup and hold slack of each
+corner, its failing end points and the count of unrouted nets to
+`6_corners.rpt`. `syn/pnr_report.py` then reads the flow's reports and prints
+those figures with the cells, area and utilization and the router's DRC
+count. It exits non-zero on an unrouted net, a DRC violation, negative setup
+or hold slack at either corner, or a missing report, metric or section.
+RAMs map to the platform's `fakeram7` and `fakeregfile` macros, which are
+placed with a halo of 2 um.
+
+The units above 40,000 cells are not laid out. None of them takes its sizes
+as parameters (see Known issues).
 
 ## What works
 
@@ -528,7 +564,8 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | The top-level scoreboard (`dv/model/protocol.py`) requires every SND_RDY and ACK of a send at the peer of its first SND_RDY, and an ACK to answer a RCV_RDY of the peer that it goes to. Since the engine sends ACK to the requesting peer, the two rules disagree when the rank map gives the send's rank to another peer than the request's, and no top-level case sends a specific RCV_RDY from such a peer | The unit bench checks that case. The scoreboard rule was written for a consistent rank map |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
-| Verification | Not yet built: place and route (`make pnr`) | Later work |
+| Place and route | No block has passed `make pnr` yet. In the first run, on `mdo_abort` with two cores, placement, clock tree and global routing took about 7 minutes and left an estimated +237.1 ps setup and +17.2 ps hold slack, the worst over both corners, after 1,871 hold buffers were added, and the detailed router still had 893 violations after its third iteration, 38 minutes into the run. `mdo_hostq` (31,096 cells) and `mdo_csr` (23,909 cells, 8 RAM macros) are below 40,000 cells and have not been laid out | The router had not finished when these figures were taken, and why it converges slowly on this block is not known |
+| Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 74,840, `mdo_xport` 168,248, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (255,865) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce`, which are also above 40,000 cells, have no block cell count. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
 | Formal | Send slot ownership is proved without a bound only for the stack alone (`send_stack_owner`). Over the whole engine, `send_slot_owner` checks 32 cycles at 4 slots. A slot that the engine keeps after its send has ended still counts as held, so no proof or check finds such a leak | An induction over the whole engine needs invariants on every list, queue and pipeline register that can name a slot |
 | Verification | The send checker, with its slot ownership checks, is bound only in the send unit bench. The top-level builds bind the port checker and cover modules only | Unit checkers are not part of the shared top-level builds. `test_top_protocol.py` passed with `send_checker.sv` added to a private build |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 8-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
