@@ -445,6 +445,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | --- | --- | --- | --- |
 | Release of n successors after a completion | n + 8 cycles | n + 8 cycles for n = 1, 8, 64, 512, 4,096, spread, strided and same-bank patterns and repeated successors; n + 8 for a span that enters its block at the last edge (n = 65) | `make test`, `dv/tests/unit/resolver` (`release_latency`), `dv/tests/unit/resolver_smoke` (`fanout_latency`) |
 | Counter updates per cycle, 8 schedules of NOP trees | at least 0.8 | 0.998 (binary trees, every completion returned), 0.997 (random trees, every completion returned); 0.998 and 0.998 with the leaves held; 0.997 for the smoke bench's NOP tree. Before the completion queue held only vertices with successors: 0.823, 0.902 and 0.911 | `make test`, `dv/tests/unit/resolver` (`update_rate`), `dv/tests/unit/resolver_smoke` (`nop_tree_throughput`) |
+| Layout of `mdo_abort`, COE-A, 533 MHz, through detailed routing and the final report | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Passed: 17,404 standard cells after placement (1,871 hold buffers added at clock tree synthesis), 2,049.7 um2, 47.4% utilization of the core; WC setup +245.5 ps and hold +79.1 ps, BC setup +803.0 ps and hold +22.4 ps, no failing end point; no unrouted net, no router DRC violation (5,762 after the first router pass, 893 after three, none after seven); no slew, capacitance or fan-out violation; 2,679 s and 5,487 MB peak memory on two cores | `NUM_CORES=2 make pnr BLOCK=mdo_abort VARIANT=0` |
 | Abort completion after the last busy cycle of its schedule, with a unit that picks in the first aborting cycle | (no target) | 6 cycles, for aborts from one to four cycles before the run done | `make test`, `dv/tests/unit/abort` (`abort_around_last_release`) |
 | Matcher decision rate, 4,096 posted receives over 64 communicators, 397 of them wildcards, 512 back-to-back requests | one per 4 cycles | 0.250 per cycle | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`) |
 | Matcher header-to-decision latency, the same condition | at most 24 cycles | 8 to 11 cycles; at most 19 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
@@ -564,7 +565,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | The top-level scoreboard (`dv/model/protocol.py`) requires every SND_RDY and ACK of a send at the peer of its first SND_RDY, and an ACK to answer a RCV_RDY of the peer that it goes to. Since the engine sends ACK to the requesting peer, the two rules disagree when the rank map gives the send's rank to another peer than the request's, and no top-level case sends a specific RCV_RDY from such a peer | The unit bench checks that case. The scoreboard rule was written for a consistent rank map |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
-| Place and route | No block has passed `make pnr` yet. In the first run, on `mdo_abort` with two cores, placement, clock tree and global routing took about 7 minutes and left an estimated +237.1 ps setup and +17.2 ps hold slack, the worst over both corners, after 1,871 hold buffers were added, and the detailed router still had 893 violations after its third iteration, 38 minutes into the run. `mdo_hostq` (31,096 cells) and `mdo_csr` (23,909 cells, 8 RAM macros) are below 40,000 cells and have not been laid out | The router had not finished when these figures were taken, and why it converges slowly on this block is not known |
+| Place and route | `mdo_hostq` (31,096 cells after synthesis) and `mdo_csr` (23,909 cells, 8 RAM macros) are below 40,000 cells and have not been laid out | The first layout, of `mdo_abort`, took 45 minutes on two cores, most of it in the detailed router |
 | Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 74,840, `mdo_xport` 168,248, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (255,865) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce` have no block cell count, because their block syntheses have not finished. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
 | Formal | Send slot ownership is proved without a bound only for the stack alone (`send_stack_owner`). Over the whole engine, `send_slot_owner` checks 32 cycles at 4 slots. A slot that the engine keeps after its send has ended still counts as held, so no proof or check finds such a leak | An induction over the whole engine needs invariants on every list, queue and pipeline register that can name a slot |
 | Verification | The send checker, with its slot ownership checks, is bound only in the send unit bench. The top-level builds bind the port checker and cover modules only | Unit checkers are not part of the shared top-level builds. `test_top_protocol.py` passed with `send_checker.sv` added to a private build |
