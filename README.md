@@ -445,7 +445,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | --- | --- | --- | --- |
 | Release of n successors after a completion | n + 8 cycles | n + 8 cycles for n = 1, 8, 64, 512, 4,096, spread, strided and same-bank patterns and repeated successors; n + 8 for a span that enters its block at the last edge (n = 65) | `make test`, `dv/tests/unit/resolver` (`release_latency`), `dv/tests/unit/resolver_smoke` (`fanout_latency`) |
 | Counter updates per cycle, 8 schedules of NOP trees | at least 0.8 | 0.998 (binary trees, every completion returned), 0.997 (random trees, every completion returned); 0.998 and 0.998 with the leaves held; 0.997 for the smoke bench's NOP tree. Before the completion queue held only vertices with successors: 0.823, 0.902 and 0.911 | `make test`, `dv/tests/unit/resolver` (`update_rate`), `dv/tests/unit/resolver_smoke` (`nop_tree_throughput`) |
-| Layout of `mdo_abort`, COE-A, 533 MHz, through detailed routing and the final report | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Passed: 17,404 standard cells after placement (1,871 hold buffers added at clock tree synthesis), 2,049.7 um2, 47.4% utilization of the core; WC setup +245.5 ps and hold +79.1 ps, BC setup +803.0 ps and hold +22.4 ps, no failing end point; no unrouted net, no router DRC violation (5,762 after the first router pass, 893 after three, none after seven); no slew, capacitance or fan-out violation; 2,679 s and 5,487 MB peak memory on two cores | `NUM_CORES=2 make pnr BLOCK=mdo_abort VARIANT=0` |
+| Layout of `mdo_abort`, COE-A, 533 MHz, through detailed routing and the final report | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Passed: 17,404 standard cells after placement (1,871 hold buffers added at clock tree synthesis), 2,049.7 um2, 47.4% utilization of the core; WC setup +245.5 ps and hold +79.1 ps, BC setup +803.0 ps and hold +22.4 ps, no failing end point; no unrouted net, no router DRC violation (5,762 after the first router pass, 893 after three, none after seven); no slew, capacitance or fan-out violation; 2,679 s from floorplan to final report (synthesis had run before) and 5,487 MB peak memory on two cores | `NUM_CORES=2 make pnr BLOCK=mdo_abort VARIANT=0` |
 | Abort completion after the last busy cycle of its schedule, with a unit that picks in the first aborting cycle | (no target) | 6 cycles, for aborts from one to four cycles before the run done | `make test`, `dv/tests/unit/abort` (`abort_around_last_release`) |
 | Matcher decision rate, 4,096 posted receives over 64 communicators, 397 of them wildcards, 512 back-to-back requests | one per 4 cycles | 0.250 per cycle | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`) |
 | Matcher header-to-decision latency, the same condition | at most 24 cycles | 8 to 11 cycles; at most 19 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
