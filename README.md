@@ -67,6 +67,7 @@ mutants` runs the same targets one after another.
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
 | `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, then OpenROAD's `repair_design` with a fan-out limit of 16 (`MDO_MAX_FANOUT`) to buffer high-fan-out nets, and setup slack at the slow corner before placement, with a table of cells, flops, RAM macros and RAM bits per unit (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block, and `MDO_RETIME=1` times the last netlist again without synthesizing. It lists every input-to-output path by start and end port with its worst slack and prints the slack of the receive data gate path (`s_axis_rxd_tuser` to `s_axis_rxd_tready`) on a line of its own. For the whole engine it exits non-zero on any other such path, or when the report does not say that the check passed |
+| `make pnr` | Place and route of single blocks with the stock OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, through detailed routing and the final report, into `build/pnr` (`MDO_PNR_DIR`), then `syn/pnr_report.py` on the reports; `make pnr BLOCK=<module> VARIANT=<0 or 1>` takes one block, and without `BLOCK` it lays out the blocks listed in Place and route one after another (outside CI) |
 | `make formal` | The SymbiYosys proofs of `dv/formal` at reduced sizes (see Formal proofs); fails on any proof that does not pass, is undecided, errors or runs past its time limit |
 | `make gate-test` | A block's bench on the netlist that `make synth` wrote (`MDO_SYNTH_DIR`, default `build/synth`), in Verilator with the platform's ASAP7 cell and RAM macro models, as in `make gate-test BLOCK=mdo_abort VARIANT=0` (outside CI). The blocks with a bench are `mdo_abort`, `mdo_hostq`, `mdo_csr` and `mdo_reduce` (its `mixed` and `reset_in_traffic` cases), and a unit bench runs every case that reads ports only. Without `BLOCK` it runs the top-level receive test (`reduce_bf16_8k` on COE-A, `reduce_fp64_8k` on COE-H) on the whole engine of both variants. It fails when a netlist is missing. Whole-engine runs stop before simulation (see Known issues) |
 | `make gate-reset` | Holds reset from time 0 on the same netlists in Icarus, with every flop and RAM word unknown and every other input at 0, releases it, and checks that every control output is 0 or 1 in every cycle of reset and of the 64 cycles after it. Valids, readies, responses, interrupts and every output that no output valid qualifies count as control, and data behind a valid must be known while that valid is high. It takes any block. Whole-engine runs stop before simulation (see Known issues) |
@@ -158,6 +159,41 @@ when a variant has no data, when `verilator_coverage` fails, when a line of
 its output cannot be parsed, or when an exclusion covers no point. Each
 exclusion in `dv/coverage/exclusions.txt` is one line: the variants, a file
 and line range, and the reason.
+
+### Place and route
+
+`make pnr` lays out a block with the stock OpenROAD flow scripts, from the
+same configuration and constraints as `make synth`, and runs the flow through
+detailed routing and its final report. For example:
+
+```
+NUM_CORES=2 make pnr BLOCK=mdo_abort VARIANT=0
+```
+
+The flow works in `build/pnr` (`MDO_PNR_DIR`) and writes its output to
+`build/pnr/<block>_v<variant>_flow.log`. `NUM_CORES` sets its threads
+(default 4). Without `BLOCK`, the blocks of this table are laid out one after
+another. The die is sized for 40% utilization.
+
+| Block | Variant | Cells after synthesis | RAM macros |
+| --- | --- | --- | --- |
+| `mdo_abort` | 0 | 13,033 | none |
+
+A block is timed at the slow corner (WC) and the fast corner (BC), with the
+port delays of `syn/constraints.sdc`, which gives every input and output a
+maximum and a minimum delay. The flow's final report gives only the worst
+slack over both corners, so `syn/pnr_corners.tcl` runs after it
+(`POST_FINAL_REPORT_TCL`) and writes the worst setup and hold slack of each
+corner, its failing end points and the count of unrouted nets to
+`6_corners.rpt`. `syn/pnr_report.py` then reads the flow's reports and prints
+those figures with the cells, area and utilization and the router's DRC
+count. It exits non-zero on an unrouted net, a DRC violation, negative setup
+or hold slack at either corner, or a missing report, metric or section.
+RAMs map to the platform's `fakeram7` and `fakeregfile` macros, which are
+placed with a halo of 2 um.
+
+The units above 40,000 cells are not laid out. None of them takes its sizes
+as parameters (see Known issues).
 
 ## What works
 
@@ -417,6 +453,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | --- | --- | --- | --- |
 | Release of n successors after a completion | n + 8 cycles | n + 8 cycles for n = 1, 8, 64, 512, 4,096, spread, strided and same-bank patterns and repeated successors; n + 8 for a span that enters its block at the last edge (n = 65) | `make test`, `dv/tests/unit/resolver` (`release_latency`), `dv/tests/unit/resolver_smoke` (`fanout_latency`) |
 | Counter updates per cycle, 8 schedules of NOP trees | at least 0.8 | 0.998 (binary trees, every completion returned), 0.997 (random trees, every completion returned); 0.998 and 0.998 with the leaves held; 0.997 for the smoke bench's NOP tree. Before the completion queue held only vertices with successors: 0.823, 0.902 and 0.911 | `make test`, `dv/tests/unit/resolver` (`update_rate`), `dv/tests/unit/resolver_smoke` (`nop_tree_throughput`) |
+| Layout of `mdo_abort`, COE-A, 533 MHz, through detailed routing and the final report | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Passed: 17,404 standard cells after placement (1,871 hold buffers added at clock tree synthesis), 2,049.7 um2, 47.4% utilization of the core; WC setup +245.5 ps and hold +79.1 ps, BC setup +803.0 ps and hold +22.4 ps, no failing end point; no unrouted net, no router DRC violation (5,762 after the first router pass, 893 after three, none after seven); no slew, capacitance or fan-out violation; 2,679 s from floorplan to final report (synthesis had run before) and 5,487 MB peak memory on two cores | `NUM_CORES=2 make pnr BLOCK=mdo_abort VARIANT=0` |
 | Abort completion after the last busy cycle of its schedule, with a unit that picks in the first aborting cycle | (no target) | 6 cycles, for aborts from one to four cycles before the run done | `make test`, `dv/tests/unit/abort` (`abort_around_last_release`) |
 | Matcher decision rate, 4,096 posted receives over 64 communicators, 397 of them wildcards, 512 back-to-back requests | one per 4 cycles | 0.250 per cycle | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`) |
 | Matcher header-to-decision latency, the same condition | at most 24 cycles | 8 to 11 cycles; at most 19 under 40,000 cycles of churn with 10% wildcards | `make test`, `dv/tests/unit/matcher` (`rate_at_capacity_with_wildcards`, `churn_with_wildcards`) |
@@ -548,7 +585,8 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | The reference model predicts completions, counters, reductions and the protocol rules, but not the bytes that SEND, RECV, RECV_REDUCE, PUT and GET leave in memory (it raises `NotModelled`); the stress bench (`test_top_stress.py`) computes them from the graph. The stress bench does not check counter 5, which of several eligible wildcard receives takes a send, dispatch order, weight shares or LIMIT, and does not reach message loss, WR_TIMEOUT or RUN_TIMEOUT firing, reset in traffic, receives with both wildcards, truncation or two faults in one seed. `TopEnv.load()` takes a wait in cycles named `limit`, which a caller can mistake for LIMIT. The protocol scoreboard checks each RDMA read and write against the GET pieces and PUTs that a bench names, and only the stress bench names them; the other benches check what a PUT or GET leaves in memory | Those are checked by the directed top-level and unit cases named in `doc/verification.rst`. The stress bench found no design failure in 16 CI seeds and 277 soak seeds |
-| Verification | Not yet built: place and route (`make pnr`) | Later work |
+| Place and route | `mdo_hostq` (31,096 cells after synthesis) and `mdo_csr` (23,909 cells, 8 RAM macros) are below 40,000 cells and have not been laid out | The first layout, of `mdo_abort`, took 45 minutes on two cores, most of it in the detailed router |
+| Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 74,840, `mdo_xport` 168,248, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (255,865) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce` have no block cell count, because their block syntheses have not finished. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
 | Formal | Send slot ownership is proved without a bound only for the stack alone (`send_stack_owner`). Over the whole engine, `send_slot_owner` checks 32 cycles at 4 slots. A slot that the engine keeps after its send has ended still counts as held, so no proof or check finds such a leak | An induction over the whole engine needs invariants on every list, queue and pipeline register that can name a slot |
 | Verification | The send checker, with its slot ownership checks, is bound only in the send unit bench. The top-level builds bind the port checker and cover modules only | Unit checkers are not part of the shared top-level builds. `test_top_protocol.py` passed with `send_checker.sv` added to a private build |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 8-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
