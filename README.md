@@ -480,6 +480,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1 tag, 1-bit generations | no error, within five minutes | no error, 366,616 states, 7 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 1 tag, 1-bit generations | no error, within five minutes | no error, 3,561,665 states, 100 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 2 tags, 1-bit generations | no error, within five minutes | no error, 14,457,685 states, 426 s with 4 threads (past five minutes, so not in `make model`) | `dv/protocol/run.sh build/protocol three` |
+| `.ci/run` on 8 cores, empty HOME, fresh clone, commit 09e1de8, no other build on the machine | under 30 minutes | 1,146 s (19.1 minutes, met): `make ci` 1,136 s, of it lint 60 s, elab 64 s and formal 118 s beside test 816 s (494 passed), coverage 5 s, then mutants 315 s (28 killed, 5 equivalent, 1 waived); 120.7 processor-minutes (115.7 user, 5.0 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit 0c74899, no other build on the machine | under 30 minutes | 2,744 s (45.7 minutes, missed): `make ci` 2,724 s, of it lint 108 s, elab 134 s and formal 250 s beside test 1,869 s (468 passed, 2 expected failures), coverage 10 s, then mutants 845 s (28 killed, 5 equivalent, 1 waived); 255 processor-minutes (245 user, 10 system). The new host queue cases at 640 cycles of host memory and the slower polls of the reworked host benches are among the longest cases (383 s for `abort_lost_then_rerun_a_640`, 435 s for `irq_write_run_end`) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit e66e195, no other build on the machine | under 30 minutes | 1,889 s (31.5 minutes, missed): `make ci` 1,863 s, of it lint 119 s, elab 155 s and formal 196 s beside test 1,279 s (445 passed), coverage 10 s, then mutants 574 s; 221 processor-minutes (211 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit 6039368, no other build on the machine | under 30 minutes | 1,975 s (32.9 minutes, missed), the run before it: `make ci` 1,948 s, of it lint 114 s, elab 141 s and formal 190 s beside test 1,416 s (445 passed), coverage 10 s, then mutants 522 s; 230 processor-minutes (220 user, 10 system) | `.ci/run` |
@@ -502,8 +503,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Processor time of 25 top-level and four-rank cases, each run before and after the lighter clock waits, port logs and transport pauses, side by side on one build | (part of `.ci/run`: under 30 minutes on 8 cores, under 100 minutes on 2) | 452.8 s before and 397.6 s after (-12.2%), every case ending at the same simulated time; `abort_lost_then_rerun_a_640` 163.6 s to 134.6 s; coroutine resumes in the four-rank `ring_allreduce_fp32` from 68 to 26 a cycle. After the change the Verilator model takes 76% to 81% of the processor time of a top-level case | `perf stat -e task-clock` of single cases through `dv/lib/mdo_build.py`; `COCOTB_ENABLE_PROFILING=1` |
-| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (6,109 of 6,138) and 98.4% of branches (5,970 of 6,070); COE-H 99.2% (6,129 of 6,176) and 97.4% (6,861 of 7,045); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit 0c74899 |
-| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 192 of 194, COE-H 180 of 185 (missed). Not hit: `c_seek_taken` and `c_desc_replay_write` of the send checker (both variants' counts include the send unit bench), and on COE-H also `c_weighted_share` (`engine_cover.sv`), `c_fin_after_slot_reuse` and `c_local_pick_other_schedule` (`top_cover.sv`). On commit e66e195 every point was hit, 179 of 179 and 170 of 170 | `make coverage`, in the `.ci/run` on commit 0c74899 |
+| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.6% of lines (6,189 of 6,213) and 98.5% of branches (6,063 of 6,158); COE-H 99.4% (6,211 of 6,251) and 97.5% (6,952 of 7,133); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit 09e1de8 |
+| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 217 of 217, COE-H 208 of 208 (met). The two send points missed on commit 0c74899 are settled: `c_seek_taken` is hit by `seek_meets_request_of_other_peer`, and `c_desc_replay_write`, which no stimulus could reach, gave way to the assertion `a_desc_replay_no_write` and the point `c_desc_replay_held` | `make coverage`, in the `.ci/run` on commit 09e1de8 |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 574 s on 8 jobs | `make mutants`, in the `.ci/run` on commit e66e195 |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +109.7 ps `mdo_send` (input to output, `dsp_snd_desc` to `snd_msg_ready`; +834.7 ps register to register; 54,669 cells, after the send list fix); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
@@ -577,9 +578,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Gate level | The whole-engine netlist of COE-A (1,948,071 cells) does not fit a gate-level simulation on a 24 GB machine shared with other builds. Verilator's lint of it grew past 13 GB within 90 s and was stopped. Icarus, given the cell models alone, parsed it in 34 s and held 7.0 GB when elaboration stopped at the first RAM macro. At the 10.7 KB per cell that Icarus took for the COE-H reduce datapath, the whole engine would need about 21 GB | Neither run reached simulation, so the figure for the whole engine is an estimate |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| CI | `.ci/run` on 8 cores took 45.7 minutes on commit 0c74899 against the 30-minute target, after 31.5 and 32.9 minutes on the two commits before it and 29.5 minutes on an earlier, smaller tree (see Measured results). `make test` took 1,869 s of it and the mutants 845 s | The tree now runs 470 cases instead of 445, among them host queue cases with a 640-cycle host memory, and the reworked host benches poll longer so that a slow memory fits. Past the attempts at this figure, so the miss is listed with its best figure |
-| CI | `.ci/run` restricted to two cores missed the 100-minute target in both attempts: 103.5 minutes on commit 0d33835 (the best figure) and 119.9 minutes on commit b754c19, a minute inside CI's 120-minute limit (see Measured results). In the second, make test took 89.2 minutes and the mutants 30.0 minutes, with 226 processor-minutes against 167 in the first | Both runs shared the machine's memory and caches with a whole-engine synthesis and other builds on the other six cores, at a load average of 20 and of 25 to 35, and the processor time rose with the load, so a quiet two-core machine may be faster, which was not measured. The builds of the two single-engine tops and the two four-rank engine libraries and the four-rank cases dominate, and the tree now runs 445 cases against 413 in the first attempt. A two-core machine has no margin to CI's limit until the processor time comes down. The final 8-core run on commit 0c74899 took 255 processor-minutes, so on two cores the current tree would probably pass CI's 120-minute limit; that is an estimate from the processor time, not a measurement |
-| Coverage | In the final `.ci/run`, three COE-H points were not counted: `c_weighted_share` and `c_local_pick_other_schedule`, because `test_top_cover[weighted_copies_h]` wrote its data to its run folder (a run that waited on the build lock could start before the build named its coverage group; the group is now written before the build's stamp), and `c_fin_after_slot_reuse`, which the changed send timing moved off the COE-H protocol group (`stale_with_new_traffic` now runs in the COE-H `stale` group). After those two changes each of the three was hit in runs of `test_top_cover[weighted_copies_h]` and `test_top_cover_h[stale]` with coverage; `make coverage` was not run again | The runs that wrote their data elsewhere are fixed, and the moved point is now reached by another group |
+| CI | `.ci/run` restricted to two cores missed the 100-minute target in both attempts: 103.5 minutes on commit 0d33835 (the best figure) and 119.9 minutes on commit b754c19, a minute inside CI's 120-minute limit (see Measured results). In the second, make test took 89.2 minutes and the mutants 30.0 minutes, with 226 processor-minutes against 167 in the first | Both runs shared the machine's memory and caches with a whole-engine synthesis and other builds on the other six cores, at a load average of 20 and of 25 to 35, and the processor time rose with the load, so a quiet two-core machine may be faster, which was not measured. The builds of the two single-engine tops and the two four-rank engine libraries and the four-rank cases dominate, and the tree now runs 445 cases against 413 in the first attempt. A two-core machine has no margin to CI's limit until the processor time comes down. The 8-core run on commit 09e1de8 took 120.7 processor-minutes against 255 on commit 0c74899, so on two cores the current tree should take about an hour; that is an estimate from the processor time, not a measurement |
 | Coverage | The cover points of a pick held back at LIMIT (`c_limit_refill_send`, `c_limit_refill_receive`) and of the weighted share (`c_send_share`, `c_receive_share`, `c_rdma_share`) are written from the top-level ports, so they show less than the feature: a transfer started right after one ended at the limit, which a transfer released by that completion would also show, and runs of transfers to one peer, not picks of one schedule. The inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit has no cover module | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points). The dispatcher's picks are checked against the credit rounds in its unit bench |
 | Coverage | A cover point counts hits over every instance of its checker, so the receive table forwarding points are hit by the slot table while the link tables reach `c_newest_forwarded` once and `c_both_forwarded` never in the receive bench | The receive bench rarely writes two links of one slot in consecutive operations; no case aims at it yet |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
