@@ -485,6 +485,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit e66e195, no other build on the machine | under 30 minutes | 1,889 s (31.5 minutes, missed): `make ci` 1,863 s, of it lint 119 s, elab 155 s and formal 196 s beside test 1,279 s (445 passed), coverage 10 s, then mutants 574 s; 221 processor-minutes (211 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit 6039368, no other build on the machine | under 30 minutes | 1,975 s (32.9 minutes, missed), the run before it: `make ci` 1,948 s, of it lint 114 s, elab 141 s and formal 190 s beside test 1,416 s (445 passed), coverage 10 s, then mutants 522 s; 230 processor-minutes (220 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, no other load on the machine, an earlier tree | under 30 minutes | 1,772 s (29.5 minutes): `make ci` 1,740 s, of it formal 106 s, lint 140 s and elab 169 s beside test 1,128 s (402 passed, 11 xpassed that are now unmarked), coverage 8 s, then mutants 603 s; 187 processor-minutes (178 user, 9 system) | `.ci/run` |
+| `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit 6cf0f4f, with a whole-engine synthesis of COE-H on the other six cores | under 100 minutes | 3,244 s (54.1 minutes, met, third attempt): `make ci` 3,234 s, of it lint 162 s, elab 172 s and formal 123 s beside test 2,467 s (494 passed), coverage 4 s, then mutants 763 s (28 killed, 5 equivalent, 1 waived); 107.3 processor-minutes (103.4 user, 3.9 system) | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit b754c19, with a whole-engine synthesis and eight sets of unit and top-level builds and tests on the other six cores (load average 25 to 35) | under 100 minutes | 7,191 s (119.9 minutes, missed, second attempt): `make ci` 7,163 s, of it test 5,351 s (445 passed) with lint 310 s, elab 356 s and formal 252 s beside it, coverage 11 s, then mutants 1,801 s; 226 processor-minutes (217 user, 10 system) against 167 in the first attempt. The first case of each build carries the build: `read_timeout_late_completion` (COE-A top) 1,083 s, `ring_allreduce_bf16` (COE-A engine library) 1,022 s, `register_reset_values` (COE-H top) 664 s, `ring_allreduce_fp64` 640 s | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit 0d33835, with a whole-engine synthesis and unit builds running on the other six cores | under 100 minutes | 6,211 s (103.5 minutes, missed): `make ci` 6,190 s, of it test 4,836 s (413 passed) with lint 149 s, elab 175 s and formal 92 s beside it, coverage 10 s, then mutants 1,344 s; 167 processor-minutes (159 user, 8 system). The largest items were the four-rank cases, with the cold build of each variant's engine library inside the first case, and the single-engine top builds (388 and 362 processor-seconds of compile) | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` on 8 cores, one run, before ccache, the shared resolver build, coverage and the lint and elaboration changes | under 30 minutes | 2,391 s (40 minutes): lint 269 s and elab 262 s beside test 1,596 s, then mutants 795 s; 219 minutes of processor time; a whole-engine synthesis ran on the same machine throughout (missed, see Known issues) | `.ci/run` |
@@ -578,7 +579,6 @@ found by a test, a probe or by reading. None of them fails CI.
 | Gate level | The whole-engine netlist of COE-A (1,948,071 cells) does not fit a gate-level simulation on a 24 GB machine shared with other builds. Verilator's lint of it grew past 13 GB within 90 s and was stopped. Icarus, given the cell models alone, parsed it in 34 s and held 7.0 GB when elaboration stopped at the first RAM macro. At the 10.7 KB per cell that Icarus took for the COE-H reduce datapath, the whole engine would need about 21 GB | Neither run reached simulation, so the figure for the whole engine is an estimate |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| CI | `.ci/run` restricted to two cores missed the 100-minute target in both attempts: 103.5 minutes on commit 0d33835 (the best figure) and 119.9 minutes on commit b754c19, a minute inside CI's 120-minute limit (see Measured results). In the second, make test took 89.2 minutes and the mutants 30.0 minutes, with 226 processor-minutes against 167 in the first | Both runs shared the machine's memory and caches with a whole-engine synthesis and other builds on the other six cores, at a load average of 20 and of 25 to 35, and the processor time rose with the load, so a quiet two-core machine may be faster, which was not measured. The builds of the two single-engine tops and the two four-rank engine libraries and the four-rank cases dominate, and the tree now runs 445 cases against 413 in the first attempt. A two-core machine has no margin to CI's limit until the processor time comes down. The 8-core run on commit 09e1de8 took 120.7 processor-minutes against 255 on commit 0c74899, so on two cores the current tree should take about an hour; that is an estimate from the processor time, not a measurement |
 | Coverage | The cover points of a pick held back at LIMIT (`c_limit_refill_send`, `c_limit_refill_receive`) and of the weighted share (`c_send_share`, `c_receive_share`, `c_rdma_share`) are written from the top-level ports, so they show less than the feature: a transfer started right after one ended at the limit, which a transfer released by that completion would also show, and runs of transfers to one peer, not picks of one schedule. The inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit has no cover module | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points). The dispatcher's picks are checked against the credit rounds in its unit bench |
 | Coverage | A cover point counts hits over every instance of its checker, so the receive table forwarding points are hit by the slot table while the link tables reach `c_newest_forwarded` once and `c_both_forwarded` never in the receive bench | The receive bench rarely writes two links of one slot in consecutive operations; no case aims at it yet |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
