@@ -521,6 +521,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
+| Whole-engine synthesis, COE-H, commit d412786 (the RTL of commit 13e770b) | (no target) | 2,684,091 cells, 299,973 registers, 739 RAM macros; 2,844 s and 6.9 GB for synthesis, beside a two-core `.ci/run` | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-H, commit d412786 | at least 0 | +20.9 ps (met, no failing end point), on the same resolver walker path as COE-A (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48); in2reg +607.1 ps, reg2out +732.0 ps, in2out +263.2 ps on the gate path only, and the in-to-out check passed. Nets are not buffered and wires take the wire load model | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Whole-engine synthesis, COE-A, commit 13e770b (with the receive engine's early table forwarding, per-operation free decision and shorter withdrawal lookup) | (no target) | 1,966,023 cells, 1,939,371 um2, 287,653 registers, 739 RAM macros (396 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,528 s, 6.0 GB, beside unit builds and tests at a load average of about 8 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 13e770b | at least 0 | +20.9 ps (met, no failing end point): the worst 20 paths are in the resolver, from the schedule flops `rsv_sched_v` to the walker's address and count flops `u_walk/walk_addr_q` and `walk_left_q`, depth 47 to 48, +20.9 to +34.7 ps; in2reg +559.9 ps, reg2out +716.5 ps, in2out +233.6 ps on the gate path only, and the in-to-out check passed; `repair_design` added no cell. Nets are not buffered and wires take the wire load model, so the figure is optimistic | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 91b08b9 (with the registered abort walk pick and stage 5 list removals, the resolver's registered arrays, the transport's deferred completions and the send stack's counts) | (no target) | 1,966,212 cells, 1,939,408 um2, 739 RAM macros (396 `fakeram7_2048x39`, the others as on commit dcc469d); 2,412 s, 6.0 GB | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -561,7 +563,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Transport | While a completion arrives in every cycle, a completion that meets a timeout report on its port is deferred to the sweep's next pass, and that deferral can be handed on from pass to pass, so one tag stays out of its pool until the completions leave a gap. Each report still comes within 259 cycles (`a_timeout_bound`, `a_deferred_bound`). Whether an aborting GET may issue another piece is not specified; the engine issues at most the piece already split off | The timeout sweep used to stop behind completions, and timeouts were reported up to 751 cycles past WR_TIMEOUT against the specified 512 (`test_timeout_beside_completions`). Reporting the completion at once and deferring only its tag free is a smaller change that was not made |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | An interrupt message can still wait in the mover's write engine behind receive data, copies or a lack of free write tags, and that wait grows with memory latency under heavy traffic. No case measures it. The completion writer keeps four entry writes in flight, about four completions per 650 cycles at a 640-cycle host memory | The writer now keeps its fifth tracked write for a message, so entry writes awaiting responses no longer hold a timer message back (`test_top_host_slow_memory[irq_by_timer_*]`, `timer_behind_slow_entries` in the host queue bench) |
-| Timing | The whole engine meets 533 MHz before placement on COE-A only by +20.9 ps, on commit 13e770b (see Measured results), after -501.4 ps on commit 91b08b9, -695.4 ps on commit dcc469d and -1,280.7 ps on commit b754c19. The worst paths are now in the resolver's walker (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48), and the receive engine passes. COE-H was last synthesized on commit 2b032b1, before the receive engine's changes, at -760.2 ps, all in the receive engine; it has not been run on the current tree. No unit above 40,000 cells has been placed, so the margin after placement is not known | The figure before placement has unbuffered nets and wire load models, and 20.9 ps is within the run-to-run spread of about 160 ps seen on unchanged logic |
+| Timing | The whole engine meets 533 MHz before placement by only +20.9 ps on both variants, COE-A on commit 13e770b and COE-H on commit d412786 with the same RTL (see Measured results), after -501.4 ps on commit 91b08b9, -695.4 ps on commit dcc469d and -1,280.7 ps on commit b754c19. The worst paths are now in the resolver's walker (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48), and the receive engine passes. No unit above 40,000 cells has been placed, so the margin after placement is not known | The figure before placement has unbuffered nets and wire load models, and 20.9 ps is within the run-to-run spread of about 160 ps seen on unchanged logic |
 | Timing | `mdo_recv` alone passes with +135.1 ps register to register before placement under the whole engine's mapping, and the worst path is about 1,020 ps inside the update decision (depth 44), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list, the walk and the table forwarding have no formal proof, only the checker's assertions, and the equivalence of the restructured free decision and withdrawal lookup with their earlier form was shown by one-off Yosys SAT runs that are not part of `make formal` | The walk change and the table forwarding change have had no design review of their own |
 | Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
