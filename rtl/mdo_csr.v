@@ -284,8 +284,10 @@ module mdo_csr #(
   // Gate the readies with the synchronized reset itself, which is the last
   // flop of the synchronizer, so that a transfer is taken in the first cycle
   // after release. A flop of its own behind the reset would cost a cycle.
-  assign s_axil_awready = rst_n && !aw_held_q;
-  assign s_axil_wready  = rst_n && !w_held_q;
+  // A pending write response holds both write readies low, so that a second
+  // write is taken only after the first response has been taken.
+  assign s_axil_awready = rst_n && !aw_held_q && !b_valid_q;
+  assign s_axil_wready  = rst_n && !w_held_q && !b_valid_q;
   assign s_axil_bvalid  = b_valid_q;
   assign s_axil_bresp   = 2'b00;
   assign s_axil_arready = rst_n && !ar_pending_q && !r_valid_q;
