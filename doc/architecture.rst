@@ -108,9 +108,10 @@ UNLOAD of a handle whose run has ended waits in the executor until then, so
 it finds the handle LOADED, as an ABORT taken just before it did.
 
 Completion entries and interrupt messages leave through the mover's write
-engine. The interrupt count and timer restart in the cycle a message falls
-due, and the message is owed until the writer can start it, so a completion
-answered in the meantime counts toward the next message. Owed messages go
+engine, and the mover reports their responses in request order. The
+interrupt count and timer restart in the cycle a message falls due, and the
+message is owed until the writer can start it, so a completion that CQ_TAIL
+passes in the meantime counts toward the next message. Owed messages go
 ahead of completion entries, and several messages can await their write
 responses at once. The writer tracks five writes awaiting responses, of
 which entries may take four, so the fifth is kept for a message. Without it,
@@ -1733,7 +1734,7 @@ start.
 
 Ring traffic belongs to no schedule. An error on it stops the ring fetch and
 the completion writes and raises the fatal status. CQ_TAIL and the completion
-counter stop with it, and write responses that arrive later are ignored.
+counter stop with it, and write responses taken later are ignored.
 Completion entries produced after it are dropped, so a run that ends still
 returns its handle to LOADED and is counted.
 

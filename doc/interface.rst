@@ -625,7 +625,7 @@ are 64 bits wide, start at 0 after reset and wrap.
      - Work requests that timed out
    * - 7
      - INTERRUPTS
-     - Interrupt messages written
+     - Interrupt messages written with an OKAY response
 
 Host rings
 ==========
@@ -695,13 +695,18 @@ Completion
 ----------
 
 Every command produces exactly one completion entry. The engine writes it at
-CQ_TAIL with a single write and advances CQ_TAIL once an OKAY write response
-has arrived. Several completion writes can be outstanding at once, and CQ_TAIL
-passes their entries in the order they were written. Completions can be
-written out of ring order, because a RUN completes only when its run ends. The
-engine never writes an entry while the ring is full. Completions then wait
-inside the engine, in the order they were produced, and command fetch pauses
-until you advance CQ_HEAD.
+CQ_TAIL with a single write, and several completion writes can be outstanding
+at once. The engine takes the write responses of completion entries and
+interrupt messages in the order it issued those writes, and a response that
+arrives early takes effect only once every earlier write has its response.
+CQ_TAIL advances over an entry when its OKAY response is taken, so CQ_TAIL,
+counter 1 and the fatal error of a completion or interrupt write follow that
+order.
+
+Completions can be written out of ring order, because a RUN completes only
+when its run ends. The engine never writes an entry while the ring is full.
+Completions then wait inside the engine, in the order they were produced, and
+command fetch pauses until you advance CQ_HEAD.
 
 The phase bit is 1 throughout the first pass over the ring and flips each
 time CQ_TAIL wraps to 0, so you can find new entries without reading CQ_TAIL.
@@ -815,32 +820,40 @@ Interrupts
 ----------
 
 An interrupt is a 4-byte write of IRQ_DATA to IRQ_ADDR on ``m_axi``. A
-completion counts as unreported from the moment its write response arrives.
-While IRQ_CTRL.ENABLE is set, the engine writes one interrupt message when the
-number of unreported completions reaches the COUNT threshold, or when IRQ_TIMER
-cycles have passed since the first of them, whichever comes first. The count
-and the timer then restart. The message is written only after the write
-responses of every completion it reports have arrived. It is one beat at IRQ_ADDR rounded down to 128 bytes,
-with the strobes of its four bytes set. While ENABLE is clear
-no message is written and the unreported count stays at 0.
+completion counts as unreported from the first cycle in which CQ_TAIL is past
+its entry. While IRQ_CTRL.ENABLE is set, the engine writes one interrupt
+message when the number of unreported completions reaches the COUNT threshold,
+or when IRQ_TIMER cycles have passed since the first of them, whichever comes
+first. The count and the timer then restart. A message therefore reports only
+entries whose write responses have been taken. It is one beat at IRQ_ADDR
+rounded down to 128 bytes, with the strobes of its four bytes set. While
+ENABLE is clear no message is written and the unreported count stays at 0.
 
 The cycle in which the count reaches the threshold or the timer expires is the
 due point of a message. Every due point has a message of its own, and messages
-are written in the order they fall due. A completion answered after a due
-point counts toward the next message, even if the message of that due point
-has not been written yet. Completion writes that await their write responses
-never hold a message back, because the engine keeps room for a message among
-its outstanding writes to host memory. A driver that sets IRQ_TIMER expects
-the message soon after the timer expires, also with a slow host memory. A
-message can still wait for the other writes that the engine has ready for host
-memory and, when several messages fall due close together, for the write
-response of the message before it. After a fatal error, due points that have
-not yet been given a message get none, and the forced message is the last.
+are written in the order they fall due. A completion that CQ_TAIL passes in
+the cycle of a due point or later counts toward the next message, even if the
+message of that due point has not been written yet.
 
-Note that the completions answered between a due point and the write of its
-message can already be in the ring when you handle the message, and they
-count toward the next message. Read the ring up to the first stale phase bit
-on every message, and expect a message that finds no new entry.
+The engine keeps room for a message among its outstanding writes to host
+memory, so completion writes that await their write responses do not hold a
+message back while no earlier message awaits its own. A driver that sets
+IRQ_TIMER expects the message soon after the timer expires, also with a slow
+host memory. A message can still wait for the other writes that the engine has
+ready for host memory. While the message before it awaits its write response,
+a message can also wait until the engine takes the response of the oldest
+outstanding write, which can be a completion write issued before the earlier
+message.
+
+After a fatal error, due points that have not yet been given a message get
+none, and the forced message is the last. After an error response on an
+interrupt write, a message of an earlier due point may still be written, and
+no later due point gets one.
+
+Note that completions counted after a due point can already be in the ring
+when you handle its message, and they count toward a later message. Read the
+ring up to the first stale phase bit on every message, and expect a message
+that finds no new entry.
 
 Fatal errors
 ------------
@@ -857,14 +870,13 @@ not advance over the entry that failed, so CQ_TAIL points at it.
 
 Commands read from the ring but not yet taken when the error is raised are
 never taken, so SQ_HEAD keeps pointing at the first of them. CQ_TAIL and
-counter 1 stop at the error. Completion write responses that arrive after it
-are dropped, whether OKAY or not. CQ_TAIL does not advance over their
-entries, counter 1 and interrupt coalescing do not count them, and an error
-among them does not change FATAL_CAUSE. The forced message is therefore the
-last interrupt message until reset. Note that the entries of dropped
-responses may already be in host memory with a valid phase bit, so after a
-fatal error the valid entries end at CQ_TAIL, not at the first stale phase
-bit.
+counter 1 stop at the error. Completion write responses taken after it are
+dropped, whether OKAY or not. CQ_TAIL does not advance over their entries,
+counter 1 and interrupt coalescing do not count them, and an error among them
+does not change FATAL_CAUSE. The forced message is therefore the last
+interrupt message until reset. Note that the entries of dropped responses may
+already be in host memory with a valid phase bit, so after a fatal error the
+valid entries end at CQ_TAIL, not at the first stale phase bit.
 
 .. list-table::
    :header-rows: 1
@@ -2225,9 +2237,9 @@ handle or resource.
    * - A command ready to be taken as CONTROL.ENABLE is cleared
      - Whether it is taken before the clear takes effect or held until
        ENABLE is set again is free. It is never dropped.
-   * - A completion write response in the cycle of a fatal error of another
-       cause
-     - Dropped like a response that arrives after the error.
+   * - A completion write response taken in the cycle of a fatal error of
+       another cause
+     - Dropped like a response taken after the error.
    * - SQ_TAIL written during a fetch
      - The fetch continues up to the new tail. No entry is read twice or
        skipped.
