@@ -1711,7 +1711,7 @@ schedule, including queued completions and handed-out descriptors. The abort
 completes once all ``busy`` bits of the schedule have been low for the settle
 time given in the timing section. The abort unit then reports the error, and
 the schedule's outstanding-transfer count is cleared. The handle stays loaded
-and can be rerun. An UNLOAD waits for the same condition.
+and can be rerun.
 
 The host queue interface numbers the runs of each handle modulo 256 and drives
 the numbers on ``hq_run_number``. A unit takes the number of an operation's

@@ -812,9 +812,9 @@ never seen by another command, because the ring waits for a LOAD.
      - OK, the abort in progress keeps its first error
 
 A loaded schedule can be run again as often as you like without a new
-LOAD. An UNLOAD of a LOADED handle waits until the slots and transfers left
-over from its last run have drained. After a completed abort the handle is
-LOADED again and can be rerun.
+LOAD. Messages that slots of the handle's last run still owe, such as a
+FIN_ACK held back for control credit, do not hold up an UNLOAD and leave after
+it. After a completed abort the handle is LOADED again and can be rerun.
 
 Interrupts
 ----------
@@ -1969,11 +1969,12 @@ run decides the ERROR code of its ABORTED completion.
 Every work request, AXI transaction and protocol slot belongs to the run whose
 operation issued it, and an error is charged to that run alone. An error is
 dropped, with no other effect, when its schedule is not running or when it
-belongs to an earlier run of the same schedule. For example, when the
-completion of a FIN or FIN_ACK of run k comes back with an error, or its
-work request times out, while run k + 1 of the same handle is running, run
-k + 1 is not aborted. Counter 6 still counts such a timeout, and the tag
-stays outstanding until its completion arrives (see Timeouts).
+belongs to an earlier run of the same handle, which includes the runs of a
+schedule unloaded from it. For example, when the completion of a FIN or
+FIN_ACK of run k comes back with an error, or its work request times out,
+while run k + 1 of the same handle is running, run k + 1 is not aborted.
+Counter 6 still counts such a timeout, and the tag stays outstanding until its
+completion arrives (see Timeouts).
 
 A work request takes its run from the operation that owes it, as the next
 table shows. A SEND, RECV or RECV_REDUCE takes the current run of its schedule
