@@ -82,7 +82,10 @@ Units
 
 The shared blocks are the single-port RAM wrapper (``mdo_ram_sp``), a FIFO
 (``mdo_fifo``), a round-robin arbiter (``mdo_rr_arb``), the reset synchronizer
-and the hashed index used by both protocol engines.
+and the hashed index used by both protocol engines. No unit instantiates
+``mdo_rr_arb`` at present. It grants, combinationally, the first requester
+after the last granted index, wrapping. The last index takes the grant at a
+clock edge with ``arb_advance`` and a valid grant, and reset sets it to N - 1.
 
 Data flow
 =========
