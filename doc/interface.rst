@@ -1749,15 +1749,18 @@ A send and a receive meet as follows.
    finds no send is dropped and counter 5 increments.
 #. The receive reads the data with RDMA reads and writes it, reduced if it
    is a RECV_REDUCE, to its destination. When every piece has completed and
-   every write has its write response, it sends FIN to the sender.
+   every write has its write response, it sends FIN to the peer whose SND_RDY
+   or ACK started it.
 #. The sender completes the send on FIN, answers with FIN_ACK and frees its
    slot once the FIN_ACK has left.
 #. The receiver completes the receive on FIN_ACK and frees its slot.
 
 A message matches a receive when COMM is equal, SRC_RANK equals the receive's
 RANK or the receive has ANY_SOURCE, and TAG equals the receive's TAG or the
-receive has ANY_TAG. DST_RANK is not checked. The engine replies to the peer
-given by ``s_axis_ctl_tuser``.
+receive has ANY_TAG. DST_RANK is not checked. Every SND_RDY, also one that
+answers a wildcard RCV_RDY, goes to the peer of the send's RANK. ACK and
+FIN_ACK go to the peer given by ``s_axis_ctl_tuser`` of the message they
+answer.
 
 If the sender's LENGTH is not above the receive's LENGTH, the receive moves
 exactly the sender's LENGTH bytes and leaves the rest of its destination

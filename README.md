@@ -555,7 +555,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Send engine | A restarted send finds its posting place by a walk over the earlier-posted sends of its envelope and peer lists, one operation each through the list pipeline, which is a search of a list RAM against the house rule. The walk is off the intake path, and in the cases run it took one to three operations | A place found in bounded time needs an ordered structure that the single-port link RAMs do not give. The posting-order change has not had a design review of its own |
 | Send engine | While a send is matched for another peer's request, a FIN or RCV_CANCEL that walks a matched list holds every peer's requests until its walk ends | This keeps a request of the restarted send's own peer behind the restart. Only a rank map that changed between loads reaches it |
 | Send engine | Two live sends 2^47 posts apart compare in the wrong order | The posting count is 48 bits wide, about 12 days of posts at one every 4 cycles |
-| Send engine | The SND_RDY that answers a wildcard RCV_RDY goes to the peer of the send's RANK, also when the request came from another peer. The specification replies to the peer given by `s_axis_ctl_tuser` and has the receiver of a wildcard request make the choice (Normal exchange), but it also sends SND_RDY to the peer of the send's RANK and records one entry per slot and message type (Protocol rules), so an announcement still owed and the answer cannot go to two peers. The top-level sender model and scoreboard expect every SND_RDY of a send at one peer, and `test_top_races.py` `reanswer_keyed_by_request_peer` relies on the answer reaching the peer of the RANK | Only a rank map that changed between loads reaches it. The specification must decide before the engine changes |
+| Send engine | Every SND_RDY of a send goes to the peer of the send's RANK, also one that answers a wildcard RCV_RDY, while ACK and FIN_ACK go to the peer of the message they answer (Normal exchange). With a rank map that gives the send's RANK another peer than the one that sent a wildcard RCV_RDY, the receive that asked does not get that answer. The send can then start a receive at the peer of its RANK, and its FIN hands the request to the next matching send (`test_top_races.py` `reanswer_keyed_by_request_peer`) | Only a rank map that changed between loads reaches it. A slot records one entry per message type, so an announcement still owed and the answer cannot go to two peers |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
 | Resolver | While another schedule loads, runs go at half rate; vertices of an aborting schedule can still be released for a few cycles after the abort starts (8 in `abort_during_wide_walk`) | Loader writes share the counter banks. The walker's copy of the aborting flags is one register behind, and the counter pipeline holds four updates |
 | Resolver | The release port `rsv_release` is not registered in the resolver: its valid is the zero test of the counter update stage, taken by the dispatcher's kind RAM input flops. The vertex table, completion queue and counter banks each take three cycles (address flop, read, data flop), so a release registered in the resolver would make the release latency n + 9. The completion queue holds 48-bit entries with their epoch, 10 more macros than the linked queue it replaced, and completion ports run at half rate while a load writes the vertex table beside running schedules. The queue's checks for a span whose schedule is not running or is in another epoch are not reached by any case. The rework has had no design review of its own | The path from the update stage into the dispatcher's flops has not been timed in a whole-engine synthesis. `mdo_resolver` alone: +302.4 ps register to output |
@@ -584,7 +584,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Coverage | The cover points of a pick held back at LIMIT (`c_limit_refill_send`, `c_limit_refill_receive`) and of the weighted share (`c_send_share`, `c_receive_share`, `c_rdma_share`) are written from the top-level ports, so they show less than the feature: a transfer started right after one ended at the limit, which a transfer released by that completion would also show, and runs of transfers to one peer, not picks of one schedule. The inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit has no cover module | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points). The dispatcher's picks are checked against the credit rounds in its unit bench |
 | Coverage | A cover point counts hits over every instance of its checker, so the receive table forwarding points are hit by the slot table while the link tables reach `c_newest_forwarded` once and `c_both_forwarded` never in the receive bench | The receive bench rarely writes two links of one slot in consecutive operations; no case aims at it yet |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
-| Verification | The top-level scoreboard (`dv/model/protocol.py`) requires every SND_RDY and ACK of a send at the peer of its first SND_RDY, and an ACK to answer a RCV_RDY of the peer that it goes to. Since the engine sends ACK to the requesting peer, the two rules disagree when the rank map gives the send's rank to another peer than the request's, and no top-level case sends a specific RCV_RDY from such a peer | The unit bench checks that case. The scoreboard rule was written for a consistent rank map |
+| Verification | The top-level scoreboard (`dv/model/protocol.py`) requires every ACK of a send at the peer of its first SND_RDY, as it does every SND_RDY, and requires an ACK to answer a RCV_RDY of the peer that it goes to. The specification sends an ACK to the peer of the RCV_RDY it answers (Normal exchange), so the first rule is wrong for ACK when the rank map gives the send's RANK another peer than the request's, and no top-level case sends a specific RCV_RDY from such a peer | The send unit bench checks that case. The scoreboard rule was written for a consistent rank map |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | The reference model predicts completions, counters, reductions and the protocol rules, but not the bytes that SEND, RECV, RECV_REDUCE, PUT and GET leave in memory (it raises `NotModelled`); the stress bench (`test_top_stress.py`) computes them from the graph. The stress bench does not check counter 5, which of several eligible wildcard receives takes a send, dispatch order, weight shares or LIMIT, and does not reach message loss, WR_TIMEOUT or RUN_TIMEOUT firing, reset in traffic, receives with both wildcards, truncation or two faults in one seed. `TopEnv.load()` takes a wait in cycles named `limit`, which a caller can mistake for LIMIT. The protocol scoreboard checks each RDMA read and write against the GET pieces and PUTs that a bench names, and only the stress bench names them; the other benches check what a PUT or GET leaves in memory | Those are checked by the directed top-level and unit cases named in `doc/verification.rst`. The stress bench found no design failure in 16 CI seeds and 277 soak seeds |
