@@ -2049,6 +2049,10 @@ completion or handed-out operation left. The RUN then completes ABORTED, the
 handle returns to LOADED, and counter 3 increments. Memory that the aborted
 run was writing holds no defined value.
 
+The ABORT completes before the abort has reached the schedule's posted
+receives, so their RCV_RDY and ANY_SOURCE copies can still leave after it.
+Every rank that got one is sent a RCV_CANCEL.
+
 Sends with one envelope share a single entry of the engine's hashed index of
 unmatched sends, so any number of them fits. INDEX_FULL is raised only when
 more distinct keys collide in one place than the index holds, as described
