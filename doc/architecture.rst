@@ -82,7 +82,10 @@ Units
 
 The shared blocks are the single-port RAM wrapper (``mdo_ram_sp``), a FIFO
 (``mdo_fifo``), a round-robin arbiter (``mdo_rr_arb``), the reset synchronizer
-and the hashed index used by both protocol engines.
+and the hashed index used by both protocol engines. No unit instantiates
+``mdo_rr_arb`` at present. It grants, combinationally, the first requester
+after the last granted index, wrapping. The last index takes the grant at a
+clock edge with ``arb_advance`` and a valid grant, and reset sets it to N - 1.
 
 Data flow
 =========
@@ -108,9 +111,10 @@ UNLOAD of a handle whose run has ended waits in the executor until then, so
 it finds the handle LOADED, as an ABORT taken just before it did.
 
 Completion entries and interrupt messages leave through the mover's write
-engine. The interrupt count and timer restart in the cycle a message falls
-due, and the message is owed until the writer can start it, so a completion
-answered in the meantime counts toward the next message. Owed messages go
+engine, and the mover reports their responses in request order. The
+interrupt count and timer restart in the cycle a message falls due, and the
+message is owed until the writer can start it, so a completion that CQ_TAIL
+passes in the meantime counts toward the next message. Owed messages go
 ahead of completion entries, and several messages can await their write
 responses at once. The writer tracks five writes awaiting responses, of
 which entries may take four, so the fifth is kept for a message. Without it,
@@ -1710,7 +1714,7 @@ schedule, including queued completions and handed-out descriptors. The abort
 completes once all ``busy`` bits of the schedule have been low for the settle
 time given in the timing section. The abort unit then reports the error, and
 the schedule's outstanding-transfer count is cleared. The handle stays loaded
-and can be rerun. An UNLOAD waits for the same condition.
+and can be rerun.
 
 The host queue interface numbers the runs of each handle modulo 256 and drives
 the numbers on ``hq_run_number``. A unit takes the number of an operation's
@@ -1733,7 +1737,7 @@ start.
 
 Ring traffic belongs to no schedule. An error on it stops the ring fetch and
 the completion writes and raises the fatal status. CQ_TAIL and the completion
-counter stop with it, and write responses that arrive later are ignored.
+counter stop with it, and write responses taken later are ignored.
 Completion entries produced after it are dropped, so a run that ends still
 returns its handle to LOADED and is counted.
 
