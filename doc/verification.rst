@@ -270,6 +270,15 @@ Ports and registers
        ``read_response_held``, ``read_beside_write``
      - ``csr_cover.sv`` ``c_write_response_held``,
        ``c_read_response_held``, ``c_read_beside_write``
+   * - A register write offered while the host holds the response of the
+       write before it, as address and data together, address alone and data
+       alone. Neither ready is asserted until the cycle after that response is
+       taken, and the offered half is taken in that cycle.
+     - ``unit/csr/csr_tests.py`` ``write_behind_response``;
+       ``top/test_top.py`` ``register_write_behind_response``
+     - ``csr_cover.sv`` ``c_write_behind_response_together``,
+       ``c_write_behind_response_address``,
+       ``c_write_behind_response_data``
    * - Table commands while the loader looks up the same table (BUSY stays
        set)
      - ``unit/csr/csr_tests.py`` ``communicator_table``, ``rank_map``

@@ -40,6 +40,17 @@ module csr_cover (
   c_read_response_held :
   cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
 
+  // write offered behind a held response
+  c_write_behind_response_together :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready && s_axil_awvalid && s_axil_wvalid);
+  c_write_behind_response_address :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready && s_axil_awvalid && !s_axil_wvalid);
+  c_write_behind_response_data :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready && !s_axil_awvalid && s_axil_wvalid);
+
   // table commands beside loader lookups
   c_comm_command_behind_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) comm_cmd_q != 2'd0 && ldr_comm_rd_valid);

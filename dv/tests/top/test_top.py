@@ -23,6 +23,7 @@ CAPACITY_CASES = [
 ]
 BASIC_CASES = [
     "register_reset_values",
+    "register_write_behind_response",
     "reset_in_mid_traffic",
     "load_run_rerun_unload",
     "rerun_epoch_wrap",

@@ -179,6 +179,70 @@ async def register_reset_values(dut):
     env.finish()
 
 
+@top_test(cycles=20_000)
+async def register_write_behind_response(dut):
+    """Two IRQ_DATA writes back to back with BREADY low: the second is taken in the cycle after the first response."""
+    env = await start(dut, rings=False)
+    responses = env.axil.write_if.b_channel
+    hold = 4
+
+    # Hold BREADY low and queue both writes
+    responses.pause = True
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert not int(dut.s_axil_bready.value), "BREADY still high with the response channel paused"
+    await RisingEdge(dut.clk)
+    first, second = 0x1357_9BDF, 0x2468_ACE0
+    writes = [cocotb.start_soon(env.write_reg(D.REG_IRQ_DATA, value)) for value in (first, second)]
+
+    # Watch every cycle until well after the second response
+    taken = {"aw": [], "w": []}
+    handshakes = []
+    pending = []
+    waited = 0
+    start_cycle = env.cycle
+    while len(handshakes) < 2 or env.cycle < handshakes[-1] + 16:
+        await RisingEdge(dut.clk)
+        if waited == hold:
+            responses.pause = False
+        await ReadOnly()
+        cycle = env.cycle
+        if cycle - start_cycle > 200:
+            raise AssertionError(f"no second write response 200 cycles after the writes: AW {taken['aw']}, W {taken['w']}, B {handshakes}")
+        bvalid = int(dut.s_axil_bvalid.value)
+        bready = int(dut.s_axil_bready.value)
+        for channel in ("aw", "w"):
+            ready = int(getattr(dut, f"s_axil_{channel}ready").value)
+            if ready and len(taken[channel]) > len(handshakes):
+                pending.append((cycle, channel.upper()))
+            if ready and int(getattr(dut, f"s_axil_{channel}valid").value):
+                taken[channel].append(cycle)
+        if bvalid and bready:
+            handshakes.append(cycle)
+        elif bvalid:
+            waited += 1
+    for write in writes:
+        await write
+    dut._log.info("AW taken in cycles %s, W in %s, B in %s", taken["aw"], taken["w"], handshakes)
+
+    # Check the transfers against the first response
+    env.soft(not pending, f"ready high with a write response pending, in (cycle, channel) {pending[:4]}")
+    env.soft(len(taken["aw"]) == 2 and len(taken["w"]) == 2, f"AW taken in cycles {taken['aw']}, W in {taken['w']}, expected two each")
+    env.soft(len(handshakes) == 2, f"B taken in cycles {handshakes}, expected two responses")
+    env.soft(waited >= hold, f"the first response waited {waited} cycles for BREADY, expected {hold}")
+    if len(taken["aw"]) == 2 and len(taken["w"]) == 2 and len(handshakes) == 2:
+        env.soft(taken["aw"][0] == taken["w"][0], f"first AW taken in cycle {taken['aw'][0]} and W in {taken['w'][0]}, expected together")
+        for channel in ("aw", "w"):
+            env.soft(
+                taken[channel][1] == handshakes[0] + 1,
+                f"second {channel.upper()} taken in cycle {taken[channel][1]}, expected {handshakes[0] + 1}, the cycle after the first response",
+            )
+        env.soft(handshakes[1] > max(taken["aw"][1], taken["w"][1]), f"second response in cycle {handshakes[1]} before the second write was taken")
+    value = await env.read_reg(D.REG_IRQ_DATA)
+    env.soft(value == second, f"IRQ_DATA reads {value:#x} after both writes, expected {second:#x}")
+    env.finish()
+
+
 @top_test(cycles=200_000)
 async def reset_in_mid_traffic(dut):
     """Reset during a run of copies, then an access in the first cycle and a clean rerun."""

@@ -738,3 +738,116 @@ async def read_response_held(dut):
         seen = await raw_read(dut, D.REG_WR_TIMEOUT, hold)
         assert seen == value, f"read {seen:#x} after holding the response {hold} cycles, expected {value:#x}"
     assert await raw_read(dut, D.REG_ID) == D.ID_VALUE
+
+
+async def offer_behind_response(dut, offer, hold, first, second, late=3):
+    """Write `first` to IRQ_DATA, offer `second` two cycles after it is taken, and hold each B for `hold` cycles.
+
+    With `offer` set to address or data only that half is offered then, and
+    the other half follows `late` cycles after it is taken.
+    """
+    await FallingEdge(dut.clk)
+    dut.s_axil_awaddr.value = D.REG_IRQ_DATA
+    dut.s_axil_wdata.value = first
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 0
+    early = {"together": ("aw", "w"), "address": ("aw",), "data": ("w",)}[offer]
+    taken = {"aw": [], "w": []}
+    responses = []
+    waited = 0
+    second_offer = None
+    late_offer = None
+    for cycle in range(80):
+        await ReadOnly()
+        valid = {"aw": int(dut.s_axil_awvalid.value), "w": int(dut.s_axil_wvalid.value)}
+        ready = {"aw": int(dut.s_axil_awready.value), "w": int(dut.s_axil_wready.value)}
+        bvalid = int(dut.s_axil_bvalid.value)
+        bready = int(dut.s_axil_bready.value)
+
+        # Check the readies and BVALID against the transfers of earlier cycles
+        for channel in ("aw", "w"):
+            assert not (ready[channel] and len(taken[channel]) > len(responses)), (
+                f"{channel.upper()}READY high in cycle {cycle} with a write response pending "
+                f"({channel.upper()} taken in cycles {taken[channel]}, B taken in cycles {responses})"
+            )
+        writes = min(len(taken["aw"]), len(taken["w"]))
+        assert not (bvalid and writes <= len(responses)), (
+            f"BVALID in cycle {cycle} with {writes} writes taken and {len(responses)} responses already taken"
+        )
+
+        # Record this cycle's transfers
+        for channel in ("aw", "w"):
+            if valid[channel] and ready[channel]:
+                taken[channel].append(cycle)
+        if bvalid and bready:
+            responses.append(cycle)
+            if len(responses) == 1:
+                shown = int(dut.csr_irq_data.value)
+                assert shown == first, f"IRQ_DATA shows {shown:#x} at the first response, expected {first:#x}"
+        elif bvalid:
+            waited += 1
+        if len(responses) == 2 and cycle == responses[1] + 8:
+            break
+
+        # Drive the next cycle
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        following = cycle + 1
+        for channel in ("aw", "w"):
+            if valid[channel] and ready[channel]:
+                getattr(dut, f"s_axil_{channel}valid").value = 0
+        if second_offer is None and taken["aw"] and taken["w"]:
+            second_offer = max(taken["aw"][0], taken["w"][0]) + 2
+        if following == second_offer:
+            dut.s_axil_wdata.value = second
+            for channel in early:
+                getattr(dut, f"s_axil_{channel}valid").value = 1
+        if late_offer is None and len(early) == 1 and len(taken[early[0]]) == 2:
+            late_offer = taken[early[0]][1] + late
+        if following == late_offer:
+            getattr(dut, f"s_axil_{'w' if early == ('aw',) else 'aw'}valid").value = 1
+        if bvalid and bready:
+            dut.s_axil_bready.value = int(len(responses) == 2)
+            waited = 0
+        elif waited >= hold:
+            dut.s_axil_bready.value = 1
+    else:
+        raise AssertionError(f"no second response in 80 cycles: AW taken in {taken['aw']}, W in {taken['w']}, B in {responses}")
+
+    dut._log.info(f"AW taken in cycles {taken['aw']}, W in {taken['w']}, B in {responses}")
+    await FallingEdge(dut.clk)
+    dut.s_axil_bready.value = 0
+    assert len(taken["aw"]) == 2 and len(taken["w"]) == 2, f"AW taken in cycles {taken['aw']}, W in {taken['w']}, expected two each"
+    for channel in early:
+        assert taken[channel][1] == responses[0] + 1, (
+            f"second {channel.upper()} taken in cycle {taken[channel][1]}, expected {responses[0] + 1}, "
+            f"the cycle after the first response in cycle {responses[0]}"
+        )
+    shown = int(dut.csr_irq_data.value)
+    assert shown == second, f"IRQ_DATA shows {shown:#x} after both writes, expected {second:#x}"
+
+
+OFFERS = {"together": "address and data together", "address": "address alone", "data": "data alone"}
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def write_behind_response(dut):
+    """A write offered while the last write response waits is taken in the cycle after that response."""
+    idle_raw_channels(dut)
+    bench = CsrBench(dut)
+    bench.count_inc = False
+    bench.use_master = False
+    await bench.start()
+    dut.engine_ready.value = 1
+    await ClockCycles(dut.clk, 2)
+    rng = random.Random(47)
+    for offer in ("together", "address", "data"):
+        for hold in (2, 5):
+            first = rng.getrandbits(32)
+            second = rng.getrandbits(32)
+            dut._log.info(f"second write offered as {OFFERS[offer]} behind a response held {hold} cycles")
+            await offer_behind_response(dut, offer, hold, first, second)
+            value = await raw_read(dut, D.REG_IRQ_DATA)
+            assert value == second, f"IRQ_DATA reads {value:#x} after the second write, expected {second:#x}"
