@@ -129,6 +129,9 @@ The write address and write data may arrive in either order or together. A
 write takes effect once both have been accepted, and its response follows.
 The register interface handles one read and one write at a time, so a second
 request is accepted only after the response of the first has been taken.
+Each of ``s_axil_awready`` and ``s_axil_wready`` is low from the acceptance of
+its own half of a write until the write's B handshake, and both are high again
+in the cycle after that handshake.
 
 Memory manager (m_axi)
 ----------------------
