@@ -585,6 +585,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Coverage | A cover point counts hits over every instance of its checker, so the receive table forwarding points are hit by the slot table while the link tables reach `c_newest_forwarded` once and `c_both_forwarded` never in the receive bench | The receive bench rarely writes two links of one slot in consecutive operations; no case aims at it yet |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
 | Verification | The top-level scoreboard (`dv/model/protocol.py`) requires every ACK of a send at the peer of its first SND_RDY, as it does every SND_RDY, and requires an ACK to answer a RCV_RDY of the peer that it goes to. The specification sends an ACK to the peer of the RCV_RDY it answers (Normal exchange), so the first rule is wrong for ACK when the rank map gives the send's RANK another peer than the request's, and no top-level case sends a specific RCV_RDY from such a peer | The send unit bench checks that case. The scoreboard rule was written for a consistent rank map |
+| Verification | The coalescing model (`dv/model/interrupts.py`) counts a completion from the cycle its write response is seen at the port, not from the cycle CQ_TAIL passes its entry, and the bench's 64-cycle bound on a message's write allows a wait for the message before it, not for an earlier completion write. With write responses reordered across IDs the specification counts completions later, so the model's due points and that bound can be wrong there | The host memory models of the top-level benches answer writes in issue order, where the two counts agree. No case reorders completion write responses |
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | The reference model predicts completions, counters, reductions and the protocol rules, but not the bytes that SEND, RECV, RECV_REDUCE, PUT and GET leave in memory (it raises `NotModelled`); the stress bench (`test_top_stress.py`) computes them from the graph. The stress bench does not check counter 5, which of several eligible wildcard receives takes a send, dispatch order, weight shares or LIMIT, and does not reach message loss, WR_TIMEOUT or RUN_TIMEOUT firing, reset in traffic, receives with both wildcards, truncation or two faults in one seed. `TopEnv.load()` takes a wait in cycles named `limit`, which a caller can mistake for LIMIT. The protocol scoreboard checks each RDMA read and write against the GET pieces and PUTs that a bench names, and only the stress bench names them; the other benches check what a PUT or GET leaves in memory | Those are checked by the directed top-level and unit cases named in `doc/verification.rst`. The stress bench found no design failure in 16 CI seeds and 277 soak seeds |
