@@ -94,6 +94,12 @@ match, so you can run any bench against a slower memory. The cases
 coalescing cases at 640 cycles and the abort sweep of ``abort_lost_then_rerun``
 at 64 and 640 cycles, on both variants.
 
+The capacity cases of ``top/test_top.py`` (``capacity_64_schedules``,
+``capacity_uneven`` and ``space_exhaustion``) run at full size. You can set
+``MDO_TOP_SCALE`` below 1 to shrink them for a quick run. At 0.25 the first
+two load 16 schedules, 4,096 operations and 16,384 edges in all, and
+``space_exhaustion`` skips its edge half with a warning.
+
 To run one bench with coverage, set ``MDO_COVERAGE_DIR`` as ``make test``
 does:
 
@@ -574,6 +580,17 @@ Host rings and commands
    * - A load rejected by its checks, and a load whose fetch fails
      - ``top/test_top.py`` ``loader_rejections``, ``fetch_error``
      - ``top_cover.sv`` ``c_load_rejected``, ``c_load_fetch_error``
+   * - 64 schedules loaded together and run from one doorbell, 16,384
+       operations and 65,536 edges in all, as 64 schedules of 256 operations
+       and 1,024 edges and as an uneven set
+     - ``top/test_top.py`` ``capacity_64_schedules``, ``capacity_uneven``;
+       ``unit/loader/loader_tests.py`` ``uniform_capacity``,
+       ``uneven_capacity``
+     - None yet
+   * - A load refused with NO_VERTEX_SPACE, NO_EDGE_SPACE or NO_HANDLE, and
+       a load that fits once an UNLOAD has released space or a handle
+     - ``top/test_top.py`` ``space_exhaustion``, ``no_free_handle``
+     - ``top_cover.sv`` ``c_load_rejected``
    * - Rerun without a refetch, and the counter rewrite before a run at the
        last epoch
      - ``top/test_top.py`` ``load_run_rerun_unload``, ``rerun_epoch_wrap``;

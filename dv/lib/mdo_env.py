@@ -27,8 +27,8 @@ from mdo_ring import CQE_BYTES, SQE_BYTES, Completion
 
 CLOCK_NS = 2
 
-# The full-size capacity cases take several minutes of simulation
-DEFAULT_SCALE = "0.25"
+# The capacity cases run at full size unless MDO_TOP_SCALE shrinks them
+DEFAULT_SCALE = "1"
 
 # Host memory map used by the testbench
 SQ_BASE = 0x1000_0000

@@ -672,7 +672,9 @@ async def space_exhaustion(dut):
     fits = await env.load(_big(64 * 16, 64 * 16))
     assert fits == 1, f"vertex load after a refusal got handle {fits}"
     await env.command(unload(big_vertices, env.next_cookie()), unload(fits, env.next_cookie()))
-    if scale() >= 1:
+    if scale() < 1:
+        dut._log.warning("edge half skipped at MDO_TOP_SCALE %s", scale())
+    else:
         big_edges = await env.load(_big(1, D.EDGE_LIMIT), limit=300_000)
         dut._log.info("edge pool holds 1,024 of 1,088 blocks")
         await env.command(load(*env.place_image(_big(1, 65 * 64)), env.next_cookie()))
@@ -701,11 +703,22 @@ async def no_free_handle(dut):
 # Capacity
 
 
+async def run_all(env, handles):
+    """Run every loaded schedule from one doorbell and check every completion and counter."""
+    start = env.cycle
+    await env.submit(*[run(handle, env.next_cookie()) for handle in handles])
+    await env.collect(len(handles), limit=1_000_000)
+    env.log.info("%d runs ended %d cycles after their submission began", len(handles), env.cycle - start)
+    await check_counters(env)
+    env.finish()
+
+
 @top_test(cycles=2_000_000)
 async def capacity_64_schedules(dut):
     """64 schedules of 256 operations and 1,024 edges load and all run at once."""
     env = await start(dut, read_latency=32, write_latency=16, cq_log2=7)
     count = max(2, int(D.SCHED_COUNT * scale()))
+    dut._log.info("%d schedules of 256 operations and 1,024 edges", count)
     rand = rng("capacity")
     handles = []
     for index in range(count):
@@ -714,11 +727,7 @@ async def capacity_64_schedules(dut):
             dut._log.info("%d schedules loaded", index + 1)
     assert handles == list(range(count)), f"handles {handles}"
 
-    # Run every schedule at once
-    await env.submit(*[run(handle, env.next_cookie()) for handle in handles])
-    await env.collect(count, limit=1_000_000)
-    await check_counters(env)
-    env.finish()
+    await run_all(env, handles)
 
 
 def uneven_sizes(rand, parts, total, minimum):
@@ -730,7 +739,7 @@ def uneven_sizes(rand, parts, total, minimum):
 
 @top_test(cycles=2_000_000)
 async def capacity_uneven(dut):
-    """An uneven set of schedules summing to 16,384 operations and 65,536 edges loads."""
+    """An uneven set of schedules summing to 16,384 operations and 65,536 edges loads and runs at once."""
     env = await start(dut, read_latency=32, write_latency=16, cq_log2=7)
     rand = rng("uneven")
     parts = D.SCHED_COUNT if scale() >= 1 else max(4, int(D.SCHED_COUNT * scale()))
@@ -745,9 +754,9 @@ async def capacity_uneven(dut):
         if index % 16 == 15:
             dut._log.info("%d schedules loaded", index + 1)
     dut._log.info("loaded %d operations and %d edges in %d schedules", vertices, edges, parts)
-    for handle in handles[:4]:
-        assert (await env.run(handle)).status == D.ST_OK
-    env.finish()
+    assert handles == list(range(parts)), f"handles {handles}"
+
+    await run_all(env, handles)
 
 
 # Rings

@@ -262,8 +262,10 @@ Through the top level (`dv/tests/top`, against the reference model in
 - Registers and reset, schedule load with every loader rejection and its
   detail, run, rerun without refetch, rerun across the epoch wrap, unload,
   command and handle states, host abort, run timeout, copies, completion ring
-  wrap, doorbells during a fetch, 64 schedules of 256 operations and 1,024
-  edges, and an uneven set summing to 16,384 operations and 65,536 edges
+  wrap, doorbells during a fetch, and at full size on COE-A: 64 schedules of
+  256 operations and 1,024 edges, and an uneven set of 64 schedules, each set
+  16,384 operations and 65,536 edges in all, loaded together and run from one
+  doorbell, and loads refused once the vertex or the edge pool runs short
   (`test_top.py`).
 - The rendezvous protocol with emulated peers (`test_top_protocol.py`,
   `test_top_wildcard.py`, checked by `dv/model/protocol.py`): both arrival
