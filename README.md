@@ -470,6 +470,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Receive engine intake: posts; SND_RDY with posts; FIN_ACK with SND_RDY, 192 receives each, with the matcher model taking a request every 2 cycles | one every 4 cycles | 0.500, 0.394 and 0.346 per cycle | `make test`, `dv/tests/unit/recv` (`test_sustained_intake`) |
 | Reorder buffer streaming read rate, 640-cycle latency, 64 reads of 2 KB | (supports 0.9) | 1.000 beats per cycle | `make test`, `dv/tests/unit/mover` |
 | Mover unit bench: reduce results with R beats interleaved at full rate; a held load stream once released | (no target) | 0.938 beats per cycle (1.000 before the reorder buffer's bank ports were registered, because a read of the bank that an R beat writes now waits a cycle); 1.000 | `make test`, `dv/tests/unit/mover` (`reduce_rate`, `read_latency_backpressure`) |
+| Capacity at full size, COE-A: 64 schedules of 256 operations and 1,024 edges, and an uneven set of 64 schedules, each set 16,384 operations and 65,536 edges loaded together and run from one doorbell; loads refused as the pools run short | 64 schedules, 16,384 operations, 65,536 edges | Every load, run, completion and counter as the model predicts. 178,704 cycles (runs end 65,664 cycles after submission), 179,137 cycles (loading ends at cycle 113,382, runs end 65,683 cycles after submission) and 130,118 cycles; 73 to 75 s, 72 s and 54 to 58 s of wall-clock time each with coverage counted | `make test`, `dv/tests/top/test_top.py` (`capacity_64_schedules`, `capacity_uneven`, `space_exhaustion`) |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
 | Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
 | Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
