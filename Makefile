@@ -119,9 +119,9 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS) $(MUTANT_FLAGS)
 	$(ELAPSED)
 
-# Synthesis to a netlist and its setup slack at the slow corner, before
-# placement: the whole engine in both variants, or one block with
-# make synth BLOCK=mdo_reduce VARIANT=1
+# Synthesis, global placement and setup slack at the slow corner with wires
+# estimated from the placement: the whole engine in both variants, or one
+# block with make synth BLOCK=mdo_reduce VARIANT=1
 BLOCK ?=
 VARIANT ?= 0
 synth:

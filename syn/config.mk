@@ -72,7 +72,24 @@ export SYNTH_ARGS = -noabc
 export ABC_AREA = 1
 endif
 
-# floorplan and layout, used only by make pnr
+# Place the whole engine for timing only. Global placement skips its
+# timing-driven and routability-driven passes, which rerun the resizer and the
+# global router inside the placer, and the steps skip their metric reports,
+# because syn/sta.tcl makes its own. Before placement the reset net reaches
+# every flop unbuffered, so every reset pin fails its recovery check, and the
+# floorplan's repair_timing would visit each of them in turn without a move
+# it could make. It is held to the worst end point. Only the slow corner is
+# read, because the fast corner would double the timing memory of each step
+# and the whole engine is not laid out.
+ifeq ($(BLOCK),mdo_coe_top)
+export CORNERS = WC
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+export SKIP_REPORT_METRICS = 1
+export TNS_END_PERCENT = 0
+endif
+
+# floorplan and placement, used by make synth and make pnr
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -1,44 +1,62 @@
-# Setup timing of a synthesized block at the slow corner
+# Setup timing of a block at the slow corner
 
 set block $::env(MDO_BLOCK)
 set netlist $::env(MDO_NETLIST)
 set report_limit 20
 
-# read cell views, libraries, netlist and constraints
+# read the placed database, or the netlist with MDO_PLACE=0
 suppress_message STA 1212
 suppress_message ORD 2056
-foreach lef $::env(MDO_LEFS) {
-  read_lef $lef
-}
+set placed [expr {$::env(MDO_DATABASE) != ""}]
 foreach lib $::env(MDO_LIBS) {
   read_liberty $lib
 }
-read_verilog $netlist
-link_design $block
+if {$placed} {
+  read_db $::env(MDO_DATABASE)
+} else {
+  foreach lef $::env(MDO_LEFS) {
+    read_lef $lef
+  }
+  read_verilog $netlist
+  link_design $block
+}
 read_sdc $::env(MDO_SDC)
 
-# The reset tree is built at placement, so before placement only data pins
-# are timed and the recovery checks of the unbuffered reset are left out.
-set sta_recovery_removal_checks_enabled 0
+if {$placed} {
+  # estimate wires from the placement
+  # Each net is a Steiner tree over its placed pins, with the platform's
+  # resistance and capacitance per layer. The reset tree and the high-fan-out
+  # nets were buffered by the flow's resizer, so every pin is timed. The clock
+  # is still ideal.
+  source $::env(MDO_RC)
+  estimate_parasitics -placement
+  puts "sta: placed database, wires estimated from placement, ideal clock"
+} else {
+  # The reset tree is built at placement, so without placement only data pins
+  # are timed and the recovery checks of the unbuffered reset are left out.
+  set sta_recovery_removal_checks_enabled 0
 
-# The synchronized reset of the whole engine leaves its synchronizer on one
-# net to every flop, which is buffered only at placement. Its flops are taken
-# out of timing until then, because that net's slew would otherwise swamp
-# every data path that the reset gates.
-set reset_flops [get_cells -quiet {u_reset_sync.*}]
-if {[llength $reset_flops] > 0} {
-  set_disable_timing $reset_flops
+  # The synchronized reset of the whole engine leaves its synchronizer on one
+  # net to every flop, which is buffered only at placement. Its flops are
+  # taken out of timing, because that net's slew would otherwise swamp every
+  # data path that the reset gates.
+  set reset_flops [get_cells -quiet {u_reset_sync.*}]
+  if {[llength $reset_flops] > 0} {
+    set_disable_timing $reset_flops
+  }
+
+  # Buffer high-fan-out nets with the flow's own repair step, so that the
+  # report shows logic depth rather than unbuffered nets. The liberty files
+  # have no wire load model, so the resizer's warning that it uses one is
+  # empty and every wire is left with no capacitance and no delay.
+  set max_fanout $::env(MDO_MAX_FANOUT)
+  set_max_fanout $max_fanout [current_design]
+  set cells_before [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
+  repair_design
+  set cells_after [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
+  puts "sta: repair_design with a fan-out limit of $max_fanout added [expr {$cells_after - $cells_before}] cells"
+  puts "sta: netlist not placed, wires have no capacitance and no delay, ideal clock"
 }
-
-# Buffer high-fan-out nets with the flow's own repair step before timing,
-# so that the report shows logic depth rather than unbuffered nets. Nothing
-# is placed, so wires take the platform's wire load model.
-set max_fanout $::env(MDO_MAX_FANOUT)
-set_max_fanout $max_fanout [current_design]
-set cells_before [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
-repair_design
-set cells_after [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
-puts "sta: repair_design with a fan-out limit of $max_fanout added [expr {$cells_after - $cells_before}] cells"
 
 # group paths by kind, the RAM macros counting as registers
 set data_inputs [all_inputs -no_clocks]
@@ -62,6 +80,12 @@ foreach group {reg2reg in2reg reg2out in2out} {
   } else {
     puts "sta: group $group worst slack [format %.1f [get_property [lindex $paths 0] slack]] ps"
   }
+}
+set paths [find_timing_paths -path_delay max]
+if {[llength $paths] == 0} {
+  puts "sta: worst slack over all groups, no constrained path"
+} else {
+  puts "sta: worst slack over all groups [format %.1f [get_property [lindex $paths 0] slack]] ps"
 }
 
 # List the paths from an input port to an output port by start and end
@@ -228,6 +252,7 @@ report_checks -path_delay max -group_path_count $report_limit -endpoint_path_cou
   -format end -digits 1
 
 # slew and capacitance limits
+puts "sta: [sta::max_slew_violation_count] slew and [sta::max_capacitance_violation_count] capacitance violations"
 report_check_types -max_slew -max_capacitance -violators
 
 # fail the run on a stray in-to-out path, after the reports
