@@ -9,6 +9,8 @@ shift $(($# < 2 ? $# : 2))
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow=${FLOW_HOME:-/opt/orfs/flow}
 work=${MDO_SYNTH_DIR:-$root/build/synth}
+mkdir -p "$work"
+work=$(cd "$work" && pwd)
 cores=${NUM_CORES:-4}
 place=${MDO_PLACE:-1}
 name=${block}_v${variant}
@@ -30,8 +32,6 @@ libs=$(flow_make print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 lefs="$(flow_make print-TECH_LEF | sed -n 's/^TECH_LEF: //p') $(flow_make print-SC_LEF | sed -n 's/^SC_LEF: //p')"
 lefs="$lefs $(flow_make print-ADDITIONAL_LEFS | sed -n 's/^ADDITIONAL_LEFS: //p')"
 platform=$(flow_make print-PLATFORM_DIR | sed -n 's/^PLATFORM_DIR: //p')
-
-mkdir -p "$work"
 
 # synthesize from scratch to the flow's netlist, unless MDO_RETIME=1 asks
 # only to place and time the netlist of the last run again
