@@ -14,6 +14,7 @@ work=$(cd "$work" && pwd)
 cores=${NUM_CORES:-4}
 place=${MDO_PLACE:-1}
 name=${block}_v${variant}
+report=$work/${name}_sta$([ "$place" = 1 ] || echo _unplaced).txt
 
 # abc hangs with a long TMPDIR
 export TMPDIR=/tmp
@@ -101,18 +102,18 @@ echo "syn: timing $block at the slow corner"
 MDO_BLOCK=$block MDO_NETLIST=$netlist MDO_DATABASE=$database MDO_RC=$platform/setRC.tcl \
   MDO_LIBS=$libs MDO_LEFS=$lefs MDO_SDC=$root/syn/constraints.sdc MDO_MAX_FANOUT=${MDO_MAX_FANOUT:-16} \
   /usr/bin/time -v -o "$work/${name}_sta_time.txt" \
-  openroad -no_splash -threads "$cores" -exit "$root/syn/sta.tcl" | tee "$work/${name}_sta.txt"
+  openroad -no_splash -threads "$cores" -exit "$root/syn/sta.tcl" | tee "$report"
 memory=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$work/${name}_sta_time.txt")
 elapsed=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$work/${name}_sta_time.txt")
 echo "syn: timing took $elapsed, peak memory $((memory / 1024)) MB"
 
 # fail on a report that stopped short
 for section in "sta: group reg2reg" "sta: worst slack over all groups" "sta: unit  "; do
-  grep -qs "^$section" "$work/${name}_sta.txt" || { echo "syn: no '$section' line in $work/${name}_sta.txt"; exit 1; }
+  grep -qs "^$section" "$report" || { echo "syn: no '$section' line in $report"; exit 1; }
 done
 
 # The whole engine passes only with a report that says so.
-if [ "$block" = mdo_coe_top ] && ! grep -qs '^sta: in2out check passed' "$work/${name}_sta.txt"; then
-  echo "syn: no passing in-to-out check in $work/${name}_sta.txt"
+if [ "$block" = mdo_coe_top ] && ! grep -qs '^sta: in2out check passed' "$report"; then
+  echo "syn: no passing in-to-out check in $report"
   exit 1
 fi

@@ -81,7 +81,7 @@ foreach group {reg2reg in2reg reg2out in2out} {
     puts "sta: group $group worst slack [format %.1f [get_property [lindex $paths 0] slack]] ps"
   }
 }
-set paths [find_timing_paths -path_delay max]
+set paths [find_timing_paths -path_delay max -sort_by_slack]
 if {[llength $paths] == 0} {
   puts "sta: worst slack over all groups, no constrained path"
 } else {
