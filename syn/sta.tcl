@@ -154,9 +154,13 @@ if {$block != "mdo_coe_top"} {
 # Name the unit of a pin by its first hierarchy level, which is the unit
 # instance in the whole engine.
 proc unit_of {name} {
-  set first [lindex [split $name "/"] 0]
-  if {$first == $name} {
+  set parts [split $name "/"]
+  set first [lindex $parts 0]
+  if {[llength $parts] == 1} {
     return "(port)"
+  }
+  if {[llength $parts] == 2 && [string first "." $first] < 0} {
+    return "(top)"
   }
   return [lindex [split $first "."] 0]
 }
