@@ -66,7 +66,7 @@ mutants` runs the same targets one after another.
 | `make coverage` | Verilator line and branch coverage of the shipped RTL, per variant, from the data of the last `make test`, and the hits of the checkers' cover points; fails when a variant has no data or a report cannot be read (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make elab` | Yosys `read_slang` of both variants; fails on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`) |
 | `make mutants` | The deliberate one-line test bugs of `dv/mutants/mutants.csv`, each applied to a copy of the changed file and run against its unit bench; a survivor passes only with an eqy proof of equivalence (`dv/mutants/equiv`) or one of at most two written waivers (`dv/mutants/waivers.csv`) |
-| `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, then OpenROAD's `repair_design` with a fan-out limit of 16 (`MDO_MAX_FANOUT`) to buffer high-fan-out nets, and setup slack at the slow corner before placement, with a table of cells, flops, RAM macros and RAM bits per unit (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block, and `MDO_RETIME=1` times the last netlist again without synthesizing. It lists every input-to-output path by start and end port with its worst slack and prints the slack of the receive data gate path (`s_axis_rxd_tuser` to `s_axis_rxd_tready`) on a line of its own. For the whole engine it exits non-zero on any other such path, or when the report does not say that the check passed |
+| `make synth` | Synthesis of `mdo_coe_top` for both variants with the OpenROAD flow scripts, RAMs mapped to the ASAP7 `fakeram7` and `fakeregfile` macros, then the flow's floorplan, macro placement, pin placement, global placement and `repair_design` steps, and setup slack at the slow corner with wire parasitics estimated from the placement (outside CI); `make synth BLOCK=<module> VARIANT=<0 or 1>` takes one block. `MDO_RETIME=1` places and times the last netlist again without synthesizing, and `MDO_PLACE=0` times the netlist unplaced, with no wire delay (see Synthesis and timing). For the whole engine it exits non-zero on any input-to-output path other than the receive data gate path |
 | `make pnr` | Place and route of single blocks with the stock OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, through detailed routing and the final report, into `build/pnr` (`MDO_PNR_DIR`), then `syn/pnr_report.py` on the reports; `make pnr BLOCK=<module> VARIANT=<0 or 1>` takes one block, and without `BLOCK` it lays out the blocks listed in Place and route one after another (outside CI) |
 | `make formal` | The SymbiYosys proofs of `dv/formal` at reduced sizes (see Formal proofs); fails on any proof that does not pass, is undecided, errors or runs past its time limit |
 | `make gate-test` | A block's bench on the netlist that `make synth` wrote (`MDO_SYNTH_DIR`, default `build/synth`), in Verilator with the platform's ASAP7 cell and RAM macro models, as in `make gate-test BLOCK=mdo_abort VARIANT=0` (outside CI). The blocks with a bench are `mdo_abort`, `mdo_hostq`, `mdo_csr` and `mdo_reduce` (its `mixed` and `reset_in_traffic` cases), and a unit bench runs every case that reads ports only. Without `BLOCK` it runs the top-level receive test (`reduce_bf16_8k` on COE-A, `reduce_fp64_8k` on COE-H) on the whole engine of both variants. It fails when a netlist is missing. Whole-engine runs stop before simulation (see Known issues) |
@@ -159,6 +159,64 @@ when a variant has no data, when `verilator_coverage` fails, when a line of
 its output cannot be parsed, or when an exclusion covers no point. Each
 exclusion in `dv/coverage/exclusions.txt` is one line: the variants, a file
 and line range, and the reason.
+
+### Synthesis and timing
+
+`make synth` synthesizes a block with the stock OpenROAD flow scripts, from
+`syn/config.mk` and `syn/constraints.sdc`, and places it with the flow's own
+steps as far as the resizer (`3_4_place_resized.odb`): floorplan at 40%
+utilization, macro placement with `rtl_macro_placer`, pin placement, global
+placement, then `repair_design`, which buffers the high-fan-out nets and the
+reset tree against their placed loads. `syn/sta.tcl` reads that database,
+sources the platform's `setRC.tcl` and runs `estimate_parasitics -placement`,
+so every net is timed as a Steiner tree over its placed pins with the
+resistance and capacitance of the platform's layers. The clock is ideal, and
+hold is not checked. To time one block, run:
+
+```
+NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0
+```
+
+The flow works in `build/synth` (`MDO_SYNTH_DIR`). Each placement step prints
+its time and peak memory, and the timing report goes to
+`build/synth/<block>_v<variant>_sta.txt`. The report gives:
+
+- the worst slack of each path group (reg2reg, in2reg, reg2out, in2out);
+- every input-to-output path by start and end port, and the receive data
+  gate path (`s_axis_rxd_tuser` to `s_axis_rxd_tready`) on a line of its own;
+- the worst 20 end points with their units and logic depth, and the failing
+  end points of each unit;
+- a table of cells, flops, RAM macros and RAM bits per unit;
+- the slew and capacitance violators.
+
+A missing database or report section fails the run. `MDO_RETIME=1` places and
+times the netlist of the last run again without synthesizing it.
+
+`MDO_PLACE=0` skips placement and times the netlist as synthesized into
+`build/synth/<block>_v<variant>_sta_unplaced.txt`, after
+`repair_design` with a fan-out limit of 16 (`MDO_MAX_FANOUT`). The ASAP7
+liberty files have no wire load model, so in this mode every wire has no
+capacitance and no delay. The reset synchronizer's flops are left out of
+timing and recovery checks are off, because the reset net is not yet
+buffered. The slacks in Measured results that say "before placement" were
+measured this way, by `make synth` before it placed the netlist.
+
+The whole engine is synthesized module by module (`SYNTH_HIERARCHICAL=1`) and
+placed with the settings below, which `syn/config.mk` sets for `mdo_coe_top`
+only.
+
+| Setting | Whole engine | Blocks | Reason |
+| --- | --- | --- | --- |
+| `GPL_TIMING_DRIVEN`, `GPL_ROUTABILITY_DRIVEN` | 0 | 1 | The placer would rerun the resizer and the global router on about 2.7 million cells |
+| `SKIP_REPORT_METRICS` | 1 | 0 | Each step would time the design once more for its metrics, and `syn/sta.tcl` makes its own reports |
+| `TNS_END_PERCENT` | 0 | 100 | The floorplan step's `repair_timing` sees the unbuffered reset net fail a recovery check at every flop and would visit each of them without a move it could make |
+| `CORNERS` | WC | WC BC | The fast corner would double the timing memory of every step, and the whole engine is not laid out |
+
+Note that global placement removes the buffers that synthesis inserted only
+when it is timing-driven, so the whole engine keeps them. On `mdo_abort` the
+whole engine's settings left 178 ps less slack on the worst input path than
+the block settings, on a path through four buffers that synthesis put in
+series (see Measured results).
 
 ### Place and route
 
@@ -511,6 +569,10 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +495.2 ps `mdo_abort`, input to register; +942.2 ps register to register; 13,033 cells; no net buffered. With the whole engine's mapping options: +1,152.3 ps register to register and +612.6 ps input to register, against -81.7 ps (194 failing end points, depth 50) before the one-hot pick | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
+| Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, error and abort unit, RTL of commit 8bd2bc6 | at least 0 | +338.2 ps `mdo_abort`, input to register (`csr_run_timeout` to `tick_limit_q`, depth 13); +740.7 ps register to register, +905.1 ps register to output; 15,338 cells after placement, no slew or capacitance violation. The same netlist with `MDO_PLACE=0`: +495.2 ps, +942.2 ps and +1,068.6 ps. With the whole engine's placement settings: +159.9 ps input to register (`xp_abort_run` to `error_q`, depth 14, through four BUFx2 that synthesis put in series), +756.7 ps and +888.7 ps. Placement 217 s, of it global placement 85 s at 583 MB; timing 11 s, 277 MB (two cores) | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1 TNS_END_PERCENT=0 CORNERS=WC` |
+| Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, registers, RTL of commit 8bd2bc6 | at least 0 | +179.3 ps `mdo_csr`, the recovery check of `rst_n` at the `comm_entry` flops through 10 buffers; +245.3 ps input to output (`rst_n` to `s_axil_wready`), +716.1 ps register to register, +374.7 ps register to output; 23,109 cells and 8 `fakeram7_2048x39` after synthesis, 32,323 cells after placement, no slew or capacitance violation. With `MDO_PLACE=0`: +967.9 ps register to register, +814.2 ps register to output, and -11,462.7 ps on the unbuffered `rst_n` net. Placement 745 s, of it macro placement 119 s and global placement 92 s and 294 s, 1,150 MB at most; timing 18 s, 366 MB | `NUM_CORES=2 make synth BLOCK=mdo_csr VARIANT=0` |
+| Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, schedule loader, with the whole engine's placement settings, RTL of commit 8bd2bc6 | at least 0 | -65.2 ps `mdo_loader` (missed; input to register, `csr_scratch_slice` to `u_header.product_q`, depth 22, 2 failing end points); +379.6 ps register to register, +408.6 ps register to output, +141.2 ps input to output; 49,134 cells and 13 RAM macros after synthesis, 61,107 after placement. With `MDO_PLACE=0`: +220.5 ps, +570.3 ps, +809.1 ps and +492.5 ps. Placement 710 s, of it macro placement 268 s and global placement 171 s twice, 535 MB at most; timing 29 s, 489 MB | `NUM_CORES=2 syn/run.sh mdo_loader 0 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1 TNS_END_PERCENT=0 CORNERS=WC`, then `MDO_RETIME=1 MDO_PLACE=0 NUM_CORES=2 make synth BLOCK=mdo_loader VARIANT=0` |
+| Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, dependency resolver, with the whole engine's synthesis and placement settings, RTL of commit 8bd2bc6 | at least 0 | -2,250.4 ps `mdo_resolver` (missed), TNS -8,906,664 ps, 20,203 failing end points: `u_count` 17,960 (from `cnt_bank_c` to a bank's `bank_wdata_q`, depth 64, of it 47 repeaters that the resizer put on long wires), `u_walk` 2,171 (`rsv_sched_v` to the link RAM enable, -1,657.5 ps, depth 54), 71 in the top module (completion valids to `rsv_vtx_addr_q`, -300.9 ps, and the `rst_n` recovery checks, -15 ps), and `rsv_release_valid` (-2,057.0 ps); in2out +216.8 ps. 169,539 cells and 137 `fakeram7_2048x39` after synthesis, 241,651 after placement, on a die of 1,108 um square. With `MDO_PLACE=0`: +71.3 ps register to register on the walker path (depth 47), +588.8 ps input to register, +544.0 ps register to output, +308.5 ps input to output. Placement 3,731 s: macro placement 108 s, power grid 93 s, global placement 1,634 s and 1,661 s (1,438 MB and 1,684 MB), resizer 126 s (1,060 MB); timing 101 s, 1,249 MB | `NUM_CORES=2 syn/run.sh mdo_resolver 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1 TNS_END_PERCENT=0 CORNERS=WC`, then the same with `MDO_RETIME=1 MDO_PLACE=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, link writes registered in stage 5 | at least 0 | -35.1 ps `mdo_recv` (missed; input to register, `abt_aborting` to `u_list.walk_ptr_q`, depth 31, 13 failing end points, all in `u_list`); +16.0 ps register to register; +408.9 ps register to output; 195,922 cells, 31,394 registers, 80 `fakeram7_2048x39`; 1,327 s, 1.25 GB. `mdo_recv_list` alone: -247.7 ps input to output, +555.6 ps register to register (-259.0 ps and +606.9 ps before the change) | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `NUM_CORES=2 make synth BLOCK=mdo_recv_list VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, abort walk pick registered, list heads and tails found by slot compare, removals applied from stage 5 | at least 0 | No failing end point: +41.0 ps register to register (`u_slots.write2_addr_q` to the stage 5 link write flops through the free decision, depth 33), +271.6 ps input to register, +325.8 ps register to output, +206.0 ps input to output; 197,968 cells, 31,619 registers, 80 `fakeram7_2048x39`; 494 s, 1.2 GB. `mdo_recv_list` alone: +916.7 ps register to register, +586.2 ps input to output | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `BLOCK=mdo_recv_list` |
 | Worst setup slack of `mdo_recv` before placement, slow corner, with the whole engine's mapping options, table forwarding decided in stage 3, the free decision per operation and a two-half withdrawal lookup | at least 0 | No failing end point: +135.1 ps register to register (`u_slots/read4_copy_q` through `u_update` to `u_list/next_write_s5`, depth 44), +283.1 ps input to register, +379.9 ps register to output, +202.5 ps input to output; 206,668 cells, 33,268 registers. Before the change, with the same options: -424.6 ps, 48 failing end points. With the block flow's speed script: +422.8 ps register to register | `syn/run.sh mdo_recv 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`; `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0` |
@@ -522,9 +584,9 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-H, commit d412786 (the RTL of commit 13e770b) | (no target) | 2,684,091 cells, 299,973 registers, 739 RAM macros; 2,844 s and 6.9 GB for synthesis, beside a two-core `.ci/run` | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
-| Worst setup slack of the whole engine before placement, slow corner, COE-H, commit d412786 | at least 0 | +20.9 ps (met, no failing end point), on the same resolver walker path as COE-A (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48); in2reg +607.1 ps, reg2out +732.0 ps, in2out +263.2 ps on the gate path only, and the in-to-out check passed. Nets are not buffered and wires take the wire load model | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-H, commit d412786 | at least 0 | +20.9 ps (met, no failing end point), on the same resolver walker path as COE-A (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48); in2reg +607.1 ps, reg2out +732.0 ps, in2out +263.2 ps on the gate path only, and the in-to-out check passed. Nets are not buffered, and wires have no capacitance and no delay | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Whole-engine synthesis, COE-A, commit 13e770b (with the receive engine's early table forwarding, per-operation free decision and shorter withdrawal lookup) | (no target) | 1,966,023 cells, 1,939,371 um2, 287,653 registers, 739 RAM macros (396 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,528 s, 6.0 GB, beside unit builds and tests at a load average of about 8 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
-| Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 13e770b | at least 0 | +20.9 ps (met, no failing end point): the worst 20 paths are in the resolver, from the schedule flops `rsv_sched_v` to the walker's address and count flops `u_walk/walk_addr_q` and `walk_left_q`, depth 47 to 48, +20.9 to +34.7 ps; in2reg +559.9 ps, reg2out +716.5 ps, in2out +233.6 ps on the gate path only, and the in-to-out check passed; `repair_design` added no cell. Nets are not buffered and wires take the wire load model, so the figure is optimistic | `make synth` (`syn/run.sh mdo_coe_top 0`) |
+| Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 13e770b | at least 0 | +20.9 ps (met, no failing end point): the worst 20 paths are in the resolver, from the schedule flops `rsv_sched_v` to the walker's address and count flops `u_walk/walk_addr_q` and `walk_left_q`, depth 47 to 48, +20.9 to +34.7 ps; in2reg +559.9 ps, reg2out +716.5 ps, in2out +233.6 ps on the gate path only, and the in-to-out check passed; `repair_design` added no cell. Nets are not buffered, and wires have no capacitance and no delay, so the figure is optimistic | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 91b08b9 (with the registered abort walk pick and stage 5 list removals, the resolver's registered arrays, the transport's deferred completions and the send stack's counts) | (no target) | 1,966,212 cells, 1,939,408 um2, 739 RAM macros (396 `fakeram7_2048x39`, the others as on commit dcc469d); 2,412 s, 6.0 GB | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 91b08b9 | at least 0 | -501.4 ps (missed): `u_recv` 48 failing end points, from `u_slots/read4_addr_q` through the table, the withdrawal lookup and the free decision to the stage 5 link write flops `u_list/next_write_s5` and `prev_write_data_s5`, depth 64; no failing end point in any other unit, the resolver's unregistered release included; in2reg +579.4 ps, reg2out +716.5 ps, in2out +249.6 ps on the gate path only | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-H, commit 2b032b1 (COE-A's tree with the host queue's message slot, the dispatcher's grouped link RAM flops and the send engine's reply routing) | (no target) | 2,635,992 cells, 1,979,701 um2, 298,475 registers, the same 729 RAM macros as COE-A; the reduce datapath 990,139 cells; 2,684 s and 6.9 GB for synthesis, and 11.9 GB for the timing step, beside other builds at a load average of about 9 | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
@@ -563,10 +625,11 @@ found by a test, a probe or by reading. None of them fails CI.
 | Transport | While a completion arrives in every cycle, a completion that meets a timeout report on its port is deferred to the sweep's next pass, and that deferral can be handed on from pass to pass, so one tag stays out of its pool until the completions leave a gap. Each report still comes within 259 cycles (`a_timeout_bound`, `a_deferred_bound`). Whether an aborting GET may issue another piece is not specified; the engine issues at most the piece already split off | The timeout sweep used to stop behind completions, and timeouts were reported up to 751 cycles past WR_TIMEOUT against the specified 512 (`test_timeout_beside_completions`). Reporting the completion at once and deferring only its tag free is a smaller change that was not made |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | An interrupt message can still wait in the mover's write engine behind receive data, copies or a lack of free write tags, and that wait grows with memory latency under heavy traffic. No case measures it. The completion writer keeps four entry writes in flight, about four completions per 650 cycles at a 640-cycle host memory | The writer now keeps its fifth tracked write for a message, so entry writes awaiting responses no longer hold a timer message back (`test_top_host_slow_memory[irq_by_timer_*]`, `timer_behind_slow_entries` in the host queue bench) |
-| Timing | The whole engine meets 533 MHz before placement by only +20.9 ps on both variants, COE-A on commit 13e770b and COE-H on commit d412786 with the same RTL (see Measured results), after -501.4 ps on commit 91b08b9, -695.4 ps on commit dcc469d and -1,280.7 ps on commit b754c19. The worst paths are now in the resolver's walker (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48), and the receive engine passes. No unit above 40,000 cells has been placed, so the margin after placement is not known | The figure before placement has unbuffered nets and wire load models, and 20.9 ps is within the run-to-run spread of about 160 ps seen on unchanged logic |
+| Timing | The whole engine meets 533 MHz before placement by only +20.9 ps on both variants, COE-A on commit 13e770b and COE-H on commit d412786 with the same RTL (see Measured results), after -501.4 ps on commit 91b08b9, -695.4 ps on commit dcc469d and -1,280.7 ps on commit b754c19. The worst paths are now in the resolver's walker (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48), and the receive engine passes. The whole engine has not been timed with wires. With wires estimated from global placement under the whole engine's settings, `mdo_resolver` alone misses by 2,250.4 ps at 20,203 end points, and its walker path goes from +71.3 ps to -1,657.5 ps (see Measured results) | The figure before placement has unbuffered nets and wires with no capacitance and no delay, and 20.9 ps is within the run-to-run spread of about 160 ps seen on unchanged logic |
 | Timing | `mdo_recv` alone passes with +135.1 ps register to register before placement under the whole engine's mapping, and the worst path is about 1,020 ps inside the update decision (depth 44), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list, the walk and the table forwarding have no formal proof, only the checker's assertions, and the equivalence of the restructured free decision and withdrawal lookup with their earlier form was shown by one-off Yosys SAT runs that are not part of `make formal` | The walk change and the table forwarding change have had no design review of their own |
-| Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
-| Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
+| Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, `make synth` checks no hold, and of the blocks only `mdo_abort` is routed | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
+| Timing | The recorded whole-engine slacks leave the reset synchronizer's flops out of timing, and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs, because they were taken without placement (as `MDO_PLACE=0` does now). The placed timing of `make synth` includes them | Their net reaches 233,000 flops and is buffered only by the placement's resizer |
+| Timing | The whole engine has not been placed. Global placement of `mdo_resolver` (169,539 cells, 137 macros) with the whole engine's settings took 1,634 s and 1,661 s on two cores and peaked at 1,684 MB, against 171 s and 535 MB for `mdo_loader` (49,134 cells), so a placed run of the whole engine, about 16 times the resolver's cells, is expected to take many hours and several times the memory | The placer's run time grew faster than the cell count, and nothing smaller than the whole engine has its 739 macros |
 | Timing | The COE-H reduce datapath misses 533 MHz when synthesized alone. `make synth BLOCK=mdo_reduce VARIANT=1` (flat, 622,904 cells, 2,870 s and 3.1 GB on a shared machine) shows -191.2 ps register to register at 135 end points, from the stage 0 operand register (`red_a_s0`) into the FP64 adder's `add_big_s1` (depth 39), and -15.5 ps into the stage 7 register `red_out_data`. COE-A shows +584.6 ps (233,709 cells, 865 s, 2.3 GB). The COE-H lane alone (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane has its own copy of the format and operator pipeline Inside the whole engine on COE-H (commit 2b032b1), with the engine's area mapping, the reduce datapath has no failing end point | The datapath holds 16 FP64 lanes with a 64-bit multiplier each. The failing paths are not reworked yet |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
 | Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of the hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. Before placement they have margin: +844.0 ps to the slot RAM's address and enables, +600.3 ps from its read data, +668.6 to +737.9 ps to the link RAMs' addresses, with the whole engine's mapping. The descriptor RAM, the free slot stack and the drain's pending queue follow the rule | An address flop and a read register move the decision from cycle 7 to cycle 9 of an operation, so a third operation is in flight. That needs list entries and keys forwarded two deep, two replayed operations behind a chain opener, and follow-up work one window later (an ANY_TAG RCV_RDY on one peer every 12 cycles instead of 8), or the index's answer in cycle 4 from its decide stage. Either reshapes the issue, commit, list and drain stages and needs a design review of its own. The hashed index's own ways would add about 2 cycles more |
