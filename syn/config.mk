@@ -80,9 +80,12 @@ endif
 # floorplan's repair_timing would visit each of them in turn without a move
 # it could make. It is held to the worst end point. Only the slow corner is
 # read, because the fast corner would double the timing memory of each step
-# and the whole engine is not laid out.
+# and the whole engine is not laid out. The RAM macros are nearly 90% of the
+# engine's area, so the core is sized for 60% rather than 40%, which left
+# most of the die empty and doubled the placer's run time on the resolver.
 ifeq ($(BLOCK),mdo_coe_top)
 export CORNERS = WC
+export CORE_UTILIZATION = 60
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 export SKIP_REPORT_METRICS = 1

@@ -211,6 +211,7 @@ only.
 | `SKIP_REPORT_METRICS` | 1 | 0 | Each step would time the design once more for its metrics, and `syn/sta.tcl` makes its own reports |
 | `TNS_END_PERCENT` | 0 | 100 | The floorplan step's `repair_timing` sees the unbuffered reset net fail a recovery check at every flop and would visit each of them without a move it could make |
 | `CORNERS` | WC | WC BC | The fast corner would double the timing memory of every step, and the whole engine is not laid out |
+| `CORE_UTILIZATION` | 60 | 40 | The RAM macros are nearly 90% of the engine's area. On `mdo_resolver` (95% macros) 60% cut placement from 3,731 s to 2,110 s and its peak memory from 1,684 MB to 1,279 MB |
 
 Note that global placement removes the buffers that synthesis inserted only
 when it is timing-driven, so the whole engine keeps them. On `mdo_abort` the
@@ -572,7 +573,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, error and abort unit, RTL of commit 8bd2bc6 | at least 0 | +338.2 ps `mdo_abort`, input to register (`csr_run_timeout` to `tick_limit_q`, depth 13); +740.7 ps register to register, +905.1 ps register to output; 15,338 cells after placement, no slew or capacitance violation. The same netlist with `MDO_PLACE=0`: +495.2 ps, +942.2 ps and +1,068.6 ps. With the whole engine's placement settings: +159.9 ps input to register (`xp_abort_run` to `error_q`, depth 14, through four BUFx2 that synthesis put in series), +756.7 ps and +888.7 ps. Placement 217 s, of it global placement 85 s at 583 MB; timing 11 s, 277 MB (two cores) | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1 TNS_END_PERCENT=0 CORNERS=WC` |
 | Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, registers, RTL of commit 8bd2bc6 | at least 0 | +179.3 ps `mdo_csr`, the recovery check of `rst_n` at the `comm_entry` flops through 10 buffers; +245.3 ps input to output (`rst_n` to `s_axil_wready`), +716.1 ps register to register, +374.7 ps register to output; 23,109 cells and 8 `fakeram7_2048x39` after synthesis, 32,323 cells after placement, no slew or capacitance violation. With `MDO_PLACE=0`: +967.9 ps register to register, +814.2 ps register to output, and -11,462.7 ps on the unbuffered `rst_n` net. Placement 745 s, of it macro placement 119 s and global placement 92 s and 294 s, 1,150 MB at most; timing 18 s, 366 MB | `NUM_CORES=2 make synth BLOCK=mdo_csr VARIANT=0` |
 | Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, schedule loader, with the whole engine's placement settings, RTL of commit 8bd2bc6 | at least 0 | -65.2 ps `mdo_loader` (missed; input to register, `csr_scratch_slice` to `u_header.product_q`, depth 22, 2 failing end points); +379.6 ps register to register, +408.6 ps register to output, +141.2 ps input to output; 49,134 cells and 13 RAM macros after synthesis, 61,107 after placement. With `MDO_PLACE=0`: +220.5 ps, +570.3 ps, +809.1 ps and +492.5 ps. Placement 710 s, of it macro placement 268 s and global placement 171 s twice, 535 MB at most; timing 29 s, 489 MB | `NUM_CORES=2 syn/run.sh mdo_loader 0 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1 TNS_END_PERCENT=0 CORNERS=WC`, then `MDO_RETIME=1 MDO_PLACE=0 NUM_CORES=2 make synth BLOCK=mdo_loader VARIANT=0` |
-| Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, dependency resolver, with the whole engine's synthesis and placement settings, RTL of commit 8bd2bc6 | at least 0 | -2,250.4 ps `mdo_resolver` (missed), TNS -8,906,664 ps, 20,203 failing end points: `u_count` 17,960 (from `cnt_bank_c` to a bank's `bank_wdata_q`, depth 64, of it 47 repeaters that the resizer put on long wires), `u_walk` 2,171 (`rsv_sched_v` to the link RAM enable, -1,657.5 ps, depth 54), 71 in the top module (completion valids to `rsv_vtx_addr_q`, -300.9 ps, and the `rst_n` recovery checks, -15 ps), and `rsv_release_valid` (-2,057.0 ps); in2out +216.8 ps. 169,539 cells and 137 `fakeram7_2048x39` after synthesis, 241,651 after placement, on a die of 1,108 um square. With `MDO_PLACE=0`: +71.3 ps register to register on the walker path (depth 47), +588.8 ps input to register, +544.0 ps register to output, +308.5 ps input to output. Placement 3,731 s: macro placement 108 s, power grid 93 s, global placement 1,634 s and 1,661 s (1,438 MB and 1,684 MB), resizer 126 s (1,060 MB); timing 101 s, 1,249 MB | `NUM_CORES=2 syn/run.sh mdo_resolver 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1 TNS_END_PERCENT=0 CORNERS=WC`, then the same with `MDO_RETIME=1 MDO_PLACE=0` |
+| Worst setup slack with wires estimated from global placement, slow corner, 1,876 ps, dependency resolver, with the whole engine's synthesis and placement settings, RTL of commit 8bd2bc6 | at least 0 | -2,250.4 ps `mdo_resolver` (missed), TNS -8,906,664 ps, 20,203 failing end points: `u_count` 17,960 (from `cnt_bank_c` to a bank's `bank_wdata_q`, depth 64, of it 47 repeaters that the resizer put on long wires), `u_walk` 2,171 (`rsv_sched_v` to the link RAM enable, -1,657.5 ps, depth 54), 71 in the top module (completion valids to `rsv_vtx_addr_q`, -300.9 ps, and the `rst_n` recovery checks, -15 ps), and `rsv_release_valid` (-2,057.0 ps); in2out +216.8 ps. 169,539 cells and 137 `fakeram7_2048x39` after synthesis, 241,651 after placement, on a die of 1,108 um square. With `MDO_PLACE=0`: +71.3 ps register to register on the walker path (depth 47), +588.8 ps input to register, +544.0 ps register to output, +308.5 ps input to output. Placement 3,731 s: macro placement 108 s, power grid 93 s, global placement 1,634 s and 1,661 s (1,438 MB and 1,684 MB), resizer 126 s (1,060 MB); timing 101 s, 1,249 MB. With `CORE_UTILIZATION=60` (a die of 905 um square): -2,904.1 ps, TNS -4,417,478 ps, `u_walk` 1,623 failing end points (`rsv_sched_v` to `walk_active_q`, depth 74), `u_count` 15,182 (-444.0 ps), `rsv_release_valid` -769.7 ps, in2reg -5.6 ps, in2out +193.8 ps; placement 2,110 s, global placement 760 s and 908 s (1,038 MB and 1,279 MB); timing 98 s, 1,149 MB | `NUM_CORES=2 syn/run.sh mdo_resolver 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1 TNS_END_PERCENT=0 CORNERS=WC`, then the same with `MDO_RETIME=1 MDO_PLACE=0`, and with `MDO_RETIME=1` and `CORE_UTILIZATION=60` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, link writes registered in stage 5 | at least 0 | -35.1 ps `mdo_recv` (missed; input to register, `abt_aborting` to `u_list.walk_ptr_q`, depth 31, 13 failing end points, all in `u_list`); +16.0 ps register to register; +408.9 ps register to output; 195,922 cells, 31,394 registers, 80 `fakeram7_2048x39`; 1,327 s, 1.25 GB. `mdo_recv_list` alone: -247.7 ps input to output, +555.6 ps register to register (-259.0 ps and +606.9 ps before the change) | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `NUM_CORES=2 make synth BLOCK=mdo_recv_list VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, abort walk pick registered, list heads and tails found by slot compare, removals applied from stage 5 | at least 0 | No failing end point: +41.0 ps register to register (`u_slots.write2_addr_q` to the stage 5 link write flops through the free decision, depth 33), +271.6 ps input to register, +325.8 ps register to output, +206.0 ps input to output; 197,968 cells, 31,619 registers, 80 `fakeram7_2048x39`; 494 s, 1.2 GB. `mdo_recv_list` alone: +916.7 ps register to register, +586.2 ps input to output | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `BLOCK=mdo_recv_list` |
 | Worst setup slack of `mdo_recv` before placement, slow corner, with the whole engine's mapping options, table forwarding decided in stage 3, the free decision per operation and a two-half withdrawal lookup | at least 0 | No failing end point: +135.1 ps register to register (`u_slots/read4_copy_q` through `u_update` to `u_list/next_write_s5`, depth 44), +283.1 ps input to register, +379.9 ps register to output, +202.5 ps input to output; 206,668 cells, 33,268 registers. Before the change, with the same options: -424.6 ps, 48 failing end points. With the block flow's speed script: +422.8 ps register to register | `syn/run.sh mdo_recv 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`; `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0` |
@@ -629,7 +630,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | `mdo_recv` alone passes with +135.1 ps register to register before placement under the whole engine's mapping, and the worst path is about 1,020 ps inside the update decision (depth 44), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list, the walk and the table forwarding have no formal proof, only the checker's assertions, and the equivalence of the restructured free decision and withdrawal lookup with their earlier form was shown by one-off Yosys SAT runs that are not part of `make formal` | The walk change and the table forwarding change have had no design review of their own |
 | Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, `make synth` checks no hold, and of the blocks only `mdo_abort` is routed | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | The recorded whole-engine slacks leave the reset synchronizer's flops out of timing, and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs, because they were taken without placement (as `MDO_PLACE=0` does now). The placed timing of `make synth` includes them | Their net reaches 233,000 flops and is buffered only by the placement's resizer |
-| Timing | The whole engine has not been placed. Global placement of `mdo_resolver` (169,539 cells, 137 macros) with the whole engine's settings took 1,634 s and 1,661 s on two cores and peaked at 1,684 MB, against 171 s and 535 MB for `mdo_loader` (49,134 cells), so a placed run of the whole engine, about 16 times the resolver's cells, is expected to take many hours and several times the memory | The placer's run time grew faster than the cell count, and nothing smaller than the whole engine has its 739 macros |
+| Timing | The whole engine has not been placed. Global placement of `mdo_resolver` (169,539 cells, 137 macros) with the whole engine's settings took 1,634 s and 1,661 s on two cores and peaked at 1,684 MB, against 171 s and 535 MB for `mdo_loader` (49,134 cells), so a placed run of the whole engine, about 16 times the resolver's cells, is expected to take many hours and several times the memory. At 60% utilization, as the whole engine is placed, the resolver's global placement took 760 s and 908 s and peaked at 1,279 MB | The placer's run time grew faster than the cell count, and nothing smaller than the whole engine has its 739 macros |
 | Timing | The COE-H reduce datapath misses 533 MHz when synthesized alone. `make synth BLOCK=mdo_reduce VARIANT=1` (flat, 622,904 cells, 2,870 s and 3.1 GB on a shared machine) shows -191.2 ps register to register at 135 end points, from the stage 0 operand register (`red_a_s0`) into the FP64 adder's `add_big_s1` (depth 39), and -15.5 ps into the stage 7 register `red_out_data`. COE-A shows +584.6 ps (233,709 cells, 865 s, 2.3 GB). The COE-H lane alone (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane has its own copy of the format and operator pipeline Inside the whole engine on COE-H (commit 2b032b1), with the engine's area mapping, the reduce datapath has no failing end point | The datapath holds 16 FP64 lanes with a 64-bit multiplier each. The failing paths are not reworked yet |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
 | Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of the hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. Before placement they have margin: +844.0 ps to the slot RAM's address and enables, +600.3 ps from its read data, +668.6 to +737.9 ps to the link RAMs' addresses, with the whole engine's mapping. The descriptor RAM, the free slot stack and the drain's pending queue follow the rule | An address flop and a read register move the decision from cycle 7 to cycle 9 of an operation, so a third operation is in flight. That needs list entries and keys forwarded two deep, two replayed operations behind a chain opener, and follow-up work one window later (an ANY_TAG RCV_RDY on one peer every 12 cycles instead of 8), or the index's answer in cycle 4 from its decide stage. Either reshapes the issue, commit, list and drain stages and needs a design review of its own. The hashed index's own ways would add about 2 cycles more |
