@@ -72,6 +72,14 @@ export SYNTH_ARGS = -noabc
 export ABC_AREA = 1
 endif
 
+# floorplan and placement, used by make synth and make pnr
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
 # Place the whole engine for timing only. Global placement skips its
 # timing-driven and routability-driven passes, which rerun the resizer and the
 # global router inside the placer, and the steps skip their metric reports,
@@ -91,14 +99,6 @@ export GPL_ROUTABILITY_DRIVEN = 0
 export SKIP_REPORT_METRICS = 1
 export TNS_END_PERCENT = 0
 endif
-
-# floorplan and placement, used by make synth and make pnr
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
 
 # Write the slack of each corner and the unrouted net count after the final
 # report, where the flow itself reports only the worst over both corners.

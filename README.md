@@ -165,7 +165,7 @@ and line range, and the reason.
 `make synth` synthesizes a block with the stock OpenROAD flow scripts, from
 `syn/config.mk` and `syn/constraints.sdc`, and places it with the flow's own
 steps as far as the resizer (`3_4_place_resized.odb`): floorplan at 40%
-utilization, macro placement with `rtl_macro_placer`, pin placement, global
+utilization (60% for the whole engine), macro placement with `rtl_macro_placer`, pin placement, global
 placement, then `repair_design`, which buffers the high-fan-out nets and the
 reset tree against their placed loads. `syn/sta.tcl` reads that database,
 sources the platform's `setRC.tcl` and runs `estimate_parasitics -placement`,
