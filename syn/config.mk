@@ -72,13 +72,33 @@ export SYNTH_ARGS = -noabc
 export ABC_AREA = 1
 endif
 
-# floorplan and layout, used only by make pnr
+# floorplan and placement, used by make synth and make pnr
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Place the whole engine for timing only. Global placement skips its
+# timing-driven and routability-driven passes, which rerun the resizer and the
+# global router inside the placer, and the steps skip their metric reports,
+# because syn/sta.tcl makes its own. Before placement the reset net reaches
+# every flop unbuffered, so every reset pin fails its recovery check, and the
+# floorplan's repair_timing would visit each of them in turn without a move
+# it could make. It is held to the worst end point. Only the slow corner is
+# read, because the fast corner would double the timing memory of each step
+# and the whole engine is not laid out. The RAM macros are nearly 90% of the
+# engine's area, so the core is sized for 60% rather than 40%, which left
+# most of the die empty and doubled the placer's run time on the resolver.
+ifeq ($(BLOCK),mdo_coe_top)
+export CORNERS = WC
+export CORE_UTILIZATION = 60
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+export SKIP_REPORT_METRICS = 1
+export TNS_END_PERCENT = 0
+endif
 
 # Write the slack of each corner and the unrouted net count after the final
 # report, where the flow itself reports only the worst over both corners.
