@@ -448,8 +448,9 @@ are in flight at once.
      - Operation
      - Other users
    * - 0
-     - Issue: pick the operation, whose slot's descriptor has been read
-       ahead, or pop a free slot for a post
+     - Issue: pick the operation from the port samples of cycle 3 and the
+       follow-up queue, with its slot's descriptor read ahead, or pop a
+       free slot for a post
      - Drain reads the slot word and the descriptor of the next pending slot
    * - 1
      - Each list it uses sends its key to its hashed index, as a lookup, or
@@ -462,8 +463,8 @@ are in flight at once.
        the next issue
    * - 3
      -
-     - Second descriptor read for the next issue. Drain picks the next
-       pending slot
+     - Second descriptor read for the next issue. The issue stage samples
+       the descriptor and message ports. Drain picks the next pending slot
    * - 6
      - The index answers. The head found, or the named slot, is read from
        the slot RAM and from each list's link RAMs
@@ -510,6 +511,21 @@ replay keeps its descriptor, and a later write to its slot reaches that copy
 too. The second read is chosen in cycle 2, so a message that first shows at
 the port in cycle 3 or 0 waits one window more than it would if the
 descriptor were read in the issue cycle.
+
+The issue stage samples both ports in cycle 3, ahead of the issue cycle. It
+keeps whether each port holds a request, whether the message's descriptor
+has been read, the message's peer, whether it is a FIN or can start a chain,
+the post's peer, whether the post's schedule is aborting, and the schedule
+that an abort would take. The choice in cycle 0 uses only these flops and the
+engine's own state, so ``snd_dsp_ready``, ``snd_msg_ready`` and the stack pop
+come from flops, and no path runs from an input port to an output port. This
+relies on both ports holding a request unchanged until it is taken, which the
+engine's checker asserts. A request that first shows at its port in cycle 0
+waits for the next window. A post whose schedule was aborting in cycle 3 is
+taken and dropped. A post taken in the first cycle of an abort is therefore
+still posted, and the abort removes it with the schedule's other sends. The
+cycle 3 sample is the one register on ``abt_aborting`` that the abort settle
+time allows.
 
 The stack keeps its top entry in flops, where a post pops it in the issue
 cycle, and refills it from the RAM in the next cycle. A freed slot goes to

@@ -873,13 +873,40 @@ module mdo_send (
   // Per-schedule slot counts
   // ---------------------------------------------------------------
 
+  // Apply every count change a cycle late, because the commit decides its
+  // changes late in phase 3 and the drain its frees late in phase 1. Op B
+  // still shows a new post in busy during phase 0, and the two sources still
+  // fall in different cycles (phases 0 and 2).
+  reg count_up_q;
+  reg count_down_q;
+  reg [MDO_SCHED_W-1:0] count_sched_q;
+  reg drain_free_q;
+  reg [MDO_SCHED_W-1:0] drain_free_sched_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_up_q   <= 1'b0;
+      count_down_q <= 1'b0;
+      drain_free_q <= 1'b0;
+    end else begin
+      count_up_q   <= cm_count_up;
+      count_down_q <= cm_count_down;
+      drain_free_q <= dr_free_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    count_sched_q <= cm_count_sched;
+    drain_free_sched_q <= dr_free_sched;
+  end
+
   genvar gs;
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_count
       reg [MDO_SLOT_W:0] count_q;
-      wire up = cm_count_up & (cm_count_sched == gs);
-      wire down = (cm_count_down & (cm_count_sched == gs))
-          | (dr_free_valid & (dr_free_sched == gs));
+      wire up = count_up_q & (count_sched_q == gs);
+      wire down = (count_down_q & (count_sched_q == gs))
+          | (drain_free_q & (drain_free_sched_q == gs));
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= {(MDO_SLOT_W + 1) {1'b0}};

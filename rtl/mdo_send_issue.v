@@ -233,10 +233,16 @@ module mdo_send_issue (
   wire [MDO_SCHED_W-1:0] post_sched = dsp_snd_desc[MDO_DSC_SCHED_LSB+:MDO_SCHED_W];
   wire post_aborting = abt_aborting[post_sched];
 
+  // A post is dropped when its schedule was aborting in the cycle ahead of
+  // the issue cycle, when the issue stage sampled the port. That is the one
+  // register on the aborting flags that the abort settle time allows, and it
+  // keeps the descriptor port off the path to the free slot stack.
+  reg post_aborting_q;
+
   reg [REC_W-1:0] post_rec;
   always @(*) begin
     post_rec = {REC_W{1'b0}};
-    post_rec[MDO_SREC_TYPE_LSB+:MDO_SOP_W] = post_aborting ? MDO_SOP_NONE : MDO_SOP_POST;
+    post_rec[MDO_SREC_TYPE_LSB+:MDO_SOP_W] = post_aborting_q ? MDO_SOP_NONE : MDO_SOP_POST;
     post_rec[MDO_SREC_PEER_LSB+:MDO_PEER_W] = dsp_snd_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W];
     post_rec[MDO_SREC_COMM_LSB+:MDO_COMM_W] = dsp_snd_desc[MDO_DSC_COMM_LSB+:MDO_COMM_W];
     post_rec[MDO_SREC_RANK_LSB+:MDO_RANK_W] = dsp_snd_desc[MDO_DSC_RANK_LSB+:MDO_RANK_W];
@@ -268,6 +274,7 @@ module mdo_send_issue (
 
   reg [REC_W-1:0] abort_rec;
   reg [MDO_SCHED_W-1:0] abort_pick;
+  reg [MDO_SCHED_W-1:0] abort_pick_q;
   wire [MDO_SCHED_COUNT-1:0] abort_work = abt_aborting & iss_sched_occupied;
   integer pick_index;
   always @(*) begin
@@ -279,7 +286,7 @@ module mdo_send_issue (
     end
     abort_rec = {REC_W{1'b0}};
     abort_rec[MDO_SREC_TYPE_LSB+:MDO_SOP_W] = MDO_SOP_ABORT_FIND;
-    abort_rec[MDO_SREC_SCHED_LSB+:MDO_SCHED_W] = abort_pick;
+    abort_rec[MDO_SREC_SCHED_LSB+:MDO_SCHED_W] = abort_pick_q;
   end
 
   // ---------------------------------------------------------------
@@ -427,6 +434,43 @@ module mdo_send_issue (
     end
   endfunction
 
+  // Sample the ports in the cycle ahead of the issue cycle. Both ports hold
+  // a request until it is taken, so the sample still holds in the issue
+  // cycle, and the readies and the stack pop then come from flops.
+  reg msg_seen_q;
+  reg msg_starter_q;
+  reg msg_fin_q;
+  reg [MDO_PEER_W-1:0] msg_peer_q;
+  reg post_seen_q;
+  reg [MDO_PEER_W-1:0] post_peer_q;
+  reg abort_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_seen_q <= 1'b0;
+      post_seen_q <= 1'b0;
+      post_aborting_q <= 1'b0;
+      abort_seen_q <= 1'b0;
+    end else if (phase_commit) begin
+      msg_seen_q <= xp_snd_msg_valid & desc_ready(
+          msg_rec, first_valid_q, first_slot_q, second_valid_q, second_slot_q
+      );
+      post_seen_q <= dsp_snd_valid;
+      post_aborting_q <= post_aborting;
+      abort_seen_q <= |abort_work;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase_commit) begin
+      msg_starter_q <= rec_starter(msg_rec);
+      msg_fin_q <= (rec_type(msg_rec) == MDO_SOP_FIN);
+      msg_peer_q <= rec_peer(msg_rec);
+      post_peer_q <= dsp_snd_desc[MDO_DSC_PEER_LSB+:MDO_PEER_W];
+      abort_pick_q <= abort_pick;
+    end
+  end
+
   wire issue_slot = phase_issue & iss_enable;
   wire take_followup = issue_slot & fu_out_valid & desc_ready(
       fu_out_rec, first_valid_q, first_slot_q, second_valid_q, second_slot_q
@@ -439,18 +483,15 @@ module mdo_send_issue (
   wire take_replay = issue_slot & ~fu_out_valid & replay_ok;
   wire fresh_slot = issue_slot & ~fu_out_valid & ~replay_valid_q;
 
+  wire msg_allowed = ~chain_q | (~chain_all_q & ~msg_starter_q & (msg_peer_q != chain_peer_q));
+  wire post_allowed = ~chain_q | (~chain_all_q & (post_peer_q != chain_peer_q));
+  wire msg_room = ~msg_fin_q | (iss_cpl_count <= CPL_ROOM);
+
   wire [2:0] request;
-  assign request[SRC_MSG] = xp_snd_msg_valid & allowed(
-      msg_rec, chain_q, chain_all_q, chain_peer_q
-  ) & cpl_room(
-      msg_rec, iss_cpl_count
-  ) & desc_ready(
-      msg_rec, first_valid_q, first_slot_q, second_valid_q, second_slot_q
-  );
-  assign request[SRC_POST] = dsp_snd_valid & allowed(
-      post_rec, chain_q, chain_all_q, chain_peer_q
-  ) & (post_aborting | (iss_free_count != {(MDO_SLOT_W + 1) {1'b0}}));
-  assign request[SRC_ABORT] = (|abort_work) & ~chain_q;
+  assign request[SRC_MSG] = msg_seen_q & msg_allowed & msg_room;
+  assign request[SRC_POST] = post_seen_q & post_allowed
+      & (post_aborting_q | (iss_free_count != {(MDO_SLOT_W + 1) {1'b0}}));
+  assign request[SRC_ABORT] = abort_seen_q & ~chain_q;
 
   // rotate priority past the last grant
   reg [1:0] last_q;
@@ -507,7 +548,7 @@ module mdo_send_issue (
   wire issue_second = ~(first_valid_q & (rec_slot(issue_rec) == first_slot_q));
 
   // pop a free slot for a post, whose descriptor is written next cycle
-  assign iss_pop = issue_post & ~issue_rec[MDO_SREC_HELD_BIT];
+  assign iss_pop = take_post & ~post_aborting_q;
   assign iss_post_write = issue_post;
   assign iss_post_slot = iss_pop ? iss_stack_slot : rec_slot(issue_rec);
 

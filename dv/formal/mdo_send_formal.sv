@@ -72,8 +72,28 @@ module mdo_send_formal (
       .snd_cnt_unmatched(count_unmatched)
   );
 
-  // Requests and messages are free once reset has ended.
+  // Requests and messages are free once reset has ended, and each port
+  // holds its request unchanged until it is taken.
   always_comb assume (rst_n || !(dsp_valid || msg_valid));
+
+  logic dsp_wait_q = 1'b0;
+  logic msg_wait_q = 1'b0;
+  logic [MDO_DSC_W-1:0] dsp_desc_q;
+  logic [MDO_CTL_DATA_W-1:0] msg_data_q;
+  logic [MDO_PEER_W-1:0] msg_peer_q;
+
+  always_ff @(posedge clk) begin
+    dsp_wait_q <= rst_n && dsp_valid && !dsp_ready;
+    msg_wait_q <= rst_n && msg_valid && !msg_ready;
+    dsp_desc_q <= dsp_desc;
+    msg_data_q <= msg_data;
+    msg_peer_q <= msg_peer;
+  end
+
+  always_comb begin
+    if (dsp_wait_q) assume (dsp_valid && dsp_desc == dsp_desc_q);
+    if (msg_wait_q) assume (msg_valid && msg_data == msg_data_q && msg_peer == msg_peer_q);
+  end
 
   // free slot stack as the engine drives it
   wire pop = u_send.iss_pop;

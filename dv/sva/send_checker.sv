@@ -7,8 +7,11 @@ module send_checker (
     input logic snd_init_done,
     input logic dsp_snd_valid,
     input logic snd_dsp_ready,
+    input logic [279:0] dsp_snd_desc,
     input logic xp_snd_msg_valid,
     input logic snd_msg_ready,
+    input logic [511:0] xp_snd_msg_data,
+    input logic [15:0] xp_snd_msg_peer,
     input logic snd_ctl_valid,
     input logic xp_snd_ctl_ready,
     input logic [15:0] snd_ctl_peer,
@@ -93,6 +96,21 @@ module send_checker (
   // init_done never falls
   a_init_stays :
   assert property (@(posedge clk) disable iff (!rst_n) snd_init_done |=> snd_init_done);
+
+  // The issue stage samples both ports in the cycle ahead of the issue
+  // cycle, so a request must stay unchanged until it is taken.
+  a_dsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_snd_valid && !snd_dsp_ready |=> dsp_snd_valid && $stable(
+      dsp_snd_desc
+  ));
+  a_msg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xp_snd_msg_valid && !snd_msg_ready |=> xp_snd_msg_valid && $stable(
+      xp_snd_msg_data
+  ) && $stable(
+      xp_snd_msg_peer
+  ));
 
   // ready only for a presented request, one intake per issue phase
   a_msg_ready_valid :
@@ -410,8 +428,11 @@ bind mdo_send send_checker u_send_checker (
     .snd_init_done(snd_init_done),
     .dsp_snd_valid(dsp_snd_valid),
     .snd_dsp_ready(snd_dsp_ready),
+    .dsp_snd_desc(dsp_snd_desc),
     .xp_snd_msg_valid(xp_snd_msg_valid),
     .snd_msg_ready(snd_msg_ready),
+    .xp_snd_msg_data(xp_snd_msg_data),
+    .xp_snd_msg_peer(xp_snd_msg_peer),
     .snd_ctl_valid(snd_ctl_valid),
     .xp_snd_ctl_ready(xp_snd_ctl_ready),
     .snd_ctl_peer(snd_ctl_peer),

@@ -45,6 +45,7 @@ class SendEnv:
         self.msg_wait_max = 0
         self.done_posts = 0
         self.intakes = []
+        self.aborting_before = 0
         # every schedule starts at a run of its own, so a message that takes another's shows
         self.has_run = hasattr(dut, "hq_run_number")
         runs = random.Random(seed + 1000)
@@ -128,11 +129,13 @@ class SendEnv:
             # completions
             if int(dut.snd_cpl_valid.value) and int(dut.rsv_snd_cpl_ready.value):
                 self.completions[(int(dut.snd_cpl_sched.value), int(dut.snd_cpl_vertex.value))] += 1
-            # descriptor taken at the next edge
+            # Descriptor taken at the next edge. The engine drops it when its schedule was aborting in the
+            # cycle before.
+            aborting = int(dut.abt_aborting.value)
             if int(dut.dsp_snd_valid.value) and int(dut.snd_dsp_ready.value):
                 desc = self.descs.popleft()
                 sched = (desc >> D.DSC_SCHED_LSB) & 63
-                if not (int(dut.abt_aborting.value) >> sched) & 1:
+                if not (self.aborting_before >> sched) & 1:
                     self.model.post(desc, self.runs[sched] if self.has_run else None)
                 self.done_posts += 1
                 self.intakes.append((self.cycle, "post"))
@@ -146,6 +149,7 @@ class SendEnv:
                 else:
                     self.msg_wait += 1
                     self.msg_wait_max = max(self.msg_wait_max, self.msg_wait)
+            self.aborting_before = aborting
             self.stale += int(dut.snd_cnt_stale.value)
             self.unmatched += int(dut.snd_cnt_unmatched.value)
             if int(dut.snd_abort_valid.value):

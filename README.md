@@ -427,7 +427,7 @@ with the properties.
 | `rob_chunk_owner` | A chunk is allocated only while it is not held, it stays busy from its allocation until it has been released and its read has completed, and it then returns to the pool within 2 cycles | `mdo_mover_rob`, 4 chunks | prove (k-induction), 8 | Allocation only while a chunk is free. R beats only for a held chunk, at most 16, the last one marked. A release only for a held chunk. | `mover_checker`: `a_alloc_free_chunk`; `mover_rob_checker`: `a_release_held`, `a_return_complete`, `a_return_prompt` | PASS | 2.8 s |
 | `xport_tag_owner` | A work request tag is allocated only while it is not out, no tag outside the pools is allocated, and every pool tag is at all times exactly one of out, not yet used, or queued once in its pool's free queue | `mdo_xport_issue`, control and bulk pools of 4 tags each | prove (k-induction), 8 | The table frees only a tag that is out, never in the cycle that it is allocated, and never more tags of a pool than are out. Credits and requests are free | `xport_issue_checker`: `a_alloc_tag_free`, `a_free_tag_out`, `a_alloc_free_apart` | PASS | 3.1 s |
 | `recv_slot_owner` | A free slot is given to a receive only while it is in the stack and not held, the stack never holds a slot twice, and after the initial pass every slot is at all times exactly one of held by a receive or in the stack once (flop ring, RAM, or a fill in flight) | `mdo_recv_stack`, 16 slots, 8-entry flop ring | prove (k-induction, bitwuzla), 28 | A pop only while the top is valid. A push only of a slot that is held, never the slot popped in the same cycle, and never more slots than are held | `recv_checker`: `a_post_from_free`, `a_post_top_valid`, `a_free_once`, `a_free_push_held`, `a_free_held_total`, `a_free_top_counted` (membership and count, not the stack's contents) | PASS | 14.5 s |
-| `send_slot_owner` | A free slot is handed out only while it is in the stack and not held, a free returns a held slot that is not in the stack, a pop never meets a free and two frees never meet, and after the clearing sweep every slot is at all times exactly one of held or in the stack once (RAM below the stored count, the top entry, or a refill on its way) | `mdo_send`, whole engine, 4 slots, 2 schedules, 1-bit communicators, ranks, peers and tags, 2 sets per hashed index | bmc, 32 cycles | None. Every input is free after reset | `send_checker`: `a_pop_from_stack`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_stack_push`, `a_free_single`, `a_stack_quiet`, `a_stack_held_total` | PASS | 52.4 s |
+| `send_slot_owner` | A free slot is handed out only while it is in the stack and not held, a free returns a held slot that is not in the stack, a pop never meets a free and two frees never meet, and after the clearing sweep every slot is at all times exactly one of held or in the stack once (RAM below the stored count, the top entry, or a refill on its way) | `mdo_send`, whole engine, 4 slots, 2 schedules, 1-bit communicators, ranks, peers and tags, 2 sets per hashed index | bmc, 32 cycles | Every input is free after reset, except that the descriptor and message ports hold a request unchanged until it is taken, as the dispatcher's and the transport interface's checkers assert | `send_checker`: `a_pop_from_stack`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_stack_push`, `a_free_single`, `a_stack_quiet`, `a_stack_held_total` | PASS | 52.4 s |
 | `send_stack_owner` | The same ownership for the free slot stack alone, held against its RAM contents below the count | `mdo_send_stack`, 16 slots | prove (k-induction), 28 | The sweep writes every slot once in order. No pop or push during it. A pop only while the stack is not empty, never with a push. A push only of a held slot, and never more pushes than slots held. A pop at most once in four cycles, taken in the cycle of the pop | `send_checker`: `a_sweep_step`, `a_sweep_end`, `a_stack_quiet`, `a_stack_pop`, `a_stack_push`, `a_free_single`, `a_free_held`, `a_free_once`, `a_free_push_held`, `a_pop_phase`, `a_stack_top_ready` | PASS | 18.2 s |
 
 The proofs took 288.6 s of processor time in all, with `matcher_order` the
