@@ -102,6 +102,12 @@ finished. This happens when an error is taken in the cycle in which the
 resolver counts the last vertex. The handle stays RUNNING until the drain
 ends, so a rerun cannot start on a schedule that is still aborting.
 
+The host queue interface counts every command, completion and run end in
+the cycle after it happens, from a register, because those events come late
+in the cycle from other units and the counters sit in the registers unit.
+SQ_HEAD and CQ_TAIL are shown through a register of their own, so a count and
+the ring index it belongs to move in the same cycle.
+
 A handle leaves RUNNING only when its run's completion is selected for the
 completion writer, which can be some cycles after the run ends. A RUN or
 UNLOAD of a handle whose run has ended waits in the executor until then, so
@@ -116,6 +122,12 @@ responses at once. The writer tracks five writes awaiting responses, of
 which entries may take four, so the fifth is kept for a message. Without it,
 four entry writes at a 640-cycle host memory held a timer message back until
 the first of their responses returned.
+
+A completion is selected into the writer's input register only while that
+register is empty, and the writer compares the ring's head in the cycle
+before it uses the result. Both keep the writer's late inputs off the handle
+table. The writer is busy for two cycles after it starts an entry, so neither
+costs a cycle between entries.
 
 Loading
 -------

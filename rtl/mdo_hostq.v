@@ -218,7 +218,6 @@ module mdo_hostq (
 
   assign hq_fatal = fatal_q;
   assign hq_fatal_cause = fatal_cause_q;
-  assign hq_sq_head = sq_head_q;
 
   // submission ring fetch
   wire fetch_cmd_valid;
@@ -288,9 +287,24 @@ module mdo_hostq (
   wire [MDO_SCHED_COUNT-1:0] run_live = handle_running & ~run_pending_q;
   wire [MDO_SCHED_COUNT-1:0] run_end_set = (run_done_hit | abort_done_hit) & run_live;
 
-  // count each run by the end that closed it
-  assign hq_cnt_abort = |(abort_done_hit & run_live & ~run_done_hit);
-  assign hq_cnt_run_finished = |(run_done_hit & run_live);
+  // Count each run by the end that closed it, a cycle after the end, because
+  // the ends arrive late in the cycle and the counters sit in the registers
+  // unit. The run's completion is built from run_pending_q later still.
+  reg cnt_abort_q;
+  reg cnt_run_finished_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_abort_q <= 1'b0;
+      cnt_run_finished_q <= 1'b0;
+    end else begin
+      cnt_abort_q <= |(abort_done_hit & run_live & ~run_done_hit);
+      cnt_run_finished_q <= |(run_done_hit & run_live);
+    end
+  end
+
+  assign hq_cnt_abort = cnt_abort_q;
+  assign hq_cnt_run_finished = cnt_run_finished_q;
 
   // load and unload ends, at most one of each outstanding
   reg load_pending_q;
@@ -457,7 +471,24 @@ module mdo_hostq (
     end
   end
 
-  assign hq_cnt_command = take_cmd;
+  // Show SQ_HEAD and count the command a cycle after the take, together, so
+  // that the count does not wait on the error responses that can stop the
+  // take in its own cycle.
+  reg cnt_command_q;
+  reg [15:0] sq_head_shown_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_command_q <= 1'b0;
+      sq_head_shown_q <= 16'd0;
+    end else begin
+      cnt_command_q <= take_cmd;
+      sq_head_shown_q <= sq_head_q;
+    end
+  end
+
+  assign hq_cnt_command = cnt_command_q;
+  assign hq_sq_head = sq_head_shown_q;
 
   // schedule configuration, then the load
   assign hq_sched_cfg_valid = config_valid_q;
@@ -501,7 +532,11 @@ module mdo_hostq (
 
   wire [MDO_SCHED_W:0] run_first = first_set(run_pending_q);
   wire [MDO_SCHED_W-1:0] run_slot = run_first[MDO_SCHED_W-1:0];
-  wire select_open = !cpl_valid_q || cpl_ready;
+  // Select only into an empty register, which keeps the writer's ready, late
+  // from the interrupt compare and the write responses, off the handle
+  // table. The writer is busy for two cycles after it takes an entry, so the
+  // next entry is still in place before it can start again.
+  wire select_open = !cpl_valid_q;
   wire select_load = select_open && load_pending_q;
   wire select_unload = select_open && !load_pending_q && unload_pending_q;
   wire select_run = select_open && !load_pending_q && !unload_pending_q && run_first[MDO_SCHED_W];
@@ -710,8 +745,23 @@ module mdo_hostq (
       .cpl_cnt_interrupt(cpl_cnt_interrupt)
   );
 
-  assign hq_cq_tail = cpl_cq_tail;
-  assign hq_cnt_completion = cpl_cnt_completion;
+  // Show CQ_TAIL and count the completion a cycle after the write response,
+  // together, for the same reason.
+  reg cnt_completion_q;
+  reg [15:0] cq_tail_shown_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_completion_q <= 1'b0;
+      cq_tail_shown_q <= 16'd0;
+    end else begin
+      cnt_completion_q <= cpl_cnt_completion;
+      cq_tail_shown_q <= cpl_cq_tail;
+    end
+  end
+
+  assign hq_cq_tail = cq_tail_shown_q;
+  assign hq_cnt_completion = cnt_completion_q;
   assign hq_cnt_interrupt = cpl_cnt_interrupt;
 
 endmodule

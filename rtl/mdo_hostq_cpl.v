@@ -108,6 +108,20 @@ module mdo_hostq_cpl (
   wire ring_full = tail_next == (csr_cq_head & ring_mask);
   wire tail_wraps = (tail_q & ring_mask) == ring_mask;
 
+  // Register the full flag to keep the head compare off the completion
+  // select. The writer stays busy for two cycles after it starts an entry,
+  // so the flag of the new tail is in place before the next start, and a
+  // head that software moves only frees room.
+  reg ring_full_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_full_q <= 1'b1;
+    end else begin
+      ring_full_q <= ring_full;
+    end
+  end
+
   // outstanding write kinds
   wire kind_in_ready;
   wire kind_out_valid;
@@ -162,7 +176,7 @@ module mdo_hostq_cpl (
   // their responses.
   wire writer_idle = wr_state_q == WR_IDLE;
   wire start_irq = writer_idle && kind_count < WRITES_OUTSTANDING && irq_due;
-  wire start_entry = writer_idle && kind_count < ENTRY_WRITES && !irq_due && cpl_valid && !ring_full && !entry_stop_q;
+  wire start_entry = writer_idle && kind_count < ENTRY_WRITES && !irq_due && cpl_valid && !ring_full_q && !entry_stop_q;
 
   // Drop every entry after a fatal error, full ring or not, so that run ends
   // still move their handles out of RUNNING.

@@ -53,7 +53,8 @@ module hostq_checker (
     input wire csr_enable,
     input wire [511:0] hq_run_number,
     input wire [15:0] hq_cq_tail,
-    input wire hq_cnt_completion
+    input wire hq_cnt_completion,
+    input wire [15:0] hq_sq_head
 );
 
   // read requests
@@ -125,26 +126,31 @@ module hostq_checker (
   a_run_start_drained :
   assert property (@(posedge clk) disable iff (!rst_n) hq_run_valid && rsv_run_ready |-> !abt_aborting[hq_run_handle]);
 
-  // an abort is counted exactly when it ends a run, which then completes ABORTED
+  // an abort is counted in the cycle after it ends a run, which then completes ABORTED
   a_abort_count_ends_run :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hq_cnt_abort |=> $past(abt_done_valid) && run_pending_q[$past(abt_done_sched)] && run_aborted_q[$past(abt_done_sched)]);
+      hq_cnt_abort |-> $past(abt_done_valid) && run_pending_q[$past(abt_done_sched)] && run_aborted_q[$past(abt_done_sched)]);
   a_abort_count_when_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       abt_done_valid && run_live[abt_done_sched] && !(rsv_run_done_valid && rsv_run_done_handle == abt_done_sched)
-      |-> hq_cnt_abort);
+      |=> hq_cnt_abort);
 
   // fatal state is sticky with a known cause
   a_fatal_sticky : assert property (@(posedge clk) disable iff (!rst_n) hq_fatal |=> hq_fatal && $stable(hq_fatal_cause));
   a_fatal_cause :
   assert property (@(posedge clk) disable iff (!rst_n) hq_fatal |-> hq_fatal_cause >= 8'd1 && hq_fatal_cause <= 8'd3);
 
-  // no command is taken from the cycle of a fatal error on
+  // No command is taken from the cycle of a fatal error on. A take is
+  // counted in the cycle after it.
   a_no_take_after_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) hq_fatal || fatal_raise |-> !hq_cnt_command);
+  assert property (@(posedge clk) disable iff (!rst_n) hq_fatal || fatal_raise |=> !hq_cnt_command);
 
   // nothing is taken while ENABLE is clear
-  a_no_take_disabled : assert property (@(posedge clk) disable iff (!rst_n) !csr_enable |-> !hq_cnt_command);
+  a_no_take_disabled : assert property (@(posedge clk) disable iff (!rst_n) !csr_enable |=> !hq_cnt_command);
+
+  // SQ_HEAD moves in the cycle after the take is counted
+  a_head_with_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(hq_sq_head) |-> $past(hq_cnt_command));
 
   // the tail and the completion count stop at a fatal error and move together
   a_tail_frozen :
@@ -152,7 +158,7 @@ module hostq_checker (
   a_tail_with_count :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(hq_cq_tail) |-> $past(hq_cnt_completion));
   a_no_count_after_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) hq_fatal || fatal_raise |-> !hq_cnt_completion);
+  assert property (@(posedge clk) disable iff (!rst_n) hq_fatal || fatal_raise |=> !hq_cnt_completion);
 
   // a run number moves by one, and only when its handle starts a run
   for (genvar h = 0; h < 64; h++) begin : g_run_number
