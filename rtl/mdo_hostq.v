@@ -176,15 +176,34 @@ module mdo_hostq (
 
   integer i;
 
-  // lowest set bit of a 64-bit vector
+  // groups of the lowest-set-bit search
+  localparam GROUP_W = 3;
+  localparam GROUP_SIZE = 1 << GROUP_W;
+  localparam GROUP_COUNT = MDO_SCHED_COUNT / GROUP_SIZE;
+
+  // Find the lowest set bit of a 64-bit vector in two levels, within each
+  // group of 8 and then across the groups, so that the search is not a
+  // chain through all 64 bits.
   function [MDO_SCHED_W:0] first_set;
     input [MDO_SCHED_COUNT-1:0] vector;
+    integer g;
     integer b;
+    reg [GROUP_COUNT-1:0] group_any;
+    reg [GROUP_COUNT*GROUP_W-1:0] group_low;
     begin
+      for (g = 0; g < GROUP_COUNT; g = g + 1) begin
+        group_any[g] = |vector[g*GROUP_SIZE+:GROUP_SIZE];
+        group_low[g*GROUP_W+:GROUP_W] = {GROUP_W{1'b0}};
+        for (b = GROUP_SIZE - 1; b >= 0; b = b - 1) begin
+          if (vector[g*GROUP_SIZE+b]) begin
+            group_low[g*GROUP_W+:GROUP_W] = b[GROUP_W-1:0];
+          end
+        end
+      end
       first_set = {(MDO_SCHED_W + 1) {1'b0}};
-      for (b = MDO_SCHED_COUNT - 1; b >= 0; b = b - 1) begin
-        if (vector[b]) begin
-          first_set = {1'b1, b[MDO_SCHED_W-1:0]};
+      for (g = GROUP_COUNT - 1; g >= 0; g = g - 1) begin
+        if (group_any[g]) begin
+          first_set = {1'b1, g[MDO_SCHED_W-GROUP_W-1:0], group_low[g*GROUP_W+:GROUP_W]};
         end
       end
     end
