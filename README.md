@@ -507,8 +507,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.6% of lines (6,189 of 6,213) and 98.5% of branches (6,063 of 6,158); COE-H 99.4% (6,211 of 6,251) and 97.5% (6,952 of 7,133); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit 09e1de8 |
 | Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 217 of 217, COE-H 208 of 208 (met). The two send points missed on commit 0c74899 are settled: `c_seek_taken` is hit by `seek_meets_request_of_other_peer`, and `c_desc_replay_write`, which no stimulus could reach, gave way to the assertion `a_desc_replay_no_write` and the point `c_desc_replay_held` | `make coverage`, in the `.ci/run` on commit 09e1de8 |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 574 s on 8 jobs | `make mutants`, in the `.ci/run` on commit e66e195 |
-| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +109.7 ps `mdo_send` (input to output, `dsp_snd_desc` to `snd_msg_ready`; +834.7 ps register to register; 54,669 cells, after the send list fix); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
-| Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
+| Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +669.4 ps `mdo_send` (input to register, `abt_aborting` to the abort pick sampled ahead of the issue; +835.8 ps register to register, +676.6 ps register to output, no input-to-output path; 60,640 cells, after the port samples ahead of the issue); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
+| Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +505.2 ps `mdo_hostq` (input to output, `mov_hq_wr_done_valid` to `hq_cnt_interrupt`; +582.3 ps input to register, +995.4 ps register to register, +846.1 ps register to output), 31,912 cells, after the registered counts and completion select (+33.9 ps, `rsv_run_done_handle` to `hq_cnt_abort`, and 30,607 cells before); +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +495.2 ps `mdo_abort`, input to register; +942.2 ps register to register; 13,033 cells; no net buffered. With the whole engine's mapping options: +1,152.3 ps register to register and +612.6 ps input to register, against -81.7 ps (194 failing end points, depth 50) before the one-hot pick | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, link writes registered in stage 5 | at least 0 | -35.1 ps `mdo_recv` (missed; input to register, `abt_aborting` to `u_list.walk_ptr_q`, depth 31, 13 failing end points, all in `u_list`); +16.0 ps register to register; +408.9 ps register to output; 195,922 cells, 31,394 registers, 80 `fakeram7_2048x39`; 1,327 s, 1.25 GB. `mdo_recv_list` alone: -247.7 ps input to output, +555.6 ps register to register (-259.0 ps and +606.9 ps before the change) | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `NUM_CORES=2 make synth BLOCK=mdo_recv_list VARIANT=0` |
@@ -516,7 +516,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack of `mdo_recv` before placement, slow corner, with the whole engine's mapping options, table forwarding decided in stage 3, the free decision per operation and a two-half withdrawal lookup | at least 0 | No failing end point: +135.1 ps register to register (`u_slots/read4_copy_q` through `u_update` to `u_list/next_write_s5`, depth 44), +283.1 ps input to register, +379.9 ps register to output, +202.5 ps input to output; 206,668 cells, 33,268 registers. Before the change, with the same options: -424.6 ps, 48 failing end points. With the block flow's speed script: +422.8 ps register to register | `syn/run.sh mdo_recv 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`; `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_resolver` before placement, slow corner, with the whole engine's mapping options, registered vertex table and circular completion queue | at least 0 | +549.3 ps register to register, +400.5 ps input to register, +302.4 ps register to output (`rsv_release_valid`), +218.8 ps input to output; 168,442 cells, 481,519 um2, 137 RAM macros (before: +599.8 ps, +32.2 ps into the vertex table's address pins, +512.5 ps, +53.4 ps; 160,701 cells, 127 macros); 374 s, 1.9 GB. Repeated runs of unchanged logic differed by up to 160 ps | `syn/run.sh mdo_resolver 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
-| Worst setup slack of `mdo_send` before placement, slow corner, with the whole engine's mapping options, free slot stack counts computed ahead of the pop | at least 0 | +75.4 ps input to register (issue choice to `u_free_stack.stored_count_q`, depth 31), +474.5 ps register to register, +108.7 ps input to output; 74,840 cells. Before the change: -3.0 ps, 1 failing end point, from `dsp_snd_desc` to the stack's stored count | `syn/run.sh mdo_send 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1` |
+| Worst setup slack of `mdo_send` and `mdo_hostq` before placement, slow corner, with the whole engine's mapping options, ports sampled ahead of the send engine's issue, host queue counts and completion select registered | at least 0 | `mdo_send`: no input-to-output path, +580.7 ps input to register (`abt_aborting` to the sampled abort pick, depth 24), +659.6 ps register to register (slot RAM read data to a link RAM address, depth 24, 1,180 ps of arrival), +597.4 ps register to output (`snd_dsp_ready`); 75,210 cells. Before: +108.7 ps input to output (`xp_snd_msg_data` to `snd_dsp_ready`, depth 13), +75.4 ps input to register (issue choice to `u_free_stack.stored_count_q`, depth 31), +474.5 ps register to register (the follow-up queue through the issue choice to the same count), 74,840 cells; and -3.0 ps before the stack counts were computed ahead of the pop. `mdo_hostq`: +540.8 ps input to output (`mov_hq_wr_done_valid` to `hq_cnt_interrupt`, depth 3), +564.2 ps input to register (`csr_sq_size` to the fetch, depth 19), +994.6 ps register to register (depth 20, 845 ps of arrival), +883.3 ps register to output; 36,241 cells. Before: +22.4 ps input to output (`rsv_run_done_handle` to `hq_cnt_abort`, depth 12), +292.4 ps input to register (`csr_cq_size` through the completion writer's ready to `handle_state_q`, depth 24), +704.9 ps register to register (the 64-handle lowest-bit chain to `cpl_entry_q`), 32,383 cells | `NUM_CORES=2 syn/run.sh mdo_send 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`, and the same for `mdo_hostq` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, ready link RAM in 17 groups of 8 macros with their own enable, address and write data flops | at least 0 | +500.6 ps register to register (`p4_sched_q` to a transfer count's `room_two_q`), +456.6 ps input to register, +743.3 ps register to output; 8 slew and 1 capacitance violations, all on the reset net (41 and 34 before); each copy drives about 40 fF against 680 fF for the single flops before; 234,613 cells, 31,275 flops | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
@@ -531,7 +531,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack of the whole engine before placement, slow corner, COE-H, commit 2b032b1 | at least 0 | -760.2 ps (missed): `u_recv` 1,680 failing end points, from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode, the update decision and the list to the stage 1 valid `op_valid_s1`, depth 70; no failing end point in any other unit, the reduce datapath included; in2reg +479.7 ps, reg2out +738.5 ps, in2out +178.1 ps on the gate path only; `repair_design` added no cell | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Whole-engine synthesis, COE-A, commit dcc469d (with the registered receive list link writes, the send engine's registered ports and posting order, the mover's registered reorder buffer and client FIFOs, and the one-hot abort pick) | (no target) | 1,948,071 cells, 1,903,640 um2, 285,424 registers, 729 RAM macros (386 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,126 s, 6.0 GB, at a load average of about 12 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit dcc469d | at least 0 | -695.4 ps (missed), total -958,377 ps: `u_recv` 1,680 failing end points, all from the slot table's read address flop `u_slots/read4_addr_q` through the slot word decode (`u_out`) and the update decision (`u_update`) to the list tails `u_list/tail_q`, depth 66; no failing end point in any other unit (the abort unit and the mover pass since their rework); in2reg +492.6 ps, reg2out +723.2 ps, in2out +202.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
-| Gate-level runs of block netlists without RAM macros | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,381 cells): 14 of 14 pass, and the 3 cases that read `handle_running` inside the block are left out. `mdo_reduce` on COE-A (233,709 cells): `mixed` (1,500 beats of every legal pair, bit-exact against the model) and `reset_in_traffic` pass, after 1,282 s of verilation and 907 s of compiling at 5.7 GB peak. The COE-H reduce bench was not run. In Icarus, every control output of both, and of `mdo_reduce` in both variants, is known in reset and in the 64 cycles after it. The `mdo_reduce` runs compiled in 17 s and 43 s, simulated their 71 cycles in 3.9 s and 6.3 s, and peaked at 2.5 GB and 6.7 GB, for 233,709 cells on COE-A and 622,904 on COE-H | `make synth BLOCK=<module> VARIANT=<0 or 1>`, then `make gate-test` and `make gate-reset` with the same `BLOCK` and `VARIANT` |
+| Gate-level runs of block netlists without RAM macros | (no target) | `mdo_abort` (13,033 cells): 8 of 8 unit cases pass in Verilator. `mdo_hostq` (31,912 cells, after the registered counts and completion select): 15 of 15 pass, and the 3 cases that read `handle_running` inside the block are left out. `mdo_reduce` on COE-A (233,709 cells): `mixed` (1,500 beats of every legal pair, bit-exact against the model) and `reset_in_traffic` pass, after 1,282 s of verilation and 907 s of compiling at 5.7 GB peak. The COE-H reduce bench was not run. In Icarus, every control output of both, and of `mdo_reduce` in both variants, is known in reset and in the 64 cycles after it. The `mdo_reduce` runs compiled in 17 s and 43 s, simulated their 71 cycles in 3.9 s and 6.3 s, and peaked at 2.5 GB and 6.7 GB, for 233,709 cells on COE-A and 622,904 on COE-H | `make synth BLOCK=<module> VARIANT=<0 or 1>`, then `make gate-test` and `make gate-reset` with the same `BLOCK` and `VARIANT` |
 | Whole-engine synthesis, COE-A, commit b754c19 (with the credit-round pick, the per-tag gate bits, the matcher's registered table ports and the send list fix, before the changes to the receive list, send engine, host queue, mover and abort unit that follow it) | (no target) | 1,881,539 cells, 1,864,788 um2, 257,976 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 7,767 s, 6.0 GB, beside other builds at a load average of 20 to 35 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit b754c19 | at least 0 | -1,280.7 ps (missed): `u_recv` 1,760 failing end points (worst -1,280.7 ps, depth 87, from the slot table's read address flop `u_slots/read4_addr_q` to the address flops of the next-link RAM `u_list/u_next` and to the list tails), `u_abort` 200 (-56.2 ps, `done_ptr_q` to `running_q`), `u_mover` 48 (-107.0 ps, the copy engine's read pointer to a reorder-buffer bank enable); no failing end point in the dispatcher or any other unit; in2reg +481.1 ps, reg2out +726.5 ps, in2out +179.5 ps, and the only input-to-output path is the gate path `s_axis_rxd_tuser` to `s_axis_rxd_tready`; `repair_design` added no cell | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Whole-engine synthesis, COE-A, commit 0d33835 (after the pipelining of the receive engine, dispatcher, abort unit and resolver, before the credit-round pick, the per-tag gate bits, the registered reorder buffer and matcher table ports and the send list fix) | (no target) | 1,819,552 cells, 1,858,036 um2, 253,137 registers, 675 RAM macros (382 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 17 `fakeregfile_64x64`); 9,396 s, 5.8 GB, beside other builds on the machine | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -588,8 +588,8 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | On the four-rank top, UNMATCHED_DROPS is checked against a range worked out from the messages seen, not an exact count, and the sender's choice of its earliest send for a wildcard RCV_RDY is not checked | Whether an announcement finds its receive posted depends on timing the specification leaves free, and so does the posting order of sends with no dependency path between them |
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | The reference model predicts completions, counters, reductions and the protocol rules, but not the bytes that SEND, RECV, RECV_REDUCE, PUT and GET leave in memory (it raises `NotModelled`); the stress bench (`test_top_stress.py`) computes them from the graph. The stress bench does not check counter 5, which of several eligible wildcard receives takes a send, dispatch order, weight shares or LIMIT, and does not reach message loss, WR_TIMEOUT or RUN_TIMEOUT firing, reset in traffic, receives with both wildcards, truncation or two faults in one seed. `TopEnv.load()` takes a wait in cycles named `limit`, which a caller can mistake for LIMIT. The protocol scoreboard checks each RDMA read and write against the GET pieces and PUTs that a bench names, and only the stress bench names them; the other benches check what a PUT or GET leaves in memory | Those are checked by the directed top-level and unit cases named in `doc/verification.rst`. The stress bench found no design failure in 16 CI seeds and 277 soak seeds |
-| Place and route | `mdo_hostq` (31,096 cells after synthesis) and `mdo_csr` (23,909 cells, 8 RAM macros) are below 40,000 cells and have not been laid out | The first layout, of `mdo_abort`, took 45 minutes on two cores, most of it in the detailed router |
-| Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 74,840, `mdo_xport` 168,248, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (255,865) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce` have no block cell count, because their block syntheses have not finished. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
+| Place and route | `mdo_hostq` (31,912 cells after synthesis) and `mdo_csr` (23,909 cells, 8 RAM macros) are below 40,000 cells and have not been laid out | The first layout, of `mdo_abort`, took 45 minutes on two cores, most of it in the detailed router |
+| Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 75,210, `mdo_xport` 168,248, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (255,865) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce` have no block cell count, because their block syntheses have not finished. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
 | Formal | Send slot ownership is proved without a bound only for the stack alone (`send_stack_owner`). Over the whole engine, `send_slot_owner` checks 32 cycles at 4 slots. A slot that the engine keeps after its send has ended still counts as held, so no proof or check finds such a leak | An induction over the whole engine needs invariants on every list, queue and pipeline register that can name a slot |
 | Verification | The send checker, with its slot ownership checks, is bound only in the send unit bench. The top-level builds bind the port checker and cover modules only | Unit checkers are not part of the shared top-level builds. `test_top_protocol.py` passed with `send_checker.sv` added to a private build |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 8-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
