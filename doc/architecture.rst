@@ -105,6 +105,12 @@ finished. This happens when an error is taken in the cycle in which the
 resolver counts the last vertex. The handle stays RUNNING until the drain
 ends, so a rerun cannot start on a schedule that is still aborting.
 
+The host queue interface counts every command, completion and run end in
+the cycle after it happens, from a register, because those events come late
+in the cycle from other units and the counters sit in the registers unit.
+SQ_HEAD and CQ_TAIL are shown through a register of their own, so a count and
+the ring index it belongs to move in the same cycle.
+
 A handle leaves RUNNING only when its run's completion is selected for the
 completion writer, which can be some cycles after the run ends. A RUN or
 UNLOAD of a handle whose run has ended waits in the executor until then, so
@@ -120,6 +126,12 @@ responses at once. The writer tracks five writes awaiting responses, of
 which entries may take four, so the fifth is kept for a message. Without it,
 four entry writes at a 640-cycle host memory held a timer message back until
 the first of their responses returned.
+
+A completion is selected into the writer's input register only while that
+register is empty, and the writer compares the ring's head in the cycle
+before it uses the result. Both keep the writer's late inputs off the handle
+table. The writer is busy for two cycles after it starts an entry, so neither
+costs a cycle between entries.
 
 Loading
 -------
@@ -452,8 +464,9 @@ are in flight at once.
      - Operation
      - Other users
    * - 0
-     - Issue: pick the operation, whose slot's descriptor has been read
-       ahead, or pop a free slot for a post
+     - Issue: pick the operation from the port samples of cycle 3 and the
+       follow-up queue, with its slot's descriptor read ahead, or pop a
+       free slot for a post
      - Drain reads the slot word and the descriptor of the next pending slot
    * - 1
      - Each list it uses sends its key to its hashed index, as a lookup, or
@@ -466,8 +479,8 @@ are in flight at once.
        the next issue
    * - 3
      -
-     - Second descriptor read for the next issue. Drain picks the next
-       pending slot
+     - Second descriptor read for the next issue. The issue stage samples
+       the descriptor and message ports. Drain picks the next pending slot
    * - 6
      - The index answers. The head found, or the named slot, is read from
        the slot RAM and from each list's link RAMs
@@ -514,6 +527,21 @@ replay keeps its descriptor, and a later write to its slot reaches that copy
 too. The second read is chosen in cycle 2, so a message that first shows at
 the port in cycle 3 or 0 waits one window more than it would if the
 descriptor were read in the issue cycle.
+
+The issue stage samples both ports in cycle 3, ahead of the issue cycle. It
+keeps whether each port holds a request, whether the message's descriptor
+has been read, the message's peer, whether it is a FIN or can start a chain,
+the post's peer, whether the post's schedule is aborting, and the schedule
+that an abort would take. The choice in cycle 0 uses only these flops and the
+engine's own state, so ``snd_dsp_ready``, ``snd_msg_ready`` and the stack pop
+come from flops, and no path runs from an input port to an output port. This
+relies on both ports holding a request unchanged until it is taken, which the
+engine's checker asserts. A request that first shows at its port in cycle 0
+waits for the next window. A post whose schedule was aborting in cycle 3 is
+taken and dropped. A post taken in the first cycle of an abort is therefore
+still posted, and the abort removes it with the schedule's other sends. The
+cycle 3 sample is the one register on ``abt_aborting`` that the abort settle
+time allows.
 
 The stack keeps its top entry in flops, where a post pops it in the issue
 cycle, and refills it from the RAM in the next cycle. A freed slot goes to
