@@ -193,7 +193,9 @@ accepted (0).
      - The vertex table is read from its input flops.
    * - 2
      - Vertex data
-     - The vertex entry is registered.
+     - The vertex entry is registered. The schedule table is read for the
+       completion's schedule, and the drop, count and run-end decisions and
+       the root span are registered.
    * - 3
      - Span
      - Stale and aborted completions are dropped and the vertex is counted.
@@ -220,6 +222,13 @@ accepted (0).
      - The copy, bank and forwarded word are selected, the counter is
        decremented, the write is registered and the release goes out.
 
+The schedule table is read in cycle 2, a cycle ahead of the span stage, so
+that the span stage and the walker start from flops. A write of the same
+schedule's entry in cycle 2 (a run start, a completion counted in cycle 2, an
+epoch rewrite or a load) is forwarded into the registered values, so they
+always equal a read of the table in cycle 3. The ``abt_aborting`` bit of the
+schedule is taken from the port in cycle 2, so it is still registered once.
+
 The walker issues the edges of a span one per cycle, so the last of n
 successors is released in cycle n + 8, which meets the budget with no cycle
 to spare. Each of the three arrays in the chain (the vertex table, the edge
@@ -241,12 +250,16 @@ alternate banks. A read that meets a write of its bank waits one cycle,
 after which the two are in different banks. The walker takes spans from an
 eight-entry head buffer in flops, which the RAM refills four cycles after
 each read is issued, or takes the incoming span directly when the queue is
-empty. Each span carries the
-run epoch of its completion. The walker drops a queued span when it loads it
-if the schedule is aborting, no longer running or in another epoch. The
-drain counts keep an abort from completing while a span of its schedule is
-queued, so only the aborting case is expected, and the other two checks
-guard against a fault in those counts.
+empty. The head slot is also kept in a flop copy, so the walker checks a
+queued span from a register and never waits for the span stage. Each span
+carries the run epoch of its completion. The walker drops a queued span when
+it loads it if the schedule is aborting, no longer running or in another
+epoch. The drain counts keep an abort from completing while a span of its
+schedule is queued, so only the aborting case is expected, and the other two
+checks guard against a fault in those counts. The drain counts are updated
+from registered pushes and pops, and a registered push shows its schedule
+busy until its count does, so the resolver's ``busy`` output still lags its
+work by at most one register.
 
 Dispatch
 --------

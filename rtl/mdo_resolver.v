@@ -182,8 +182,6 @@ module mdo_resolver (
   reg [1:0] rsv_ldr_op_type_q2;
   reg [MDO_VERTEX_W-1:0] rsv_ldr_op_vertex_q2;
 
-  // aborting flags, registered once before their loads
-  reg [MDO_SCHED_COUNT-1:0] rsv_aborting_q;
   reg [MDO_SCHED_COUNT-1:0] rsv_busy_q;
 
   // vertex table inputs
@@ -204,8 +202,16 @@ module mdo_resolver (
   reg rsv_valid_v;
   reg rsv_root_v;
   reg [MDO_SCHED_W-1:0] rsv_sched_v;
-  reg [MDO_EPOCH_W-1:0] rsv_epoch_v;
   reg [VTX_W-1:0] rsv_vtx_v;
+
+  // schedule table lookups for the span stage, made in the data stage
+  reg rsv_keep_v;
+  reg rsv_count_v;
+  reg rsv_last_v;
+  reg [MDO_EPOCH_W-1:0] rsv_sched_epoch_v;
+  reg [MDO_EDGE_W-1:0] rsv_root_start_v;
+  reg [MDO_ECOUNT_W-1:0] rsv_root_count_v;
+  reg rsv_root_some_v;
 
   // outputs
   reg rsv_run_done_valid_q;
@@ -238,12 +244,10 @@ module mdo_resolver (
       rsv_ldr_used_q <= 1'b0;
       rsv_ldr_op_valid_q <= 1'b0;
       rsv_ldr_op_valid_q2 <= 1'b0;
-      rsv_aborting_q <= {MDO_SCHED_COUNT{1'b0}};
     end else begin
       rsv_ldr_used_q <= ldr_cycle;
       rsv_ldr_op_valid_q <= rsv_ldr_ready & (ldr_vtx_wr_valid | ldr_indeg_valid | ldr_cnt_wr_valid);
       rsv_ldr_op_valid_q2 <= rsv_ldr_op_valid_q;
-      rsv_aborting_q <= abt_aborting;
     end
   end
 
@@ -481,24 +485,20 @@ module mdo_resolver (
     rsv_epoch_d <= rsv_epoch_r;
     rsv_root_v  <= rsv_root_d;
     rsv_sched_v <= rsv_sched_d;
-    rsv_epoch_v <= rsv_epoch_d;
     rsv_vtx_v   <= vtx_rdata;
   end
 
   // drop stale and aborted completions, count the rest
-  wire [MDO_EPOCH_W-1:0] epoch_v = sched_epoch_q[rsv_sched_v];
-  wire abort_v = rsv_aborting_q[rsv_sched_v];
-  wire live_v = sched_running_q[rsv_sched_v] & (rsv_epoch_v == epoch_v);
-  wire count_v = rsv_valid_v & ~rsv_root_v & ~abort_v & live_v;
-  wire last_v = (sched_done_q[rsv_sched_v] == sched_last_q[rsv_sched_v]);
-  wire keep_v = rsv_valid_v & ~abort_v & (rsv_root_v | live_v);
+  wire count_v = rsv_count_v;
+  wire last_v = rsv_last_v;
+  wire [MDO_ECOUNT_W-1:0] vtx_count_v = rsv_vtx_v[VTX_COUNT_LSB+:MDO_ECOUNT_W];
 
-  wire [MDO_EDGE_W-1:0] span_start_v = rsv_root_v ? sched_root_start_q[rsv_sched_v] :
+  wire [MDO_EDGE_W-1:0] span_start_v = rsv_root_v ? rsv_root_start_v :
                                        rsv_vtx_v[VTX_START_LSB+:MDO_EDGE_W];
-  wire [MDO_ECOUNT_W-1:0] span_count_v = rsv_root_v ? sched_root_count_q[rsv_sched_v] :
-                                         rsv_vtx_v[VTX_COUNT_LSB+:MDO_ECOUNT_W];
+  wire [MDO_ECOUNT_W-1:0] span_count_v = rsv_root_v ? rsv_root_count_v : vtx_count_v;
   wire [MDO_SCHED_W-1:0] span_sched_v = rsv_root_v ? rsv_sched_v : rsv_vtx_v[VTX_SCHED_LSB+:MDO_SCHED_W];
-  wire span_valid_v = keep_v & (span_count_v != {MDO_ECOUNT_W{1'b0}});
+  wire span_some_v = rsv_root_v ? rsv_root_some_v : (vtx_count_v != {MDO_ECOUNT_W{1'b0}});
+  wire span_valid_v = rsv_keep_v & span_some_v;
 
   // run start and epoch wrap
   always @(posedge clk or negedge rst_n) begin
@@ -537,6 +537,55 @@ module mdo_resolver (
   assign rsv_rewrite_sched = rsv_run_handle_q;
 
   wire rewrite_end = (rsv_run_state_q == RUN_REWRITE_WAIT) & ldr_rewrite_done;
+
+  // The schedule table is read in the data stage, a cycle ahead of its use,
+  // so the span stage starts from flops. Table writes of this cycle to the
+  // same schedule are forwarded, which makes every lookup equal to a read of
+  // the table in the span stage. The aborting flags are taken here straight
+  // from the port, so they are still registered once before the span stage.
+  wire load_hit_d = sched_wr_go & (ldr_sched_wr_handle == rsv_sched_d);
+  wire start_hit_d = root_take & (rsv_run_handle_q == rsv_sched_d);
+  wire rewrite_hit_d = rewrite_end & (rsv_run_handle_q == rsv_sched_d);
+  wire done_hit_d = count_v & (rsv_sched_v == rsv_sched_d);
+  wire [MDO_EPOCH_W-1:0] table_epoch_d = sched_epoch_q[rsv_sched_d];
+  wire [MDO_VCOUNT_W-1:0] table_done_d = sched_done_q[rsv_sched_d];
+
+  // forward the epoch, running flag and counts of this cycle
+  wire epoch_clear_d = rewrite_hit_d | load_hit_d;
+  wire [MDO_EPOCH_W-1:0] epoch_d = start_hit_d ? table_epoch_d + 1'b1 :
+                                   epoch_clear_d ? {MDO_EPOCH_W{1'b0}} : table_epoch_d;
+  wire running_d = ~(done_hit_d & last_v) &
+                   (start_hit_d | (~load_hit_d & sched_running_q[rsv_sched_d]));
+  wire [MDO_VCOUNT_W-1:0] done_d = done_hit_d ? table_done_d + 1'b1 :
+                                   start_hit_d ? {MDO_VCOUNT_W{1'b0}} : table_done_d;
+  wire [MDO_VCOUNT_W-1:0] last_d = load_hit_d ? ldr_sched_wr_vertex_count - 1'b1 :
+                                   sched_last_q[rsv_sched_d];
+  wire [MDO_EDGE_W-1:0] root_start_d = load_hit_d ? ldr_sched_wr_root_start :
+                                       sched_root_start_q[rsv_sched_d];
+  wire [MDO_ECOUNT_W-1:0] root_count_d = load_hit_d ? ldr_sched_wr_root_count :
+                                         sched_root_count_q[rsv_sched_d];
+
+  // decide the drop and the count a cycle early
+  wire abort_d = abt_aborting[rsv_sched_d];
+  wire live_d = running_d & (rsv_epoch_d == epoch_d);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_keep_v  <= 1'b0;
+      rsv_count_v <= 1'b0;
+    end else begin
+      rsv_keep_v  <= rsv_valid_d & ~abort_d & (rsv_root_d | live_d);
+      rsv_count_v <= rsv_valid_d & ~rsv_root_d & ~abort_d & live_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsv_last_v <= (done_d == last_d);
+    rsv_sched_epoch_v <= epoch_d;
+    rsv_root_start_v <= root_start_d;
+    rsv_root_count_v <= root_count_d;
+    rsv_root_some_v <= (root_count_d != {MDO_ECOUNT_W{1'b0}});
+  end
 
   // schedule table writes
   always @(posedge clk) begin
@@ -592,7 +641,7 @@ module mdo_resolver (
       .walk_span_start(span_start_v),
       .walk_span_count(span_count_v),
       .walk_span_sched(span_sched_v),
-      .walk_span_epoch(epoch_v),
+      .walk_span_epoch(rsv_sched_epoch_v),
       .walk_next_sched(walk_next_sched),
       .walk_next_epoch(sched_epoch_q[walk_next_sched]),
       .walk_next_running(sched_running_q[walk_next_sched]),

@@ -6,9 +6,9 @@ module mdo_resolver_cplq (
     cplq_in_valid,
     cplq_in_span,
     cplq_dq_enable,
-    cplq_dq_valid,
+    cplq_dq_head,
     cplq_dq_bypass,
-    cplq_dq_span
+    cplq_head_span
 );
 
   `include "mdo_limits.vh"
@@ -27,9 +27,9 @@ module mdo_resolver_cplq (
   input wire cplq_in_valid;
   input wire [ENTRY_W-1:0] cplq_in_span;
   input wire cplq_dq_enable;
-  output wire cplq_dq_valid;
+  output wire cplq_dq_head;
   output wire cplq_dq_bypass;
-  output wire [ENTRY_W-1:0] cplq_dq_span;
+  output wire [ENTRY_W-1:0] cplq_head_span;
 
   // A circular FIFO of one slot per physical vertex, split into two banks by
   // the low slot bit, so consecutive writes and consecutive reads alternate
@@ -38,8 +38,9 @@ module mdo_resolver_cplq (
   // come from a head buffer in flops that the RAM refills ahead of use, or
   // straight from the input when the whole queue is empty.
 
-  // head buffer
+  // head buffer, and a copy of its head slot
   reg [ENTRY_W-1:0] cplq_head_q[0:HEAD_DEPTH-1];
+  reg [ENTRY_W-1:0] cplq_front_q;
   reg [HEAD_W-1:0] cplq_head_rd_q;
   reg [HEAD_W-1:0] cplq_head_wr_q;
   reg [HEAD_W:0] cplq_head_count_q;
@@ -69,7 +70,6 @@ module mdo_resolver_cplq (
   wire [ENTRY_W-1:0] ram_rdata[0:1];
 
   wire [ENTRY_W-1:0] in_entry = cplq_in_span;
-  wire [ENTRY_W-1:0] head_entry = cplq_head_q[cplq_head_rd_q];
   wire [ENTRY_W-1:0] fill_entry = cplq_rd_bank_s3 ? cplq_rd_data_s3[1] : cplq_rd_data_s3[0];
 
   // choose the dequeue and the place of an arrival
@@ -92,10 +92,11 @@ module mdo_resolver_cplq (
                      (dq_head & (head_claim == HEAD_DEPTH[HEAD_W+1:0]));
   wire rd_issue = ram_any & refill_room & ~(to_ram & (cplq_wr_bank_q == cplq_rd_bank_q));
   wire head_push = to_head | cplq_rd_valid_s3;
+  wire [ENTRY_W-1:0] push_entry = to_head ? in_entry : fill_entry;
 
-  assign cplq_dq_valid  = dq_head | bypass;
+  assign cplq_dq_head   = dq_head;
   assign cplq_dq_bypass = bypass;
-  assign cplq_dq_span   = bypass ? in_entry : head_entry;
+  assign cplq_head_span = cplq_front_q;
 
   // head buffer pointers
   always @(posedge clk or negedge rst_n) begin
@@ -120,7 +121,22 @@ module mdo_resolver_cplq (
 
   always @(posedge clk) begin
     if (head_push) begin
-      cplq_head_q[cplq_head_wr_q] <= to_head ? in_entry : fill_entry;
+      cplq_head_q[cplq_head_wr_q] <= push_entry;
+    end
+  end
+
+  // Keep the head slot in flops, so that the walker checks a queued span
+  // from a register. The copy follows a dequeue to the next slot, and a
+  // push into the slot that is or becomes the head.
+  wire [HEAD_W-1:0] head_rd_after = cplq_head_rd_q + 1'b1;
+  wire push_after = head_push & (cplq_head_wr_q == head_rd_after);
+  wire push_front = head_push & (cplq_head_wr_q == cplq_head_rd_q);
+
+  always @(posedge clk) begin
+    if (dq_head) begin
+      cplq_front_q <= push_after ? push_entry : cplq_head_q[head_rd_after];
+    end else if (push_front) begin
+      cplq_front_q <= push_entry;
     end
   end
 

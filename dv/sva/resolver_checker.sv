@@ -38,6 +38,19 @@ module resolver_checker (
     input logic [5:0] rsv_sched_v,
     input logic [5:0] vtx_sched_v,
     input logic span_valid_v,
+    input logic [7:0] rsv_epoch_d,
+    input logic [63:0] abt_aborting,
+    input logic rsv_keep_v,
+    input logic rsv_last_v,
+    input logic [7:0] rsv_sched_epoch_v,
+    input logic [16:0] rsv_root_start_v,
+    input logic [16:0] rsv_root_count_v,
+    input logic rsv_root_some_v,
+    input logic [7:0] table_epoch_v,
+    input logic [14:0] table_done_v,
+    input logic [14:0] table_last_v,
+    input logic [16:0] table_root_start_v,
+    input logic [16:0] table_root_count_v,
     input logic root_take,
     input logic vtx_wr_go,
     input logic vtx_rd_go,
@@ -131,6 +144,43 @@ module resolver_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rsv_run_done_valid |-> !sched_running_q[rsv_run_done_handle]);
 
+  // The span stage takes its schedule lookups from flops loaded in the data
+  // stage. Each must equal a read of the table in the span stage, with the
+  // aborting flags registered once.
+  logic [ 7:0] epoch_v_q;
+  logic [63:0] aborting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_v_q  <= '0;
+      aborting_q <= '0;
+    end else begin
+      epoch_v_q  <= rsv_epoch_d;
+      aborting_q <= abt_aborting;
+    end
+  end
+
+  wire abort_v = aborting_q[rsv_sched_v];
+  wire live_v = sched_running_q[rsv_sched_v] && epoch_v_q == table_epoch_v;
+
+  a_lookup_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_keep_v == (rsv_valid_v && !abort_v && (rsv_root_v || live_v)));
+  a_lookup_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_v == (rsv_valid_v && !rsv_root_v && !abort_v && live_v));
+  a_lookup_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_valid_v |-> rsv_sched_epoch_v == table_epoch_v);
+  a_lookup_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_valid_v |-> rsv_last_v == (table_done_v == table_last_v));
+  a_lookup_root :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_valid_v && rsv_root_v |-> rsv_root_start_v == table_root_start_v &&
+                                     rsv_root_count_v == table_root_count_v &&
+                                     rsv_root_some_v == (table_root_count_v != 17'd0));
+
   // a completed vertex belongs to the schedule it names
   a_vertex_owner :
   assert property (@(posedge clk) disable iff (!rst_n) count_v |-> vtx_sched_v == rsv_sched_v);
@@ -164,6 +214,8 @@ module resolver_cplq_checker (
     input logic cplq_dq_enable,
     input logic cplq_dq_valid,
     input logic [47:0] dq_entry,
+    input logic [47:0] front,
+    input logic [47:0] head_slot,
     input logic dq_head,
     input logic bypass,
     input logic to_head,
@@ -204,6 +256,10 @@ module resolver_cplq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) (ram_we & ~ram_en) == 2'b00);
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_we));
+
+  // the flop copy of the head slot
+  a_front_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_count != 4'd0 |-> front == head_slot);
 
   a_dq_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) cplq_dq_valid |-> cplq_dq_enable);
@@ -251,7 +307,9 @@ module resolver_walk_checker (
     input logic cur_new_block,
     input logic block_end,
     input logic last_edge,
-    input logic [16:0] walk_left_q
+    input logic [16:0] walk_left_q,
+    input logic walk_sched_abort_q,
+    input logic walk_sched_aborting
 );
 
   logic link_held_q;
@@ -281,6 +339,10 @@ module resolver_walk_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(link_rd && walk_link_wr_en));
   a_hold_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) !walk_go |-> !issue);
+
+  // the registered flag of the walked schedule
+  a_sched_abort_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_sched_abort_q == walk_sched_aborting);
 
   // an active span always has edges left
   a_span_nonempty :
@@ -423,6 +485,19 @@ bind mdo_resolver resolver_checker u_resolver_checker (
     .rsv_sched_v(rsv_sched_v),
     .vtx_sched_v(span_sched_v),
     .span_valid_v(span_valid_v),
+    .rsv_epoch_d(rsv_epoch_d),
+    .abt_aborting(abt_aborting),
+    .rsv_keep_v(rsv_keep_v),
+    .rsv_last_v(rsv_last_v),
+    .rsv_sched_epoch_v(rsv_sched_epoch_v),
+    .rsv_root_start_v(rsv_root_start_v),
+    .rsv_root_count_v(rsv_root_count_v),
+    .rsv_root_some_v(rsv_root_some_v),
+    .table_epoch_v(sched_epoch_q[rsv_sched_v]),
+    .table_done_v(sched_done_q[rsv_sched_v]),
+    .table_last_v(sched_last_q[rsv_sched_v]),
+    .table_root_start_v(sched_root_start_q[rsv_sched_v]),
+    .table_root_count_v(sched_root_count_q[rsv_sched_v]),
     .root_take(root_take),
     .vtx_wr_go(vtx_wr_go),
     .vtx_rd_go(vtx_rd_go),
@@ -438,8 +513,10 @@ bind mdo_resolver_cplq resolver_cplq_checker u_resolver_cplq_checker (
     .cplq_in_valid(cplq_in_valid),
     .in_entry(in_entry),
     .cplq_dq_enable(cplq_dq_enable),
-    .cplq_dq_valid(cplq_dq_valid),
-    .dq_entry(cplq_dq_span),
+    .cplq_dq_valid(cplq_dq_head | cplq_dq_bypass),
+    .dq_entry(cplq_dq_bypass ? in_entry : cplq_front_q),
+    .front(cplq_front_q),
+    .head_slot(cplq_head_q[cplq_head_rd_q]),
     .dq_head(dq_head),
     .bypass(bypass),
     .to_head(to_head),
@@ -466,7 +543,9 @@ bind mdo_resolver_walk resolver_walk_checker u_resolver_walk_checker (
     .cur_new_block(cur_new_block),
     .block_end(block_end),
     .last_edge(last_edge),
-    .walk_left_q(walk_left_q)
+    .walk_left_q(walk_left_q),
+    .walk_sched_abort_q(walk_sched_abort_q),
+    .walk_sched_aborting(walk_aborting_q[walk_sched_q])
 );
 
 bind mdo_resolver_count resolver_count_checker u_resolver_count_checker (
