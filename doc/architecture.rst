@@ -190,7 +190,8 @@ accepted (0).
        loads the vertex table's input flops.
    * - 1
      - Vertex read
-     - The vertex table is read from its input flops.
+     - The vertex table is read from its input flops. The root span of a
+       starting run is read from the schedule table.
    * - 2
      - Vertex data
      - The vertex entry is registered. The schedule table is read for the
@@ -226,8 +227,11 @@ The schedule table is read in cycle 2, a cycle ahead of the span stage, so
 that the span stage and the walker start from flops. A write of the same
 schedule's entry in cycle 2 (a run start, a completion counted in cycle 2, an
 epoch rewrite or a load) is forwarded into the registered values, so they
-always equal a read of the table in cycle 3. The ``abt_aborting`` bit of the
-schedule is taken from the port in cycle 2, so it is still registered once.
+always equal a read of the table in cycle 3. The root span is read in cycle 1
+and registered twice, with the writes of cycles 1 and 2 forwarded, because
+synthesis moves a single register behind a table read to the read address.
+The ``abt_aborting`` bit of the schedule is taken from the port in cycle 2,
+so it is still registered once.
 
 The walker issues the edges of a span one per cycle, so the last of n
 successors is released in cycle n + 8, which meets the budget with no cycle

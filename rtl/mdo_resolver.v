@@ -199,6 +199,8 @@ module mdo_resolver (
   reg rsv_root_d;
   reg [MDO_SCHED_W-1:0] rsv_sched_d;
   reg [MDO_EPOCH_W-1:0] rsv_epoch_d;
+  reg [MDO_EDGE_W-1:0] rsv_root_start_d;
+  reg [MDO_ECOUNT_W-1:0] rsv_root_count_d;
   reg rsv_valid_v;
   reg rsv_root_v;
   reg [MDO_SCHED_W-1:0] rsv_sched_v;
@@ -560,10 +562,19 @@ module mdo_resolver (
                                    start_hit_d ? {MDO_VCOUNT_W{1'b0}} : table_done_d;
   wire [MDO_VCOUNT_W-1:0] last_d = load_hit_d ? ldr_sched_wr_vertex_count - 1'b1 :
                                    sched_last_q[rsv_sched_d];
-  wire [MDO_EDGE_W-1:0] root_start_d = load_hit_d ? ldr_sched_wr_root_start :
-                                       sched_root_start_q[rsv_sched_d];
-  wire [MDO_ECOUNT_W-1:0] root_count_d = load_hit_d ? ldr_sched_wr_root_count :
-                                         sched_root_count_q[rsv_sched_d];
+  wire [MDO_EDGE_W-1:0] root_start_d = load_hit_d ? ldr_sched_wr_root_start : rsv_root_start_d;
+  wire [MDO_ECOUNT_W-1:0] root_count_d = load_hit_d ? ldr_sched_wr_root_count : rsv_root_count_d;
+
+  // Read the root span in the read stage and register it twice. Synthesis
+  // folds a register that follows a table read into the read port and moves
+  // it to the address, so a single register would leave the table's
+  // multiplexer ahead of the span stage.
+  wire load_hit_r = sched_wr_go & (ldr_sched_wr_handle == rsv_sched_r);
+
+  always @(posedge clk) begin
+    rsv_root_start_d <= load_hit_r ? ldr_sched_wr_root_start : sched_root_start_q[rsv_sched_r];
+    rsv_root_count_d <= load_hit_r ? ldr_sched_wr_root_count : sched_root_count_q[rsv_sched_r];
+  end
 
   // decide the drop and the count a cycle early
   wire abort_d = abt_aborting[rsv_sched_d];
