@@ -516,6 +516,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack of `mdo_recv` before placement, slow corner, with the whole engine's mapping options, table forwarding decided in stage 3, the free decision per operation and a two-half withdrawal lookup | at least 0 | No failing end point: +135.1 ps register to register (`u_slots/read4_copy_q` through `u_update` to `u_list/next_write_s5`, depth 44), +283.1 ps input to register, +379.9 ps register to output, +202.5 ps input to output; 206,668 cells, 33,268 registers. Before the change, with the same options: -424.6 ps, 48 failing end points. With the block flow's speed script: +422.8 ps register to register | `syn/run.sh mdo_recv 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`; `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_resolver` before placement, slow corner, with the whole engine's mapping options, registered vertex table and circular completion queue | at least 0 | +549.3 ps register to register, +400.5 ps input to register, +302.4 ps register to output (`rsv_release_valid`), +218.8 ps input to output; 168,442 cells, 481,519 um2, 137 RAM macros (before: +599.8 ps, +32.2 ps into the vertex table's address pins, +512.5 ps, +53.4 ps; 160,701 cells, 127 macros); 374 s, 1.9 GB. Repeated runs of unchanged logic differed by up to 160 ps | `syn/run.sh mdo_resolver 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
+| Worst setup slack of `mdo_resolver` before placement, slow corner, schedule table read a stage ahead of the span stage, queue head in flops | at least 0 | With the whole engine's mapping options: +827.9 ps register to register, now in the counter pipeline (`u_count/cnt_ldr_a` to a live-value table flop, 1,026.6 ps arrival), and no walker end point among the 20 worst; +623.5 ps input to register, +551.8 ps register to output, +311.2 ps input to output; 170,549 cells. Before the change, with the same options: +71.3 ps, from `rsv_sched_v` to the link RAM enable and `u_walk/walk_addr_q` and `walk_left_q`, depth 46 to 48, 1,754.7 ps arrival. With the block flow's speed script: +814.8 ps register to register, also in the counter pipeline, +454.2 ps input to register, +229.5 ps register to output (`rsv_release_valid`, logic unchanged), +248.9 ps input to output, 178,281 cells, against +479.5 ps (`rsv_sched_v` to the walker's queue counts, 1,362.3 ps arrival), +322.4 ps, +284.5 ps and +183.3 ps before | `syn/run.sh mdo_resolver 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`; `NUM_CORES=2 make synth BLOCK=mdo_resolver VARIANT=0` |
 | Worst setup slack of `mdo_send` before placement, slow corner, with the whole engine's mapping options, free slot stack counts computed ahead of the pop | at least 0 | +75.4 ps input to register (issue choice to `u_free_stack.stored_count_q`, depth 31), +474.5 ps register to register, +108.7 ps input to output; 74,840 cells. Before the change: -3.0 ps, 1 failing end point, from `dsp_snd_desc` to the stack's stored count | `syn/run.sh mdo_send 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1` |
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, ready link RAM in 17 groups of 8 macros with their own enable, address and write data flops | at least 0 | +500.6 ps register to register (`p4_sched_q` to a transfer count's `room_two_q`), +456.6 ps input to register, +743.3 ps register to output; 8 slew and 1 capacitance violations, all on the reset net (41 and 34 before); each copy drives about 40 fF against 680 fF for the single flops before; 234,613 cells, 31,275 flops | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
@@ -558,12 +559,12 @@ found by a test, a probe or by reading. None of them fails CI.
 | Send engine | The SND_RDY that answers a wildcard RCV_RDY goes to the peer of the send's RANK, also when the request came from another peer. The specification replies to the peer given by `s_axis_ctl_tuser` and has the receiver of a wildcard request make the choice (Normal exchange), but it also sends SND_RDY to the peer of the send's RANK and records one entry per slot and message type (Protocol rules), so an announcement still owed and the answer cannot go to two peers. The top-level sender model and scoreboard expect every SND_RDY of a send at one peer, and `test_top_races.py` `reanswer_keyed_by_request_peer` relies on the answer reaching the peer of the RANK | Only a rank map that changed between loads reaches it. The specification must decide before the engine changes |
 | Send engine | With a rank map that sends one rank to two peers, a RCV_RDY from another peer right behind a FIN can miss the FIN's restarts | The specification leaves that order free, and every test uses a consistent rank map |
 | Resolver | While another schedule loads, runs go at half rate; vertices of an aborting schedule can still be released for a few cycles after the abort starts (8 in `abort_during_wide_walk`) | Loader writes share the counter banks. The walker's copy of the aborting flags is one register behind, and the counter pipeline holds four updates |
-| Resolver | The release port `rsv_release` is not registered in the resolver: its valid is the zero test of the counter update stage, taken by the dispatcher's kind RAM input flops. The vertex table, completion queue and counter banks each take three cycles (address flop, read, data flop), so a release registered in the resolver would make the release latency n + 9. The completion queue holds 48-bit entries with their epoch, 10 more macros than the linked queue it replaced, and completion ports run at half rate while a load writes the vertex table beside running schedules. The queue's checks for a span whose schedule is not running or is in another epoch are not reached by any case. The rework has had no design review of its own | The path from the update stage into the dispatcher's flops has not been timed in a whole-engine synthesis. `mdo_resolver` alone: +302.4 ps register to output |
+| Resolver | The release port `rsv_release` is not registered in the resolver: its valid is the zero test of the counter update stage, taken by the dispatcher's kind RAM input flops. The vertex table, completion queue and counter banks each take three cycles (address flop, read, data flop), so a release registered in the resolver would make the release latency n + 9. The completion queue holds 48-bit entries with their epoch, 10 more macros than the linked queue it replaced, and completion ports run at half rate while a load writes the vertex table beside running schedules. The queue's checks for a span whose schedule is not running or is in another epoch are not reached by any case. The span stage takes its schedule lookups from flops loaded a cycle earlier with the table writes of that cycle forwarded, and their equality with a read in the span stage is asserted in simulation only (`a_lookup_*`), with no formal proof. The rework has had no design review of its own | The path from the update stage into the dispatcher's flops has not been timed in a whole-engine synthesis. `mdo_resolver` alone: +302.4 ps register to output |
 | Abort | The settle contract (one flag register and one busy register per unit) is written in the architecture, and the abort unit and the resolver keep it. The dispatcher, the engines and the mover are not checked against it here, and no assertion ties a unit's pick to its copy of the flag | Each unit's owner keeps its side |
 | Transport | While a completion arrives in every cycle, a completion that meets a timeout report on its port is deferred to the sweep's next pass, and that deferral can be handed on from pass to pass, so one tag stays out of its pool until the completions leave a gap. Each report still comes within 259 cycles (`a_timeout_bound`, `a_deferred_bound`). Whether an aborting GET may issue another piece is not specified; the engine issues at most the piece already split off | The timeout sweep used to stop behind completions, and timeouts were reported up to 751 cycles past WR_TIMEOUT against the specified 512 (`test_timeout_beside_completions`). Reporting the completion at once and deferring only its tag free is a smaller change that was not made |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | An interrupt message can still wait in the mover's write engine behind receive data, copies or a lack of free write tags, and that wait grows with memory latency under heavy traffic. No case measures it. The completion writer keeps four entry writes in flight, about four completions per 650 cycles at a 640-cycle host memory | The writer now keeps its fifth tracked write for a message, so entry writes awaiting responses no longer hold a timer message back (`test_top_host_slow_memory[irq_by_timer_*]`, `timer_behind_slow_entries` in the host queue bench) |
-| Timing | The whole engine meets 533 MHz before placement by only +20.9 ps on both variants, COE-A on commit 13e770b and COE-H on commit d412786 with the same RTL (see Measured results), after -501.4 ps on commit 91b08b9, -695.4 ps on commit dcc469d and -1,280.7 ps on commit b754c19. The worst paths are now in the resolver's walker (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48), and the receive engine passes. No unit above 40,000 cells has been placed, so the margin after placement is not known | The figure before placement has unbuffered nets and wire load models, and 20.9 ps is within the run-to-run spread of about 160 ps seen on unchanged logic |
+| Timing | The whole engine meets 533 MHz before placement by only +20.9 ps on both variants, COE-A on commit 13e770b and COE-H on commit d412786 with the same RTL (see Measured results), after -501.4 ps on commit 91b08b9, -695.4 ps on commit dcc469d and -1,280.7 ps on commit b754c19. The worst paths of those runs were in the resolver's walker (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48), and the receive engine passes. The walker paths have since been shortened, and `mdo_resolver` alone now passes by +827.9 ps under the whole engine's mapping (see Measured results), but the whole engine has not been synthesized again. No unit above 40,000 cells has been placed, so the margin after placement is not known | The figure before placement has unbuffered nets and wire load models, and 20.9 ps is within the run-to-run spread of about 160 ps seen on unchanged logic |
 | Timing | `mdo_recv` alone passes with +135.1 ps register to register before placement under the whole engine's mapping, and the worst path is about 1,020 ps inside the update decision (depth 44), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list, the walk and the table forwarding have no formal proof, only the checker's assertions, and the equivalence of the restructured free decision and withdrawal lookup with their earlier form was shown by one-off Yosys SAT runs that are not part of `make formal` | The walk change and the table forwarding change have had no design review of their own |
 | Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, no block is placed or routed, and hold is not checked | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | Before placement the reset synchronizer's flops are left out of timing (`syn/sta.tcl`), and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs | Its net reaches 233,000 flops and is buffered only at placement |
