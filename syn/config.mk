@@ -100,6 +100,7 @@ export SKIP_REPORT_METRICS = 1
 export TNS_END_PERCENT = 0
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/floorplan_pre.tcl
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_grid.tcl
+export PRE_PDN_TCL = $(SYN_DIR)/pdn_pre.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/place_skip_io_pre.tcl
 endif
 
