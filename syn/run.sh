@@ -14,7 +14,7 @@ work=$(cd "$work" && pwd)
 cores=${NUM_CORES:-4}
 place=${MDO_PLACE:-1}
 name=${block}_v${variant}
-report=$work/${name}_sta$([ "$place" = 1 ] || echo _unplaced).txt
+report=$work/${name}_sta$([ "$place" = 0 ] && echo _unplaced).txt
 
 # abc hangs with a long TMPDIR
 export TMPDIR=/tmp
@@ -95,6 +95,11 @@ if [ "$place" = 1 ]; then
   echo "syn: placement took $(($(date +%s) - start)) s"
   database=$results/3_4_place_resized.odb
   [ -f "$database" ] || { echo "syn: no placed database $database"; exit 1; }
+elif [ "$place" = reuse ]; then
+  # time the placed database of the last run again
+  database=$results/3_4_place_resized.odb
+  [ -f "$database" ] || { echo "syn: no placed database $database"; exit 1; }
+  echo "syn: reusing the placed database $database"
 fi
 
 # time the placed database, or the bare netlist with MDO_PLACE=0

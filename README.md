@@ -190,7 +190,9 @@ its time and peak memory, and the timing report goes to
 - the slew and capacitance violators.
 
 A missing database or report section fails the run. `MDO_RETIME=1` places and
-times the netlist of the last run again without synthesizing it.
+times the netlist of the last run again without synthesizing it, and
+`MDO_RETIME=1 MDO_PLACE=reuse` times the placed database of the last run
+again without placing it.
 
 `MDO_PLACE=0` skips placement and times the netlist as synthesized into
 `build/synth/<block>_v<variant>_sta_unplaced.txt`, after
