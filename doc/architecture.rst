@@ -1116,6 +1116,20 @@ into a control pool of 64 tags and a bulk pool of 192, and the credit count of
 each class is capped at its pool size, so bulk reads can never starve control
 messages. Control requests go ahead of bulk ones.
 
+The issue stage raises the ready of the request that it picks and pushes the
+work request in the same cycle. The readies depend on the valids of the four
+requesters and on registered state only. ``csr_credit_load`` is registered
+first, so the credits are loaded one cycle after it, if none is in use then,
+and nothing is issued in that cycle. The table entry of the new tag, its
+schedule count and its receive context are written one cycle after the pick,
+from a register that holds the allocation and counts toward ``xp_busy``
+meanwhile. The one-sided path likewise counts a taken piece against its
+context a cycle later, and it does not report the context finished before
+then. Nothing reads
+these entries earlier, because a completion or a response beat follows the
+acceptance of the work request, which is one cycle after the pick at the
+earliest.
+
 Completions are accepted every cycle and routed to the receive engine, the
 one-sided path or the credit pool. A background sweep ages every entry. An
 entry older than the timeout reports a timeout to its owner and becomes an

@@ -159,6 +159,9 @@ module mdo_xport_issue (
   reg [7:0] bulk_fresh_q;
   reg ctl_last_rcv_q;
   reg bulk_last_rdma_q;
+  reg load_q;
+  reg [6:0] ctl_clamp_q;
+  reg [7:0] bulk_clamp_q;
 
   wire wr_room;
   wire ctl_room;
@@ -179,20 +182,29 @@ module mdo_xport_issue (
 
   // Credits and arbitration
 
-  // A load cycle issues nothing, so the loaded count is exact.
+  // The load is applied from a register a cycle after csr_credit_load, so
+  // that no ready of the engines depends on it. That cycle issues nothing,
+  // so the loaded count is exact.
   assign issue_idle = (ctl_credit_q == ctl_load_q) && (bulk_credit_q == bulk_load_q);
-  wire credit_load = csr_credit_load & issue_idle;
-  wire can_issue = issue_enable & !csr_credit_load & wr_room;
+  wire credit_load = load_q & issue_idle;
+  wire can_issue = issue_enable & !load_q & wr_room;
   wire can_ctl = can_issue & ctl_room & (ctl_credit_q != 7'd0) & ctl_tag_ready;
   wire can_bulk = can_issue & (bulk_credit_q != 8'd0) & bulk_tag_ready;
 
+  // Steer the payload with selects that agree with the picks whenever one
+  // is made but leave out the credit and room terms, so that the readies
+  // need not wait for the wide payload fan-out.
+  wire select_ctl = can_ctl & (snd_ctl_valid | rcv_ctl_valid);
+  wire select_rcv = rcv_ctl_valid & (!snd_ctl_valid | !ctl_last_rcv_q);
+  wire select_rd = rcv_rd_valid & (!piece_valid | bulk_last_rdma_q);
+
   // control ahead of bulk, round-robin inside each class
-  wire pick_snd = can_ctl & snd_ctl_valid & (!rcv_ctl_valid | ctl_last_rcv_q);
-  wire pick_rcv = can_ctl & rcv_ctl_valid & !pick_snd;
+  wire pick_snd = can_ctl & snd_ctl_valid & !select_rcv;
+  wire pick_rcv = can_ctl & select_rcv;
   wire pick_ctl = pick_snd | pick_rcv;
-  wire bulk_open = can_bulk & !(can_ctl & (snd_ctl_valid | rcv_ctl_valid));
-  wire pick_rd = bulk_open & rcv_rd_valid & (!piece_valid | bulk_last_rdma_q);
-  wire pick_piece = bulk_open & piece_valid & !pick_rd;
+  wire bulk_open = can_bulk & !select_ctl;
+  wire pick_rd = bulk_open & select_rd;
+  wire pick_piece = bulk_open & piece_valid & !select_rd;
   wire pick_bulk = pick_rd | pick_piece;
 
   assign xp_snd_ctl_ready = pick_snd;
@@ -216,12 +228,20 @@ module mdo_xport_issue (
       bulk_load_q <= 8'd0;
       ctl_last_rcv_q <= 1'b0;
       bulk_last_rdma_q <= 1'b0;
+      load_q <= 1'b0;
+      ctl_clamp_q <= 7'd0;
+      bulk_clamp_q <= 8'd0;
     end else begin
+      load_q <= csr_credit_load;
+      if (csr_credit_load) begin
+        ctl_clamp_q  <= ctl_clamp;
+        bulk_clamp_q <= bulk_clamp;
+      end
       if (credit_load) begin
-        ctl_credit_q <= ctl_clamp;
-        ctl_load_q <= ctl_clamp;
-        bulk_credit_q <= bulk_clamp;
-        bulk_load_q <= bulk_clamp;
+        ctl_credit_q <= ctl_clamp_q;
+        ctl_load_q <= ctl_clamp_q;
+        bulk_credit_q <= bulk_clamp_q;
+        bulk_load_q <= bulk_clamp_q;
       end else begin
         ctl_credit_q  <= ctl_credit_q - {6'd0, pick_ctl} + {6'd0, ctl_return};
         bulk_credit_q <= bulk_credit_q - {7'd0, pick_bulk} + {7'd0, bulk_return};
@@ -321,11 +341,13 @@ module mdo_xport_issue (
     local_addr = 64'd0;
     remote_addr = 64'd0;
     read_context = {CONTEXT_W{1'b0}};
-    if (pick_rcv) begin
-      sched = rcv_ctl_sched;
-      run   = rcv_ctl_run;
-      peer  = rcv_ctl_peer;
-    end else if (pick_rd) begin
+    if (select_ctl) begin
+      if (select_rcv) begin
+        sched = rcv_ctl_sched;
+        run   = rcv_ctl_run;
+        peer  = rcv_ctl_peer;
+      end
+    end else if (select_rd) begin
       owner = OWNER_RECV;
       sched = rcv_rd_sched;
       run = rcv_rd_run;
@@ -345,7 +367,7 @@ module mdo_xport_issue (
         rcv_rd_operator,
         rcv_rd_saturate
       };
-    end else if (pick_piece) begin
+    end else begin
       owner = piece_write ? OWNER_PUT : OWNER_GET;
       sched = piece_sched;
       run = piece_run;
@@ -407,7 +429,7 @@ module mdo_xport_issue (
       .rst_n(rst_n),
       .fifo_in_valid(pick_ctl),
       .fifo_in_ready(ctl_room),
-      .fifo_in_data(pick_rcv ? rcv_ctl_data : snd_ctl_data),
+      .fifo_in_data(select_rcv ? rcv_ctl_data : snd_ctl_data),
       .fifo_out_valid(m_axis_ctl_tvalid),
       .fifo_out_ready(m_axis_ctl_tready),
       .fifo_out_data(m_axis_ctl_tdata),

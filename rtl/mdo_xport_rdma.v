@@ -203,6 +203,22 @@ module mdo_xport_rdma (
   reg report_found;
   reg [CONTEXT_W-1:0] report_context;
 
+  // Count a piece against its context a cycle after it is taken, from
+  // registers, and keep the context issuing meanwhile. The take follows the
+  // issue arbiter, which the unit's inputs reach.
+  reg taken_q;
+  reg [CONTEXT_W-1:0] taken_context_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+      taken_context_q <= {CONTEXT_W{1'b0}};
+    end else begin
+      taken_q <= piece_take;
+      taken_context_q <= piece_context;
+    end
+  end
+
   wire ack_valid = mov_wdone_valid & mov_wdone_owner;
   wire [CONTEXT_W-1:0] ack_context = mov_wdone_id[CONTEXT_W-1:0];
   wire cpl_take = xp_cpl_valid & rsv_xp_cpl_ready;
@@ -213,7 +229,8 @@ module mdo_xport_rdma (
     report_context = {CONTEXT_W{1'b0}};
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       issuing[i] = (split_valid_q & (split_context_q == i[CONTEXT_W-1:0])) |
-          (piece_valid & (piece_context == i[CONTEXT_W-1:0]));
+          (piece_valid & (piece_context == i[CONTEXT_W-1:0])) |
+          (taken_q & (taken_context_q == i[CONTEXT_W-1:0]));
       finished[i] = used_q[i] & !reported_q[i] & !issuing[i] &
           (cpl_pending_q[i] == {PENDING_W{1'b0}}) & (ack_pending_q[i] == {PENDING_W{1'b0}});
       silent[i] = error_q[i] | abt_aborting[sched_q[i]];
@@ -238,7 +255,7 @@ module mdo_xport_rdma (
     end else begin
       for (i = 0; i < CONTEXTS; i = i + 1) begin
         cpl_pending_q[i] <= cpl_pending_q[i] +
-            {{(PENDING_W - 1) {1'b0}}, piece_take && (piece_context == i[CONTEXT_W-1:0])} -
+            {{(PENDING_W - 1) {1'b0}}, taken_q && (taken_context_q == i[CONTEXT_W-1:0])} -
             {{(PENDING_W - 1) {1'b0}}, event_valid && (event_context == i[CONTEXT_W-1:0])};
         ack_pending_q[i] <= ack_pending_q[i] +
             {{(PENDING_W - 1) {1'b0}}, forward_valid && (forward_context == i[CONTEXT_W-1:0])} -

@@ -169,6 +169,26 @@ module mdo_xport_rxd (
   wire take = s_axis_rxd_tvalid & ready_q & gate_open;
   wire take_first = take & !middle_q;
 
+  // Write the context a cycle after the allocation, from registers. The
+  // first beat of a response comes after its work request is accepted, a
+  // cycle after the allocation at the earliest, so its read finds the word.
+  reg write_valid_q;
+  reg [MDO_WR_TAG_W-1:0] write_tag_q;
+  reg [ENTRY_W-1:0] write_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= alloc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_tag_q  <= alloc_tag;
+    write_word_q <= {alloc_owner, alloc_sched, alloc_id, alloc_context};
+  end
+
   mdo_xport_lvt #(
       .WIDTH (ENTRY_W),
       .DEPTH (MDO_WR_COUNT),
@@ -176,9 +196,9 @@ module mdo_xport_rxd (
   ) u_context (
       .clk(clk),
       .rst_n(rst_n),
-      .lvt_write(alloc_valid),
-      .lvt_write_addr(alloc_tag),
-      .lvt_write_data({alloc_owner, alloc_sched, alloc_id, alloc_context}),
+      .lvt_write(write_valid_q),
+      .lvt_write_addr(write_tag_q),
+      .lvt_write_data(write_word_q),
       .lvt_read(take_first),
       .lvt_read_addr(s_axis_rxd_tuser),
       .lvt_read_data(table_word)

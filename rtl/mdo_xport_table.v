@@ -112,36 +112,40 @@ module mdo_xport_table (
   reg [MDO_CHUNK_W-1:0] chunk_q[0:MDO_WR_COUNT-1];
   reg [COUNT_W-1:0] sched_count_q[0:MDO_SCHED_COUNT-1];
 
-  always @(posedge clk) begin
-    if (alloc_valid) begin
-      owner_q[alloc_tag] <= alloc_owner;
-      sched_q[alloc_tag] <= alloc_sched;
-      id_q[alloc_tag] <= alloc_id;
-      chunk_q[alloc_tag] <= alloc_chunk;
-    end
-  end
-
-  // Store the run that came with the request a cycle after the allocation,
-  // off the allocation path. Nothing reads a tag's run until its completion
-  // or its timeout, at least two cycles after the allocation.
-  reg run_write_q;
-  reg [MDO_WR_TAG_W-1:0] run_tag_q;
-  reg [MDO_RUN_W-1:0] run_pick_q;
+  // Write the arrays and count the allocation a cycle after the pick, from
+  // registers, so that no input of the unit reaches them through the issue
+  // arbiter. Nothing reads a tag's entry until its completion or its
+  // timeout, at least two cycles after the allocation.
+  reg write_valid_q;
+  reg [MDO_WR_TAG_W-1:0] write_tag_q;
+  reg [1:0] write_owner_q;
+  reg [MDO_SCHED_W-1:0] write_sched_q;
+  reg [MDO_RUN_W-1:0] write_run_q;
+  reg [MDO_SLOT_W-1:0] write_id_q;
+  reg [MDO_CHUNK_W-1:0] write_chunk_q;
   reg [MDO_RUN_W-1:0] run_q[0:MDO_WR_COUNT-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_write_q <= 1'b0;
+      write_valid_q <= 1'b0;
     end else begin
-      run_write_q <= alloc_valid;
+      write_valid_q <= alloc_valid;
     end
   end
 
   always @(posedge clk) begin
-    run_tag_q  <= alloc_tag;
-    run_pick_q <= alloc_run;
-    if (run_write_q) begin
-      run_q[run_tag_q] <= run_pick_q;
+    write_tag_q <= alloc_tag;
+    write_owner_q <= alloc_owner;
+    write_sched_q <= alloc_sched;
+    write_run_q <= alloc_run;
+    write_id_q <= alloc_id;
+    write_chunk_q <= alloc_chunk;
+    if (write_valid_q) begin
+      owner_q[write_tag_q] <= write_owner_q;
+      sched_q[write_tag_q] <= write_sched_q;
+      run_q[write_tag_q] <= write_run_q;
+      id_q[write_tag_q] <= write_id_q;
+      chunk_q[write_tag_q] <= write_chunk_q;
     end
   end
 
@@ -369,7 +373,8 @@ module mdo_xport_table (
   end
 
   // Entries per schedule, from allocation to the free of the tag, orphans
-  // and deferred completions included.
+  // and deferred completions included. The busy flag also covers the
+  // allocation that is still in the write register.
   wire [MDO_SCHED_W-1:0] free_sched = defer_fire ? s3_sched_q : cpl_sched;
 
   always @(posedge clk or negedge rst_n) begin
@@ -380,7 +385,7 @@ module mdo_xport_table (
     end else begin
       for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
         sched_count_q[i] <= sched_count_q[i] +
-            {{(COUNT_W - 1) {1'b0}}, alloc_valid && (alloc_sched == i[MDO_SCHED_W-1:0])} -
+            {{(COUNT_W - 1) {1'b0}}, write_valid_q && (write_sched_q == i[MDO_SCHED_W-1:0])} -
             {{(COUNT_W - 1) {1'b0}}, cpl_free && (free_sched == i[MDO_SCHED_W-1:0])};
       end
     end
@@ -389,7 +394,8 @@ module mdo_xport_table (
   genvar gs;
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_busy
-      assign table_busy[gs] = (sched_count_q[gs] != {COUNT_W{1'b0}});
+      assign table_busy[gs] = (sched_count_q[gs] != {COUNT_W{1'b0}}) |
+          (write_valid_q & (write_sched_q == gs[MDO_SCHED_W-1:0]));
     end
   endgenerate
 

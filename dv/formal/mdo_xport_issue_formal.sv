@@ -182,6 +182,8 @@ module mdo_xport_issue_formal #(
       assert (bulk_out <= u_issue.bulk_fresh_q);
       assert (u_issue.ctl_load_q <= CTL_POOL);
       assert (u_issue.bulk_load_q <= BULK_POOL);
+      assert (u_issue.ctl_clamp_q <= CTL_POOL);
+      assert (u_issue.bulk_clamp_q <= BULK_POOL);
       assert (ctl_owed <= ctl_out);
       assert (bulk_owed <= bulk_out);
       assert (ctl_owed == u_issue.ctl_load_q - u_issue.ctl_credit_q);
