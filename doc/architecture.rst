@@ -1121,14 +1121,20 @@ work request in the same cycle. The readies depend on the valids of the four
 requesters and on registered state only. ``csr_credit_load`` is registered
 first, so the credits are loaded one cycle after it, if none is in use then,
 and nothing is issued in that cycle. The table entry of the new tag, its
-schedule count and its receive context are written one cycle after the pick,
-from a register that holds the allocation and counts toward ``xp_busy``
-meanwhile. The one-sided path likewise counts a taken piece against its
-context a cycle later, and it does not report the context finished before
-then. Nothing reads
-these entries earlier, because a completion or a response beat follows the
-acceptance of the work request, which is one cycle after the pick at the
-earliest.
+schedule count, its receive context and its gate flags are written one
+cycle after the pick, from registers that hold the allocation and count
+toward ``xp_busy`` meanwhile. In that cycle the gate takes the new flags
+from the register (see Receive data gate), and nothing else reads the
+entries, because a completion or a response beat follows the acceptance of
+the work request, which is one cycle after the pick at the earliest. The
+table compares ages with a registered copy of ``csr_wr_timeout``.
+
+The one-sided path counts a taken piece and a forwarded response against
+their context a cycle later, and it does not report the context finished
+before then. It judges a finished GET or PUT silent from a registered copy
+of ``abt_aborting``, so one that finishes in the first cycle of an abort can
+still report its vertex, and the resolver drops that completion as it drops
+any other of an aborting schedule.
 
 Completions are accepted every cycle and routed to the receive engine, the
 one-sided path or the credit pool. A background sweep ages every entry. An
@@ -1976,7 +1982,10 @@ Receive data gate
 ``s_axis_rxd_tready`` is ``ready_q & (middle_q | gate_open_q[tuser])``, a
 256-to-1 lookup of one flop and one gate into the registered ready. It is
 the engine's only input-to-output path, and it has the 626 ps that the
-block constraints leave between an input and an output.
+block constraints leave between an input and an output. The context table
+is read in every cycle in which a first beat is offered, held or not, so its
+enables and address do not wait for the lookup. Only the word read in the
+cycle of the handshake is used.
 
 Each tag keeps its reduce flag and chunk number in flops beside the context
 table, and an open bit ``gate_open_q``. In every cycle the bit of tag t
@@ -1996,6 +2005,9 @@ the lookup is open (the chunk opens, its read fails, the schedule aborts,
 the read times out or completes). A tag is allocated only while it is not
 outstanding and is accepted a cycle later at the earliest, so the bit
 computed in the cycle of an allocation may still use the last read's flags.
+In the next cycle the tag's flag and chunk come from the allocation
+register, because the per-tag flops take them only at the end of that
+cycle.
 The checker of the transport interface compares every bit with the chunk
 lookup in every cycle.
 

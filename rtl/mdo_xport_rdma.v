@@ -127,11 +127,14 @@ module mdo_xport_rdma (
 
   // A PUT is one write of its whole length. A GET is cut at every 2 KB
   // boundary of its local address, with the remote address moving along.
+  // The addresses and the remaining count always move by the room to the
+  // next boundary, which keeps the compare for the last piece off their
+  // adders. After the last piece they are loaded afresh.
   wire [PIECE_SHIFT:0] room = (12'd1 << PIECE_SHIFT) - {1'b0, split_local_q[PIECE_SHIFT-1:0]};
-  wire room_covers = (split_remaining_q <= {{(MDO_LEN_W - PIECE_SHIFT - 1) {1'b0}}, room});
+  wire [MDO_LEN_W-1:0] split_bytes = {{(MDO_LEN_W - PIECE_SHIFT - 1) {1'b0}}, room};
+  wire room_covers = (split_remaining_q <= split_bytes);
   wire split_last = split_write_q | room_covers;
-  wire [MDO_LEN_W-1:0] split_bytes = split_last ? split_remaining_q :
-      {{(MDO_LEN_W - PIECE_SHIFT - 1) {1'b0}}, room};
+  wire [MDO_LEN_W-1:0] piece_bytes = split_last ? split_remaining_q : split_bytes;
   wire split_stop = split_valid_q & abt_aborting[split_sched_q];
   wire piece_take = piece_valid & piece_ready;
   wire split_load = split_valid_q & !split_stop & (!piece_valid | piece_take);
@@ -182,7 +185,7 @@ module mdo_xport_rdma (
         piece_sched <= split_sched_q;
         piece_run <= split_run_q;
         piece_context <= split_context_q;
-        piece_length <= split_bytes;
+        piece_length <= piece_bytes;
         piece_local_addr <= split_local_q;
         piece_remote_addr <= split_remote_q;
       end else if (piece_take) begin
@@ -219,6 +222,35 @@ module mdo_xport_rdma (
     end
   end
 
+  // Count a forwarded response a cycle after the receive data path keeps
+  // it, from registers, and keep its context from finishing meanwhile.
+  reg forwarded_q;
+  reg [CONTEXT_W-1:0] forwarded_context_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forwarded_q <= 1'b0;
+      forwarded_context_q <= {CONTEXT_W{1'b0}};
+    end else begin
+      forwarded_q <= forward_valid;
+      forwarded_context_q <= forward_context;
+    end
+  end
+
+  // Judge a finished context silent from a registered copy of the aborting
+  // flags. A context that finishes in the first cycle of an abort can still
+  // report, and the resolver drops that completion as it drops any other of
+  // an aborting schedule.
+  reg [MDO_SCHED_COUNT-1:0] aborting_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborting_q <= {MDO_SCHED_COUNT{1'b0}};
+    end else begin
+      aborting_q <= abt_aborting;
+    end
+  end
+
   wire ack_valid = mov_wdone_valid & mov_wdone_owner;
   wire [CONTEXT_W-1:0] ack_context = mov_wdone_id[CONTEXT_W-1:0];
   wire cpl_take = xp_cpl_valid & rsv_xp_cpl_ready;
@@ -230,10 +262,11 @@ module mdo_xport_rdma (
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       issuing[i] = (split_valid_q & (split_context_q == i[CONTEXT_W-1:0])) |
           (piece_valid & (piece_context == i[CONTEXT_W-1:0])) |
-          (taken_q & (taken_context_q == i[CONTEXT_W-1:0]));
+          (taken_q & (taken_context_q == i[CONTEXT_W-1:0])) |
+          (forwarded_q & (forwarded_context_q == i[CONTEXT_W-1:0]));
       finished[i] = used_q[i] & !reported_q[i] & !issuing[i] &
           (cpl_pending_q[i] == {PENDING_W{1'b0}}) & (ack_pending_q[i] == {PENDING_W{1'b0}});
-      silent[i] = error_q[i] | abt_aborting[sched_q[i]];
+      silent[i] = error_q[i] | aborting_q[sched_q[i]];
     end
     for (i = CONTEXTS - 1; i >= 0; i = i - 1) begin
       if (finished[i] && !silent[i]) begin
@@ -258,7 +291,7 @@ module mdo_xport_rdma (
             {{(PENDING_W - 1) {1'b0}}, taken_q && (taken_context_q == i[CONTEXT_W-1:0])} -
             {{(PENDING_W - 1) {1'b0}}, event_valid && (event_context == i[CONTEXT_W-1:0])};
         ack_pending_q[i] <= ack_pending_q[i] +
-            {{(PENDING_W - 1) {1'b0}}, forward_valid && (forward_context == i[CONTEXT_W-1:0])} -
+            {{(PENDING_W - 1) {1'b0}}, forwarded_q && (forwarded_context_q == i[CONTEXT_W-1:0])} -
             {{(PENDING_W - 1) {1'b0}}, ack_valid && (ack_context == i[CONTEXT_W-1:0])};
         if ((event_valid && event_error && event_context == i[CONTEXT_W-1:0]) ||
             (ack_valid && mov_wdone_error && ack_context == i[CONTEXT_W-1:0]) ||

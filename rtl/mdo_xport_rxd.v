@@ -116,62 +116,10 @@ module mdo_xport_rxd (
 
   // Operand gate
 
-  // Every tag keeps its reduce flag and chunk in flops beside the context RAM,
-  // and one open bit that the port reads in the cycle that a beat is offered.
-  // The bit is computed from the next sent and orphan marks of the table and
-  // the next open flags of the chunks, so in every cycle it reads what a
-  // lookup of the tag's chunk would give: closed only while the tag has a
-  // reduce read outstanding that has not timed out and whose chunk is closed.
-  reg [MDO_WR_COUNT-1:0] gate_reduce_q;
-  reg [MDO_CHUNK_W-1:0] gate_chunk_q[0:MDO_WR_COUNT-1];
-  reg [MDO_WR_COUNT-1:0] gate_open_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gate_reduce_q <= {MDO_WR_COUNT{1'b0}};
-    end else if (alloc_valid) begin
-      gate_reduce_q[alloc_tag] <= alloc_context[REDUCE_BIT];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (alloc_valid) begin
-      gate_chunk_q[alloc_tag] <= alloc_context[CHUNK_LSB+:MDO_CHUNK_W];
-    end
-  end
-
-  // The bit computed in the cycle of an allocation still sees the tag's last
-  // read. It is open all the same, because a tag is allocated only while it
-  // is not outstanding, and its work request is accepted a cycle later at
-  // the earliest.
-  integer t;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gate_open_q <= {MDO_WR_COUNT{1'b1}};
-    end else begin
-      for (t = 0; t < MDO_WR_COUNT; t = t + 1) begin
-        gate_open_q[t] <= !gate_reduce_q[t] | !table_sent_next[t] | table_orphan_next[t] |
-            mov_chunk_open_next[gate_chunk_q[t]];
-      end
-    end
-  end
-
-  // Hold the first beat of a reduce response until its chunk opens. An orphan
-  // or a tag with no read outstanding passes at once and is dropped below.
-  // This is the only path from an input of the engine to an output.
-  wire gate_open = middle_q | gate_open_q[s_axis_rxd_tuser];
-
-  // Intake
-
-  // The context is read as the first beat of a response is taken. The
-  // decision to keep or drop the response is made one cycle later, before
-  // its completion can free the tag, and holds for every beat of it.
-  wire take = s_axis_rxd_tvalid & ready_q & gate_open;
-  wire take_first = take & !middle_q;
-
-  // Write the context a cycle after the allocation, from registers. The
-  // first beat of a response comes after its work request is accepted, a
-  // cycle after the allocation at the earliest, so its read finds the word.
+  // Register the allocation, and write the context and the gate arrays from
+  // there a cycle later. The first beat of a response comes after its work
+  // request is accepted, a cycle after the allocation at the earliest, so
+  // its context read finds the word.
   reg write_valid_q;
   reg [MDO_WR_TAG_W-1:0] write_tag_q;
   reg [ENTRY_W-1:0] write_word_q;
@@ -189,6 +137,79 @@ module mdo_xport_rxd (
     write_word_q <= {alloc_owner, alloc_sched, alloc_id, alloc_context};
   end
 
+  wire write_reduce = write_word_q[REDUCE_BIT];
+  wire [MDO_CHUNK_W-1:0] write_chunk = write_word_q[CHUNK_LSB+:MDO_CHUNK_W];
+
+  // Every tag keeps its reduce flag and chunk in flops beside the context RAM,
+  // and one open bit that the port reads in the cycle that a beat is offered.
+  // The bit is computed from the next sent and orphan marks of the table and
+  // the next open flags of the chunks, so in every cycle it reads what a
+  // lookup of the tag's chunk would give: closed only while the tag has a
+  // reduce read outstanding that has not timed out and whose chunk is closed.
+  reg [MDO_WR_COUNT-1:0] gate_reduce_q;
+  reg [MDO_CHUNK_W-1:0] gate_chunk_q[0:MDO_WR_COUNT-1];
+  reg [MDO_WR_COUNT-1:0] gate_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_reduce_q <= {MDO_WR_COUNT{1'b0}};
+    end else if (write_valid_q) begin
+      gate_reduce_q[write_tag_q] <= write_reduce;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_valid_q) begin
+      gate_chunk_q[write_tag_q] <= write_chunk;
+    end
+  end
+
+  // The bit computed in the cycle of an allocation still sees the tag's last
+  // read. It is open all the same, because a tag is allocated only while it
+  // is not outstanding, and its work request is accepted a cycle later at
+  // the earliest. In that next cycle the tag's flag and chunk are taken from
+  // the write register, because the arrays hold them only from the cycle
+  // after.
+  wire write_open = !write_reduce | mov_chunk_open_next[write_chunk];
+  reg [MDO_WR_COUNT-1:0] tag_open;
+  integer k;
+  integer t;
+
+  always @(*) begin
+    for (k = 0; k < MDO_WR_COUNT; k = k + 1) begin
+      tag_open[k] = !gate_reduce_q[k] | mov_chunk_open_next[gate_chunk_q[k]];
+      if (write_valid_q && (write_tag_q == k[MDO_WR_TAG_W-1:0])) begin
+        tag_open[k] = write_open;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_open_q <= {MDO_WR_COUNT{1'b1}};
+    end else begin
+      for (t = 0; t < MDO_WR_COUNT; t = t + 1) begin
+        gate_open_q[t] <= tag_open[t] | !table_sent_next[t] | table_orphan_next[t];
+      end
+    end
+  end
+
+  // Hold the first beat of a reduce response until its chunk opens. An orphan
+  // or a tag with no read outstanding passes at once and is dropped below.
+  // This is the only path from an input of the engine to an output.
+  wire gate_open = middle_q | gate_open_q[s_axis_rxd_tuser];
+
+  // Intake
+
+  // The context is read as the first beat of a response is taken. The
+  // decision to keep or drop the response is made one cycle later, before
+  // its completion can free the tag, and holds for every beat of it.
+  // The read is also made while the gate holds the beat, so that the
+  // context RAM's enables and address stay off the gate lookup. Only the
+  // word read in the cycle of the take is used.
+  wire take = s_axis_rxd_tvalid & ready_q & gate_open;
+  wire offer_first = s_axis_rxd_tvalid & ready_q & !middle_q;
+
   mdo_xport_lvt #(
       .WIDTH (ENTRY_W),
       .DEPTH (MDO_WR_COUNT),
@@ -199,7 +220,7 @@ module mdo_xport_rxd (
       .lvt_write(write_valid_q),
       .lvt_write_addr(write_tag_q),
       .lvt_write_data(write_word_q),
-      .lvt_read(take_first),
+      .lvt_read(offer_first),
       .lvt_read_addr(s_axis_rxd_tuser),
       .lvt_read_data(table_word)
   );
@@ -213,18 +234,18 @@ module mdo_xport_rxd (
       entry_tag_q <= {MDO_WR_TAG_W{1'b0}};
     end else begin
       entry_valid_q <= take;
+      entry_first_q <= !middle_q;
+      entry_last_q  <= s_axis_rxd_tlast;
+      entry_tag_q   <= s_axis_rxd_tuser;
       if (take) begin
         middle_q <= !s_axis_rxd_tlast;
-        entry_first_q <= !middle_q;
-        entry_last_q <= s_axis_rxd_tlast;
-        entry_tag_q <= s_axis_rxd_tuser;
       end
     end
   end
 
-  // Capture the data in every cycle and let entry_valid_q qualify it. An
-  // enable from take would hang 1,024 flops on the gate and slow the port's
-  // in-to-out path behind their buffer tree.
+  // Capture the beat in every cycle and let entry_valid_q qualify it. An
+  // enable from take would hang the entry flops on the gate and slow the
+  // port's in-to-out path behind their buffer tree.
   always @(posedge clk) begin
     entry_data_q <= s_axis_rxd_tdata;
   end

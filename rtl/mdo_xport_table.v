@@ -188,10 +188,12 @@ module mdo_xport_table (
 
   // The sweep visits one entry per cycle and never stops, so every entry is
   // looked at once in 256 cycles. Stage 0 reads the stamp, stage 1 ages it,
-  // stage 2 compares and stage 3 fires. A stage is cancelled when its tag is
-  // accepted again or freed while it is in flight. Deferred completions
-  // ride the same stages to their report.
+  // stage 2 compares it with a registered copy of csr_wr_timeout and stage 3
+  // fires. A stage is cancelled when its tag is accepted again or freed while
+  // it is in flight. Deferred completions ride the same stages to their
+  // report.
   reg [STAMP_W-1:0] now_q;
+  reg [STAMP_W-1:0] wr_timeout_q;
   reg [MDO_WR_TAG_W-1:0] sweep_tag_q;
   reg s1_valid_q;
   reg s1_defer_q;
@@ -227,7 +229,7 @@ module mdo_xport_table (
   wire s0_defer = table_pending[sweep_tag_q];
   wire s1_kill = (accept_valid & (accept_tag == s1_tag_q)) | (cpl_hit & (cpl_tag_q == s1_tag_q));
   wire s2_kill = (accept_valid & (accept_tag == s2_tag_q)) | (cpl_hit & (cpl_tag_q == s2_tag_q));
-  wire s2_expired = (csr_wr_timeout != 32'd0) & (s2_age_q >= csr_wr_timeout);
+  wire s2_expired = (wr_timeout_q != 32'd0) & (s2_age_q >= wr_timeout_q);
 
   mdo_xport_lvt #(
       .WIDTH (SWEEP_W),
@@ -247,6 +249,7 @@ module mdo_xport_table (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= {STAMP_W{1'b0}};
+      wr_timeout_q <= {STAMP_W{1'b0}};
       sweep_tag_q <= {MDO_WR_TAG_W{1'b0}};
       s1_valid_q <= 1'b0;
       s1_defer_q <= 1'b0;
@@ -266,6 +269,7 @@ module mdo_xport_table (
       s3_id_q <= {MDO_SLOT_W{1'b0}};
     end else begin
       now_q <= now_q + 1'b1;
+      wr_timeout_q <= csr_wr_timeout;
       if (sweep_read) begin
         sweep_tag_q <= sweep_tag_q + 1'b1;
       end
