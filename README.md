@@ -511,8 +511,9 @@ A tag freed exactly once per allocation rests on the table's contract
 | Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 217 of 217, COE-H 208 of 208 (met). The two send points missed on commit 0c74899 are settled: `c_seek_taken` is hit by `seek_meets_request_of_other_peer`, and `c_desc_replay_write`, which no stimulus could reach, gave way to the assertion `a_desc_replay_no_write` and the point `c_desc_replay_held` | `make coverage`, in the `.ci/run` on commit 09e1de8 |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 574 s on 8 jobs | `make mutants`, in the `.ci/run` on commit e66e195 |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +109.7 ps `mdo_send` (input to output, `dsp_snd_desc` to `snd_msg_ready`; +834.7 ps register to register; 54,669 cells, after the send list fix); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
-| Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +140.0 ps `mdo_xport` (input to output, `csr_credit_load` to `xp_rcv_rd_ready`; +585.7 ps register to register), 125,329 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
-| Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +119.5 ps in `mdo_xport` (depth 13, 155,109 cells), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
+| Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +33.9 ps `mdo_hostq` (input to output, `rsv_run_done_handle` to `hq_cnt_abort`; +958.4 ps register to register), 30,607 cells; +83.7 ps `mdo_xport` (input to output, the receive data gate, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, depth 14; +357.3 ps on every other input-to-output path, +291.0 ps input to register, +676.8 ps register to register, +650.9 ps register to output), 160,144 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
+| Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +83.7 ps in `mdo_xport` (depth 14, 160,144 cells; +134.3 ps on commit fda4336, whose lookup is the same), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
+| Worst setup slack of `mdo_xport` before placement, slow corner, with the whole engine's mapping options, credit load, allocation writes and one-sided counts registered | at least 0 | +255.6 ps input to output on the receive data gate (depth 11), +386.4 ps on every other input-to-output path (`snd_ctl_valid` to `xp_snd_ctl_ready`, depth 6), +617.5 ps input to register (`abt_aborting` to the receive beat queue), +608.5 ps register to output (`xp_busy`), +870.8 ps register to register (context RAM read data to the receive beat queue, depth 24); 169,750 cells. On commit fda4336: +225.0 ps on the gate (depth 12), +285.8 ps from `csr_credit_load` to `xp_rcv_rd_ready` (depth 11), +297.3 ps input to register (`csr_credit_load` to the schedule counts, depth 22), +552.8 ps register to output, +722.4 ps register to register; 168,248 cells | `NUM_CORES=2 bash syn/run.sh mdo_xport 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1` |
 | Worst setup slack before placement, slow corner, 1,876 ps, error and abort unit | at least 0 | +495.2 ps `mdo_abort`, input to register; +942.2 ps register to register; 13,033 cells; no net buffered. With the whole engine's mapping options: +1,152.3 ps register to register and +612.6 ps input to register, against -81.7 ps (194 failing end points, depth 50) before the one-hot pick | `NUM_CORES=2 make synth BLOCK=mdo_abort VARIANT=0`; `syn/run.sh mdo_abort 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, link writes registered in stage 5 | at least 0 | -35.1 ps `mdo_recv` (missed; input to register, `abt_aborting` to `u_list.walk_ptr_q`, depth 31, 13 failing end points, all in `u_list`); +16.0 ps register to register; +408.9 ps register to output; 195,922 cells, 31,394 registers, 80 `fakeram7_2048x39`; 1,327 s, 1.25 GB. `mdo_recv_list` alone: -247.7 ps input to output, +555.6 ps register to register (-259.0 ps and +606.9 ps before the change) | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `NUM_CORES=2 make synth BLOCK=mdo_recv_list VARIANT=0` |
 | Worst setup slack before placement, slow corner, 1,876 ps, receive engine, abort walk pick registered, list heads and tails found by slot compare, removals applied from stage 5 | at least 0 | No failing end point: +41.0 ps register to register (`u_slots.write2_addr_q` to the stage 5 link write flops through the free decision, depth 33), +271.6 ps input to register, +325.8 ps register to output, +206.0 ps input to output; 197,968 cells, 31,619 registers, 80 `fakeram7_2048x39`; 494 s, 1.2 GB. `mdo_recv_list` alone: +916.7 ps register to register, +586.2 ps input to output | `NUM_CORES=2 make synth BLOCK=mdo_recv VARIANT=0`; `BLOCK=mdo_recv_list` |
@@ -574,6 +575,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
 | Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of the hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. Before placement they have margin: +844.0 ps to the slot RAM's address and enables, +600.3 ps from its read data, +668.6 to +737.9 ps to the link RAMs' addresses, with the whole engine's mapping. The descriptor RAM, the free slot stack and the drain's pending queue follow the rule | An address flop and a read register move the decision from cycle 7 to cycle 9 of an operation, so a third operation is in flight. That needs list entries and keys forwarded two deep, two replayed operations behind a chain opener, and follow-up work one window later (an ANY_TAG RCV_RDY on one peer every 12 cycles instead of 8), or the index's answer in cycle 4 from its decide stage. Either reshapes the issue, commit, list and drain stages and needs a design review of its own. The hashed index's own ways would add about 2 cycles more |
 | Timing | `make synth BLOCK=mdo_mover` with the flat block flow did not finish within 45 minutes, twice, on the shared machine. The block was timed with the whole engine's settings (`syn/run.sh mdo_mover 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1`): in2out +138.3 ps, reg2reg +470.1 ps, in2reg +231.8 ps, reg2out +381.4 ps, and the copy engine's path to the reorder buffer now ends at a bank's address flop (+496.1 ps) | abc's speed script on the flat mover |
+| Timing | The receive data gate of `mdo_xport` keeps a 256-to-1 lookup of `s_axis_rxd_tuser` and the buffer tree of that input between the ports. With the whole engine's mapping it uses 370 ps of the 626 ps between the port delays, and in the flat block flow between 1,116 and 1,179 ps of arrival (+134.3 to +72.1 ps) on trees whose lookup logic is the same. The tag's context RAM also takes its address from that input through the live-value lookup of its two copies (+714.3 ps with the whole engine's mapping, +291.0 ps in the flat block flow) | The specification lets `s_axis_rxd_tready` depend on the tag of the offered beat, and a register ahead of the gate would take beats before they are judged (see the architecture's Receive data gate) |
 | Mutants | The eqy proof of row 7 (`mdo_xport_table`) runs close to its 300 s limit and timed out twice on a loaded machine | It proves the row equivalent when run alone |
 | Dispatcher | A pick from any hand-back stack, and from the RECV queue of the schedule whose hand-back has just arrived, waits in the cycle after each hand-back, so a long run of hand-backs holds back every stack | The stack's link RAM has a single port |
 | Mover | A read of the bank that an R beat is writing waits one cycle, so the unit bench's `reduce_rate` with R interleaved at full rate falls from 1.000 to 0.938 beats per cycle. The top-level rates are unchanged | Two writes in one cycle would need a second write data source per bank, which the array rule does not allow |
@@ -593,7 +595,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | The reference model predicts completions, counters, reductions and the protocol rules, but not the bytes that SEND, RECV, RECV_REDUCE, PUT and GET leave in memory (it raises `NotModelled`); the stress bench (`test_top_stress.py`) computes them from the graph. The stress bench does not check counter 5, which of several eligible wildcard receives takes a send, dispatch order, weight shares or LIMIT, and does not reach message loss, WR_TIMEOUT or RUN_TIMEOUT firing, reset in traffic, receives with both wildcards, truncation or two faults in one seed. `TopEnv.load()` takes a wait in cycles named `limit`, which a caller can mistake for LIMIT. The protocol scoreboard checks each RDMA read and write against the GET pieces and PUTs that a bench names, and only the stress bench names them; the other benches check what a PUT or GET leaves in memory | Those are checked by the directed top-level and unit cases named in `doc/verification.rst`. The stress bench found no design failure in 16 CI seeds and 277 soak seeds |
 | Place and route | `mdo_hostq` (31,096 cells after synthesis) and `mdo_csr` (23,909 cells, 8 RAM macros) are below 40,000 cells and have not been laid out | The first layout, of `mdo_abort`, took 45 minutes on two cores, most of it in the detailed router |
-| Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 74,840, `mdo_xport` 168,248, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (255,865) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce` have no block cell count, because their block syntheses have not finished. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
+| Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 74,840, `mdo_xport` 169,750, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (255,865) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce` have no block cell count, because their block syntheses have not finished. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
 | Formal | Send slot ownership is proved without a bound only for the stack alone (`send_stack_owner`). Over the whole engine, `send_slot_owner` checks 32 cycles at 4 slots. A slot that the engine keeps after its send has ended still counts as held, so no proof or check finds such a leak | An induction over the whole engine needs invariants on every list, queue and pipeline register that can name a slot |
 | Verification | The send checker, with its slot ownership checks, is bound only in the send unit bench. The top-level builds bind the port checker and cover modules only | Unit checkers are not part of the shared top-level builds. `test_top_protocol.py` passed with `send_checker.sv` added to a private build |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 8-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
