@@ -284,11 +284,22 @@ between the two. Each scan finds the first set bit above the last pick, and
 else the first set bit, with two parallel prefix ORs. The candidate stage
 sees an append in R3 as queued and a pop leaving P3 as free, so a queue is
 offered from the first cycle in which the pick may take it, and never while
-it is busy or empty. The pick (P0) checks
+it is busy or empty. The queues of R3 and P3 are decoded into one-hot kind
+and schedule flops as those stages are loaded, and a transfer pick sets a
+flag of its schedule as it enters P1, so the candidate stage and the limit
+take them through a gate or two. The pick (P0) checks
 the candidate against the flags of its own cycle (aborting, under the
 limit, a hand-back in its first stage) and drops it for a cycle if it
 fails, because a pick in another kind can take a schedule's last place
-under its limit.
+under its limit. The flags of each kind form one mask over the schedules,
+so the check is a single reduction of the one-hot candidate.
+
+The pick drives only the candidate flops of its kind. The credit charge of
+a pick, or the reload that opens a round, is applied in the next cycle from
+copies of the candidate, its round flag and the weights, which are
+registered in every cycle. The scans of that cycle see the credits with the
+charge applied, so the order of picks is the same as with a charge in the
+cycle of the pick.
 
 A pop passes through five stages after the candidate, and every RAM in
 them takes its address, write data and enables from flops and has its read
@@ -305,7 +316,9 @@ data registered before any logic uses it.
        (non-empty, pop in flight, aborting, under the limit, credit).
    * - P0
      - Choose the kind from the candidates that pass their checks and have
-       room in their output buffer, and charge the credit.
+       room in their output buffer, and charge the credit. Each kind counts
+       the places of its output buffer taken by picks from P0 to P4 and by
+       waiting descriptors, so the room check reads one counter.
    * - P1
      - Read the head and tail of the queue from flops, decide whether the
        head is also the tail, and load the address flops of the link and
@@ -318,23 +331,35 @@ data registered before any logic uses it.
      - Write the new head, or mark the queue empty, and push the descriptor
        into the output buffer of its class.
 
-The operation RAM is split into five groups of 4,096 words (the last holds
-1,024), and each group has its own enable, write enable, address and write
-data flops, so that no net into the macros loads more than the 16 macros of
-one group. The ready link RAM is split in the same way into 17 groups of
-1,024 words (8 macros). Each group has its own read enable and read address
-flops, loaded in P1, and its own write enable, write address and write data
-flops, loaded in R3, so the split adds no cycle to a pop or a release.
-Every copy takes only the accesses of its own group, which keeps synthesis
-from merging the copies into one flop. The group of each link read is
-registered as the RAM takes the read, and selects that group's word in P3.
-The bound checker asserts that exactly the group being accessed is enabled
-and that its copies hold the head address of P2, or the tail and entry of
-the append from R3.
+Every RAM of the dispatcher is split into groups of macros, and each group
+has its own enable, write enable, address and write data flops, so that a
+flop drives the macros of one group only and can be placed beside them. The
+operation RAM has 17 groups of 1,024 words (4 macros each), and the two
+copies of the kind table and the hand-back link RAM have 9 groups of 2,048
+words (one macro each, the last holding 1,024 words). The ready link RAM
+has 17 groups of 1,024 words (8 macros). Each of its groups has its own
+read enable and read address flops, loaded in P1, and its own write enable,
+write address and write data flops, loaded in R3. The group flops are the
+RAM's port flops, so the split adds no cycle to a pop, a release or a loader
+write. Every copy takes only the accesses of its own group, which keeps
+synthesis from merging the copies into one flop. The group of each read is
+registered as the RAM takes the read, and selects that group's word in the
+next cycle. For the ready link RAM, the bound checker asserts that exactly
+the group being accessed is enabled and that its copies hold the head
+address of P2, or the tail and entry of the append from R3. A second
+checker, bound to every single-port RAM of the dispatcher, compares each
+read with a shadow of the whole RAM.
 
 A pick is counted against its schedule's limit in P1. A completion from the
 resolver is counted a cycle after it arrives, so the port does not reach the
 limit compare, and the delay only holds the freed place back for a cycle.
+Each schedule keeps two room flags, for one and for two more transfers. The
+flags of the next cycle are found by comparing the room left under the
+limit with each step that the cycle's pick, completion, hand-back and
+dropped pick can make, from three down to one up, and the events only
+choose among the results. A pop is checked against its schedule's run
+number in P3 rather than P4, because a new run starts only as the aborting
+copy rises, which drops the pop in P4 anyway.
 
 The heads and tails of the 320 queues (64 schedules, 5 kinds) sit in flops,
 so a pick reads them without a RAM cycle. The new head of a queue is known
@@ -1401,7 +1426,7 @@ width, where every macro is charged 1,000 um2 on top of its own area for its
 halo and pin access. Deep RAMs are split by the upper address bits, and the
 row of the last read selects the read data, so the views rely on a macro
 holding its read data until its next read. The table lists every RAM
-instance of the engine, 121 in all, which map to 679 macros.
+instance of the engine, 183 in all, which map to 735 macros.
 
 .. list-table::
    :header-rows: 1
@@ -1472,31 +1497,31 @@ instance of the engine, 121 in all, which map to 679 macros.
      - 1,088 x 11
      - 1RW
      - 1 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_back_link``
-     - 1
-     - 17,408 x 20
+   * - ``u_dispatch.u_back_link.g_group[*].u_ram``
+     - 9
+     - 2,048 x 20 (1,024 x 20 for the last)
      - 1RW
-     - 9 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_kind_a``
-     - 1
-     - 17,408 x 3
+     - 1 ``fakeram7_2048x39``
+   * - ``u_dispatch.u_kind_a.g_group[*].u_ram``
+     - 9
+     - 2,048 x 3 (1,024 x 3 for the last)
      - 1RW
-     - 9 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_kind_b``
-     - 1
-     - 17,408 x 3
+     - 1 ``fakeram7_2048x39``
+   * - ``u_dispatch.u_kind_b.g_group[*].u_ram``
+     - 9
+     - 2,048 x 3 (1,024 x 3 for the last)
      - 1RW
-     - 9 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_link``
-     - 1
-     - 17,408 x 19
+     - 1 ``fakeram7_2048x39``
+   * - ``u_dispatch.g_link_group[*].u_link``
+     - 17
+     - 1,024 x 19
      - 1R1W
-     - 136 ``fakeregfile_128x64``
-   * - ``u_dispatch.g_op_group[*].u_op_ram``
-     - 5
-     - 4,096 x 245 (1,024 x 245 for the last)
+     - 8 ``fakeregfile_128x64``
+   * - ``u_dispatch.u_op_ram.g_group[*].u_ram``
+     - 17
+     - 1,024 x 245
      - 1RW
-     - 16 ``fakeram7_256x256`` (4 for the last)
+     - 4 ``fakeram7_256x256``
    * - ``u_matcher.u_bins.g_cell[*].u_way``
      - 8
      - 1,024 x 79

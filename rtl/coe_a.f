@@ -23,6 +23,9 @@ mdo_resolver_count.v
 mdo_resolver_walk.v
 mdo_resolver_cplq.v
 mdo_resolver.v
+mdo_dispatch_ram.v
+mdo_dispatch_cand.v
+mdo_dispatch_limit.v
 mdo_dispatch.v
 mdo_matcher_bins.v
 mdo_matcher_slots.v

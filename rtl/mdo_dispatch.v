@@ -108,6 +108,7 @@ module mdo_dispatch (
   // transfer counts
   localparam COUNT_W = MDO_SQE_LIMIT_W;
   localparam [COUNT_W:0] DEFAULT_LIMIT = 4096;
+  localparam [MDO_SQE_WEIGHT_W-1:0] ONE_WEIGHT = 1;
 
   integer i;
   integer k;
@@ -125,46 +126,6 @@ module mdo_dispatch (
         MDO_OPC_COPY: kind_of = KIND_COPY;
         default: kind_of = KIND_NOP;
       endcase
-    end
-  endfunction
-
-  // first set bit inside the after mask, else the first set bit, as
-  // {found, mask above it, one-hot}
-  function [2*MDO_SCHED_COUNT:0] first_after;
-    input [MDO_SCHED_COUNT-1:0] vec;
-    input [MDO_SCHED_COUNT-1:0] after;
-    reg [MDO_SCHED_COUNT-1:0] masked;
-    reg [MDO_SCHED_COUNT-1:0] masked_below;
-    reg [MDO_SCHED_COUNT-1:0] all_below;
-    integer shift;
-    begin
-      masked = vec & after;
-      masked_below = masked << 1;
-      all_below = vec << 1;
-      for (shift = 1; shift < MDO_SCHED_COUNT; shift = shift * 2) begin
-        masked_below = masked_below | (masked_below << shift);
-        all_below = all_below | (all_below << shift);
-      end
-      if (|masked) begin
-        first_after = {1'b1, masked_below, masked & ~masked_below};
-      end else begin
-        first_after = {|vec, all_below, vec & ~all_below};
-      end
-    end
-  endfunction
-
-  // one-hot to index
-  function [MDO_SCHED_W-1:0] encode;
-    input [MDO_SCHED_COUNT-1:0] one_hot;
-    integer bit_index;
-    integer j;
-    begin
-      encode = {MDO_SCHED_W{1'b0}};
-      for (bit_index = 0; bit_index < MDO_SCHED_W; bit_index = bit_index + 1) begin
-        for (j = 0; j < MDO_SCHED_COUNT; j = j + 1) begin
-          encode[bit_index] = encode[bit_index] | (one_hot[j] & j[bit_index]);
-        end
-      end
     end
   endfunction
 
@@ -235,64 +196,41 @@ module mdo_dispatch (
   // Release pipeline: R1 kind read, R2 kind out, R3 append, R4 link write
   // ---------------------------------------------------------------
 
-  // load the kind RAM ports a cycle ahead
-  reg kind_a_en_q;
-  reg kind_a_we_q;
-  reg [MDO_VERTEX_W-1:0] kind_a_addr_q;
-  reg [KIND_W-1:0] kind_a_wdata_q;
-  reg kind_b_en_q;
-  reg kind_b_we_q;
-  reg [MDO_VERTEX_W-1:0] kind_b_addr_q;
-  reg [KIND_W-1:0] kind_b_wdata_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kind_a_en_q <= 1'b0;
-      kind_a_we_q <= 1'b0;
-      kind_b_en_q <= 1'b0;
-      kind_b_we_q <= 1'b0;
-    end else begin
-      kind_a_en_q <= op_write | rsv_release_valid;
-      kind_a_we_q <= op_write;
-      kind_b_en_q <= ldr_first_q | (rsv_release_valid & op_write);
-      kind_b_we_q <= ldr_first_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    kind_a_addr_q  <= op_write ? ldr_op_wr_vertex : rsv_release_vertex;
-    kind_a_wdata_q <= kind_of(ldr_op_wr_data[MDO_OPR_OPCODE_LSB+:MDO_OPC_W]);
-    kind_b_addr_q  <= ldr_first_q ? ldr_vertex_q : rsv_release_vertex;
-    kind_b_wdata_q <= ldr_kind_q;
-  end
+  // Both copies of the kind table are split into groups of one macro,
+  // each with its own port flops.
+  localparam KIND_GROUP_W = 11;
 
   wire [KIND_W-1:0] kind_a_rdata;
   wire [KIND_W-1:0] kind_b_rdata;
 
-  mdo_ram_sp #(
-      .WIDTH (KIND_W),
-      .DEPTH (MDO_VERTEX_PHYS),
-      .ADDR_W(MDO_VERTEX_W)
+  mdo_dispatch_ram #(
+      .WIDTH  (KIND_W),
+      .DEPTH  (MDO_VERTEX_PHYS),
+      .ADDR_W (MDO_VERTEX_W),
+      .GROUP_W(KIND_GROUP_W)
   ) u_kind_a (
       .clk(clk),
-      .ram_en(kind_a_en_q),
-      .ram_we(kind_a_we_q),
-      .ram_addr(kind_a_addr_q),
-      .ram_wdata(kind_a_wdata_q),
-      .ram_rdata(kind_a_rdata)
+      .rst_n(rst_n),
+      .grp_en(op_write | rsv_release_valid),
+      .grp_we(op_write),
+      .grp_addr(op_write ? ldr_op_wr_vertex : rsv_release_vertex),
+      .grp_wdata(kind_of(ldr_op_wr_data[MDO_OPR_OPCODE_LSB+:MDO_OPC_W])),
+      .grp_rdata(kind_a_rdata)
   );
 
-  mdo_ram_sp #(
-      .WIDTH (KIND_W),
-      .DEPTH (MDO_VERTEX_PHYS),
-      .ADDR_W(MDO_VERTEX_W)
+  mdo_dispatch_ram #(
+      .WIDTH  (KIND_W),
+      .DEPTH  (MDO_VERTEX_PHYS),
+      .ADDR_W (MDO_VERTEX_W),
+      .GROUP_W(KIND_GROUP_W)
   ) u_kind_b (
       .clk(clk),
-      .ram_en(kind_b_en_q),
-      .ram_we(kind_b_we_q),
-      .ram_addr(kind_b_addr_q),
-      .ram_wdata(kind_b_wdata_q),
-      .ram_rdata(kind_b_rdata)
+      .rst_n(rst_n),
+      .grp_en(ldr_first_q | (rsv_release_valid & op_write)),
+      .grp_we(ldr_first_q),
+      .grp_addr(ldr_first_q ? ldr_vertex_q : rsv_release_vertex),
+      .grp_wdata(ldr_kind_q),
+      .grp_rdata(kind_b_rdata)
   );
 
   reg r1_valid_q;
@@ -304,25 +242,38 @@ module mdo_dispatch (
   reg [MDO_SCHED_W-1:0] r2_sched_q;
   reg [ENTRY_W-1:0] r2_entry_q;
   reg r3_valid_q;
-  reg r3_from_b_q;
   reg [MDO_SCHED_W-1:0] r3_sched_q;
   reg [ENTRY_W-1:0] r3_entry_q;
-  reg [KIND_W-1:0] r3_kind_a_q;
-  reg [KIND_W-1:0] r3_kind_b_q;
+  reg [KIND_W-1:0] r3_kind_q;
+
+  // Decode the queue of R3 a stage early, so the candidates and the queue
+  // flops take an append through a single gate.
+  reg [KIND_COUNT-1:0] r3_at_kind_q;
+  reg [MDO_SCHED_COUNT-1:0] r3_at_sched_q;
 
   // Compare the run a stage early. The run number can change in between
   // only as the aborting copy rises, which refuses the release in R3 anyway.
   reg r3_current_q;
+
+  wire [KIND_W-1:0] r2_kind = r2_from_b_q ? kind_b_rdata : kind_a_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid_q <= 1'b0;
       r2_valid_q <= 1'b0;
       r3_valid_q <= 1'b0;
+      r3_at_kind_q <= {KIND_COUNT{1'b0}};
+      r3_at_sched_q <= {MDO_SCHED_COUNT{1'b0}};
     end else begin
       r1_valid_q <= rsv_release_valid;
       r2_valid_q <= r1_valid_q;
       r3_valid_q <= r2_valid_q;
+      for (k = 0; k < KIND_COUNT; k = k + 1) begin
+        r3_at_kind_q[k] <= r2_valid_q & (r2_kind == k[KIND_W-1:0]);
+      end
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        r3_at_sched_q[i] <= r2_valid_q & (r2_sched_q == i[MDO_SCHED_W-1:0]);
+      end
     end
   end
 
@@ -339,17 +290,14 @@ module mdo_dispatch (
       r2_entry_q  <= r1_entry_q;
     end
     if (r2_valid_q) begin
-      r3_from_b_q <= r2_from_b_q;
       r3_sched_q  <= r2_sched_q;
       r3_entry_q  <= r2_entry_q;
-      r3_kind_a_q <= kind_a_rdata;
-      r3_kind_b_q <= kind_b_rdata;
+      r3_kind_q   <= r2_kind;
       r3_current_q <= (r2_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[r2_sched_q]);
     end
   end
 
-  wire [KIND_W-1:0] r3_kind = r3_from_b_q ? r3_kind_b_q : r3_kind_a_q;
-  wire [QUEUE_W-1:0] r3_queue = {r3_kind, r3_sched_q};
+  wire [QUEUE_W-1:0] r3_queue = {r3_kind_q, r3_sched_q};
   wire [MDO_VERTEX_W-1:0] r3_vertex = r3_entry_q[MDO_VERTEX_W-1:0];
   wire r3_take = r3_valid_q & !aborting_q[r3_sched_q] & r3_current_q;
 
@@ -369,20 +317,23 @@ module mdo_dispatch (
   wire r3_append_behind = r3_take & !r3_empty;
   wire [MDO_VERTEX_W-1:0] r3_tail = tail_flat[r3_queue*MDO_VERTEX_W+:MDO_VERTEX_W];
 
-  // schedule settings
+  // Keep the schedule settings with their zero values already replaced,
+  // a weight of 1 and a limit of 4,096.
   reg [MDO_SQE_WEIGHT_W-1:0] weight_q[0:MDO_SCHED_COUNT-1];
-  reg [MDO_SQE_LIMIT_W-1:0] limit_q[0:MDO_SCHED_COUNT-1];
+  reg [COUNT_W:0] limit_q[0:MDO_SCHED_COUNT-1];
   wire [MDO_SCHED_COUNT-1:0] under_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
-        weight_q[i] <= {MDO_SQE_WEIGHT_W{1'b0}};
-        limit_q[i]  <= {MDO_SQE_LIMIT_W{1'b0}};
+        weight_q[i] <= ONE_WEIGHT;
+        limit_q[i]  <= DEFAULT_LIMIT;
       end
     end else if (hq_sched_cfg_valid) begin
-      weight_q[hq_sched_cfg_handle] <= hq_sched_cfg_weight;
-      limit_q[hq_sched_cfg_handle]  <= hq_sched_cfg_limit;
+      weight_q[hq_sched_cfg_handle] <= (hq_sched_cfg_weight == {MDO_SQE_WEIGHT_W{1'b0}}) ? ONE_WEIGHT :
+          hq_sched_cfg_weight;
+      limit_q[hq_sched_cfg_handle] <= (hq_sched_cfg_limit == {MDO_SQE_LIMIT_W{1'b0}}) ? DEFAULT_LIMIT :
+          {1'b0, hq_sched_cfg_limit};
     end
   end
 
@@ -398,13 +349,18 @@ module mdo_dispatch (
   // second entry itself, and the refill is then ignored.
   reg b1_valid_q;
   reg [MDO_SCHED_W-1:0] b1_sched_q;
+  reg [MDO_SCHED_COUNT-1:0] b1_at_q;
   reg [ENTRY_W-1:0] b1_entry_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b1_valid_q <= 1'b0;
+      b1_at_q <= {MDO_SCHED_COUNT{1'b0}};
     end else begin
       b1_valid_q <= rcv_back_valid;
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        b1_at_q[i] <= rcv_back_valid & (rcv_back_sched == i[MDO_SCHED_W-1:0]);
+      end
     end
   end
 
@@ -434,14 +390,16 @@ module mdo_dispatch (
   reg p4_valid_q;
   reg p4_back_q;
   reg [MDO_SCHED_W-1:0] p4_sched_q;
-  reg [ENTRY_W-1:0] p4_entry_q;
+  reg [MDO_VERTEX_W-1:0] p4_vertex_q;
   reg [BACK_LINK_W-1:0] p4_back_link_q;
 
   // A pop in flight across an abort holds an entry of the aborted run, so
-  // it is dropped at P4 and leaves the flushed queue alone.
+  // it is dropped at P4 and leaves the flushed queue alone. The run is
+  // compared in P3, because a new run begins only as the aborting copy
+  // rises, which drops the pop in P4 anyway.
+  reg p4_current_q;
   wire p1_back_pop = p1_valid_q & p1_back_q & !aborting_q[p1_sched_q];
-  wire p4_current = (p4_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[p4_sched_q]);
-  wire p4_keep = p4_valid_q & !aborting_q[p4_sched_q] & p4_current;
+  wire p4_keep = p4_valid_q & !aborting_q[p4_sched_q] & p4_current_q;
   wire p4_back_refill = p4_keep & p4_back_q;
 
   generate
@@ -452,7 +410,7 @@ module mdo_dispatch (
       reg [ENTRY_W-1:0] top_q;
       reg [ENTRY_W-1:0] below_q;
 
-      wire push = b1_take & (b1_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire push = b1_take & b1_at_q[gs];
       wire pop = p1_back_pop & (p1_sched_q == gs[MDO_SCHED_W-1:0]);
       wire refill = p4_back_refill & (p4_sched_q == gs[MDO_SCHED_W-1:0]) & pending_q;
 
@@ -528,42 +486,25 @@ module mdo_dispatch (
     end
   end
 
-  // load the back link RAM port a cycle ahead
+  // The back link RAM is split into groups of one macro, each with its own
+  // port flops, and takes its request a cycle ahead.
   wire p1_refill_read = p1_back_pop & back_below_valid[p1_sched_q];
   wire [MDO_VERTEX_W-1:0] p1_below_vertex = back_below_flat[p1_sched_q*ENTRY_W+:MDO_VERTEX_W];
-  reg back_en_q;
-  reg back_we_q;
-  reg [MDO_VERTEX_W-1:0] back_addr_q;
-  reg [BACK_LINK_W-1:0] back_wdata_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      back_en_q <= 1'b0;
-      back_we_q <= 1'b0;
-    end else begin
-      back_en_q <= b2_push_q | p1_refill_read;
-      back_we_q <= b2_push_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    back_addr_q  <= b2_push_q ? b2_vertex_q : p1_below_vertex;
-    back_wdata_q <= b2_link_q;
-  end
-
   wire [BACK_LINK_W-1:0] back_link_rdata;
 
-  mdo_ram_sp #(
-      .WIDTH (BACK_LINK_W),
-      .DEPTH (MDO_VERTEX_PHYS),
-      .ADDR_W(MDO_VERTEX_W)
+  mdo_dispatch_ram #(
+      .WIDTH  (BACK_LINK_W),
+      .DEPTH  (MDO_VERTEX_PHYS),
+      .ADDR_W (MDO_VERTEX_W),
+      .GROUP_W(KIND_GROUP_W)
   ) u_back_link (
       .clk(clk),
-      .ram_en(back_en_q),
-      .ram_we(back_we_q),
-      .ram_addr(back_addr_q),
-      .ram_wdata(back_wdata_q),
-      .ram_rdata(back_link_rdata)
+      .rst_n(rst_n),
+      .grp_en(b2_push_q | p1_refill_read),
+      .grp_we(b2_push_q),
+      .grp_addr(b2_push_q ? b2_vertex_q : p1_below_vertex),
+      .grp_wdata(b2_link_q),
+      .grp_rdata(back_link_rdata)
   );
 
   // ---------------------------------------------------------------
@@ -579,7 +520,12 @@ module mdo_dispatch (
   // pick could take it.
   wire [QUEUE_COUNT-1:0] queue_ready;
   wire [QUEUE_COUNT-1:0] queue_free;
+
+  // Leave the credit flags to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [QUEUE_COUNT-1:0] credit_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire [KIND_COUNT-1:0] out_credit;
   wire [KIND_COUNT-1:0] pick_kind;
   reg [KIND_COUNT-1:0] kind_go;
@@ -590,17 +536,28 @@ module mdo_dispatch (
 
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_weight
-      assign weight_flat[gs*MDO_SQE_WEIGHT_W+:MDO_SQE_WEIGHT_W] =
-          (weight_q[gs] == {MDO_SQE_WEIGHT_W{1'b0}}) ? {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight_q[gs];
-      assign weight_more[gs] = (weight_q[gs] > {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1});
+      assign weight_flat[gs*MDO_SQE_WEIGHT_W+:MDO_SQE_WEIGHT_W] = weight_q[gs];
+      assign weight_more[gs] = (weight_q[gs] > ONE_WEIGHT);
     end
   endgenerate
+
+  // A candidate charges its pick in the next cycle, with the weights of
+  // the cycle of the pick.
+  reg [MDO_SCHED_COUNT*MDO_SQE_WEIGHT_W-1:0] last_weight_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_weight_q <= {MDO_SCHED_COUNT{ONE_WEIGHT}};
+    end else begin
+      last_weight_q <= weight_flat;
+    end
+  end
 
   generate
     for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_kind_ready
       for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_sched_ready
         localparam [QUEUE_W-1:0] QUEUE = gk * MDO_SCHED_COUNT + gs;
-        wire queued = nonempty_q[QUEUE] | (r3_valid_q & r3_current_q & (r3_queue == QUEUE));
+        wire queued = nonempty_q[QUEUE] | (r3_current_q & r3_at_kind_q[gk] & r3_at_sched_q[gs]);
         if (gk == KIND_RECV) begin : g_recv
           assign queue_ready[QUEUE] = (queued | back_top_valid[gs]) & !aborting_q[gs] & under_limit_q[gs];
         end else begin : g_other
@@ -610,10 +567,18 @@ module mdo_dispatch (
     end
   endgenerate
 
+  // A candidate must still be clear of an abort and under its limit in the
+  // cycle of its pick, and a hand-back in B1 holds the receive candidate of
+  // its own schedule and of every schedule with a stacked hand-back. The
+  // checks of each kind are one mask, so each candidate takes a single
+  // reduction.
+  wire [MDO_SCHED_COUNT-1:0] fit_nop = ~aborting_q;
+  wire [MDO_SCHED_COUNT-1:0] fit_transfer = ~aborting_q & under_limit_q;
+  wire [MDO_SCHED_COUNT-1:0] fit_recv = fit_transfer & ~({MDO_SCHED_COUNT{b1_valid_q}} & back_top_valid) & ~b1_at_q;
+
   wire [KIND_COUNT-1:0] cand_valid;
   wire [KIND_COUNT-1:0] cand_round;
-  wire [KIND_COUNT-1:0] cand_abort;
-  wire [KIND_COUNT-1:0] cand_room;
+  wire [KIND_COUNT-1:0] cand_fit;
   wire [KIND_COUNT-1:0] cand_back;
   wire [KIND_COUNT*MDO_SCHED_W-1:0] cand_sched_flat;
   wire [KIND_COUNT*MDO_SCHED_COUNT-1:0] cand_flat;
@@ -621,85 +586,34 @@ module mdo_dispatch (
   generate
     for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_cand
       localparam BASE = gk * MDO_SCHED_COUNT;
-
-      reg cand_valid_q;
-      reg cand_round_q;
-      reg [MDO_SCHED_COUNT-1:0] cand_q;
-      reg [MDO_SCHED_COUNT-1:0] cand_after_q;
-      reg [MDO_SCHED_W-1:0] cand_sched_q;
-      reg [MDO_SCHED_COUNT-1:0] after_q;
-      reg [MDO_SQE_WEIGHT_W-1:0] credit_q[0:MDO_SCHED_COUNT-1];
-      wire [MDO_SCHED_COUNT-1:0] credit_more;
-
       wire [MDO_SCHED_COUNT-1:0] ready = queue_ready[BASE+:MDO_SCHED_COUNT];
-      wire [MDO_SCHED_COUNT-1:0] idle = ready & queue_free[BASE+:MDO_SCHED_COUNT];
-      wire [MDO_SCHED_COUNT-1:0] credit = credit_any[BASE+:MDO_SCHED_COUNT];
+      wire [MDO_SCHED_COUNT-1:0] cand;
 
-      for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_credit
-        assign credit_any[BASE+gs] = (credit_q[gs] != {MDO_SQE_WEIGHT_W{1'b0}});
-        assign credit_more[gs] = (credit_q[gs] > {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, 1'b1});
-      end
-
-      // scan as if the candidate stays
-      wire stay_credit = |(ready & credit);
-      wire [MDO_SCHED_COUNT-1:0] stay_vec = idle & (stay_credit ? credit : {MDO_SCHED_COUNT{1'b1}});
-      wire [2*MDO_SCHED_COUNT:0] stay_scan = first_after(stay_vec, after_q);
-
-      // scan as if the candidate is taken, with its credit spent and the
-      // credits reloaded if it opens a round
-      wire [MDO_SCHED_COUNT-1:0] taken_left = cand_round_q ? ~cand_q : credit & ~cand_q;
-      wire taken_more = |(cand_q & ready & (cand_round_q ? weight_more : credit_more));
-      wire taken_credit = (|(ready & taken_left)) | taken_more;
-      wire [MDO_SCHED_COUNT-1:0] taken_vec = idle & ~cand_q
-          & (taken_credit ? taken_left : {MDO_SCHED_COUNT{1'b1}});
-      wire [2*MDO_SCHED_COUNT:0] taken_scan = first_after(taken_vec, cand_after_q);
-
-      wire picked = pick_kind[gk];
-      wire [2*MDO_SCHED_COUNT:0] next_scan = picked ? taken_scan : stay_scan;
-      wire next_round = picked ? !taken_credit : !stay_credit;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          cand_valid_q <= 1'b0;
-          cand_round_q <= 1'b0;
-          cand_q <= {MDO_SCHED_COUNT{1'b0}};
-          cand_after_q <= {MDO_SCHED_COUNT{1'b0}};
-          cand_sched_q <= {MDO_SCHED_W{1'b0}};
-          after_q <= {MDO_SCHED_COUNT{1'b0}};
-          for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
-            credit_q[i] <= {MDO_SQE_WEIGHT_W{1'b0}};
-          end
-        end else begin
-          cand_valid_q <= next_scan[2*MDO_SCHED_COUNT];
-          cand_round_q <= next_round;
-          cand_q <= next_scan[MDO_SCHED_COUNT-1:0];
-          cand_after_q <= next_scan[MDO_SCHED_COUNT+:MDO_SCHED_COUNT];
-          cand_sched_q <= picked ? encode(taken_scan[MDO_SCHED_COUNT-1:0]) :
-              encode(stay_scan[MDO_SCHED_COUNT-1:0]);
-
-          // charge the pick, or open a round with it
-          if (picked) begin
-            after_q <= cand_after_q;
-            for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
-              if (cand_round_q) begin
-                credit_q[i] <= weight_flat[i*MDO_SQE_WEIGHT_W+:MDO_SQE_WEIGHT_W]
-                    - {{(MDO_SQE_WEIGHT_W - 1) {1'b0}}, cand_q[i]};
-              end else if (cand_q[i]) begin
-                credit_q[i] <= credit_q[i] - 1'b1;
-              end
-            end
-          end
-        end
-      end
+      mdo_dispatch_cand u_cand (
+          .clk(clk),
+          .rst_n(rst_n),
+          .cnd_ready(ready),
+          .cnd_idle(ready & queue_free[BASE+:MDO_SCHED_COUNT]),
+          .cnd_last_weight(last_weight_q),
+          .cnd_weight_more(weight_more),
+          .cnd_picked(pick_kind[gk]),
+          .cnd_valid(cand_valid[gk]),
+          .cnd_round(cand_round[gk]),
+          .cnd_onehot(cand),
+          .cnd_sched(cand_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W]),
+          .cnd_credit(credit_any[BASE+:MDO_SCHED_COUNT])
+      );
 
       // check the candidate against this cycle's flags
-      assign cand_valid[gk] = cand_valid_q;
-      assign cand_round[gk] = cand_round_q;
-      assign cand_abort[gk] = |(cand_q & aborting_q);
-      assign cand_room[gk] = (gk == KIND_NOP) | (|(cand_q & under_limit_q));
-      assign cand_back[gk] = |(cand_q & back_top_valid);
-      assign cand_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] = cand_sched_q;
-      assign cand_flat[BASE+:MDO_SCHED_COUNT] = cand_q;
+      if (gk == KIND_NOP) begin : g_fit_nop
+        assign cand_fit[gk] = |(cand & fit_nop);
+      end else if (gk == KIND_RECV) begin : g_fit_recv
+        assign cand_fit[gk] = |(cand & fit_recv);
+      end else begin : g_fit_transfer
+        assign cand_fit[gk] = |(cand & fit_transfer);
+      end
+      assign cand_back[gk] = |(cand & back_top_valid);
+      assign cand_flat[BASE+:MDO_SCHED_COUNT] = cand;
     end
   endgenerate
 
@@ -707,17 +621,12 @@ module mdo_dispatch (
   // Pick (P0): the first kind after the last one granted
   // ---------------------------------------------------------------
 
-  // A hand-back in B1 holds the receive candidate of its own schedule and
-  // of every schedule with a stacked hand-back. The operation RAM is
-  // written in the cycle in which a pick made now would read it.
-  wire recv_held = b1_valid_q & (cand_back[KIND_RECV]
-      | (b1_sched_q == cand_sched_flat[KIND_RECV*MDO_SCHED_W+:MDO_SCHED_W]));
-
+  // The operation RAM is written in the cycle in which a pick made now
+  // would read it.
   always @(*) begin
     for (k = 0; k < KIND_COUNT; k = k + 1) begin
-      kind_go[k] = cand_valid[k] & !cand_abort[k] & cand_room[k] & out_credit[k] & !ldr_first_q;
+      kind_go[k] = cand_valid[k] & cand_fit[k] & out_credit[k] & !ldr_first_q;
     end
-    kind_go[KIND_RECV] = kind_go[KIND_RECV] & !recv_held;
   end
 
   reg [KIND_W-1:0] last_kind_q;
@@ -763,6 +672,18 @@ module mdo_dispatch (
   wire sel_round = |(pick_kind & cand_round);
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // schedule of a transfer pick, for its count in P1
+  reg [MDO_SCHED_COUNT-1:0] pick_transfer;
+
+  always @(*) begin
+    pick_transfer = {MDO_SCHED_COUNT{1'b0}};
+    for (k = 0; k < KIND_COUNT; k = k + 1) begin
+      if (k[KIND_W-1:0] != KIND_NOP) begin
+        pick_transfer = pick_transfer | ({MDO_SCHED_COUNT{pick_kind[k]}} & cand_flat[k*MDO_SCHED_COUNT+:MDO_SCHED_COUNT]);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------
   // Pop pipeline: P1 head, P2 RAM reads, P3 RAM out, P4 head write and
   // hand-out
@@ -806,13 +727,38 @@ module mdo_dispatch (
   wire [QUEUE_W-1:0] p3_queue = {p3_kind_q, p3_sched_q};
   wire [QUEUE_W-1:0] p4_queue = {p4_kind_q, p4_sched_q};
 
+  // Decode the pick in P1 and the queue in P3 as the stage is loaded, so
+  // the transfer counts and the candidates take them from flops.
+  reg [MDO_SCHED_COUNT-1:0] p1_transfer_q;
+  reg [KIND_COUNT-1:0] p3_at_kind_q;
+  reg [MDO_SCHED_COUNT-1:0] p3_at_sched_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_transfer_q <= {MDO_SCHED_COUNT{1'b0}};
+      p3_at_kind_q  <= {KIND_COUNT{1'b0}};
+      p3_at_sched_q <= {MDO_SCHED_COUNT{1'b0}};
+    end else begin
+      p1_transfer_q <= pick_transfer;
+      for (k = 0; k < KIND_COUNT; k = k + 1) begin
+        p3_at_kind_q[k] <= p2_valid_q & (p2_kind_q == k[KIND_W-1:0]);
+      end
+      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+        p3_at_sched_q[i] <= p2_valid_q & (p2_sched_q == i[MDO_SCHED_W-1:0]);
+      end
+    end
+  end
+
   // free a queue for the candidates as its pop passes P3 with its next
   // head known
   wire p3_free = p3_valid_q & p3_current_q & (p3_back_q | !p3_last_q);
 
   generate
-    for (gq = 0; gq < QUEUE_COUNT; gq = gq + 1) begin : g_free
-      assign queue_free[gq] = !in_flight_q[gq] | (p3_free & (p3_queue == gq[QUEUE_W-1:0]));
+    for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_free_kind
+      for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_free
+        localparam QUEUE = gk * MDO_SCHED_COUNT + gs;
+        assign queue_free[QUEUE] = !in_flight_q[QUEUE] | (p3_free & p3_at_kind_q[gk] & p3_at_sched_q[gs]);
+      end
     end
   endgenerate
 
@@ -878,11 +824,12 @@ module mdo_dispatch (
       p4_back_q <= p3_back_q;
       p4_kind_q <= p3_kind_q;
       p4_sched_q <= p3_sched_q;
-      p4_entry_q <= p3_entry_q;
+      p4_vertex_q <= p3_entry_q[MDO_VERTEX_W-1:0];
       p4_last_q <= p3_last_q & !p3_catch;
       p4_forward_q <= p3_forward_q | p3_catch;
       p4_forward_entry_q <= p3_forward_q ? p3_forward_entry_q : r3_entry_q;
       p4_held_q <= !p3_release;
+      p4_current_q <= p3_current;
     end
     p4_link_q <= link_rdata;
     p4_op_q <= op_rdata;
@@ -896,7 +843,7 @@ module mdo_dispatch (
   wire p4_advance = p4_main & !p4_empty;
 
   wire p4_drop = p4_valid_q & !p4_keep;
-  wire [MDO_VERTEX_W-1:0] p4_vertex = p4_entry_q[MDO_VERTEX_W-1:0];
+  wire [MDO_VERTEX_W-1:0] p4_vertex = p4_vertex_q;
 
   // ---------------------------------------------------------------
   // Head and tail flops
@@ -906,14 +853,15 @@ module mdo_dispatch (
     for (gq = 0; gq < QUEUE_COUNT; gq = gq + 1) begin : g_queue
       reg [ENTRY_W-1:0] head_q;
       reg [MDO_VERTEX_W-1:0] tail_q;
+      wire append = r3_take & r3_at_kind_q[gq/MDO_SCHED_COUNT] & r3_at_sched_q[gq%MDO_SCHED_COUNT];
 
       always @(posedge clk) begin
-        if (r3_take & r3_empty & (r3_queue == gq[QUEUE_W-1:0])) begin
+        if (append & !nonempty_q[gq]) begin
           head_q <= r3_entry_q;
         end else if (p4_advance & (p4_queue == gq[QUEUE_W-1:0])) begin
           head_q <= p4_next;
         end
-        if (r3_take & (r3_queue == gq[QUEUE_W-1:0])) begin
+        if (append) begin
           tail_q <= r3_vertex;
         end
       end
@@ -1059,83 +1007,27 @@ module mdo_dispatch (
   // Operation RAM and descriptor build
   // ---------------------------------------------------------------
 
-  // Split the operation RAM into groups of 4,096 words, each with its own
-  // enable, write enable, address and write data flops that load only its
-  // own macros. Each copy takes only the accesses of its group, which keeps
-  // synthesis from merging the copies back into one flop.
-  localparam OP_GROUP_W = 12;
-  localparam OP_GROUP_DEPTH = 1 << OP_GROUP_W;
-  localparam OP_GROUP_COUNT = (MDO_VERTEX_PHYS + OP_GROUP_DEPTH - 1) / OP_GROUP_DEPTH;
-  localparam OP_SELECT_W = MDO_VERTEX_W - OP_GROUP_W;
+  // The operation RAM is split into groups of 1,024 words (four macros),
+  // each with its own port flops.
+  localparam OP_GROUP_W = 10;
 
   wire op_access = ldr_second_q | p1_valid_q;
   wire [MDO_VERTEX_W-1:0] op_addr = ldr_second_q ? ldr_vertex_q : p1_entry[MDO_VERTEX_W-1:0];
-  wire [OP_SELECT_W-1:0] op_select = op_addr[OP_GROUP_W+:OP_SELECT_W];
-  reg op_read_q;
-  reg [OP_SELECT_W-1:0] op_group_q;
-  reg [OP_SELECT_W-1:0] op_read_group_q;
-  wire [MDO_OPR_W-1:0] op_group_rdata[0:OP_GROUP_COUNT-1];
 
-  // remember the group of the last read as the RAM takes it
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_read_q <= 1'b0;
-      op_group_q <= {OP_SELECT_W{1'b0}};
-      op_read_group_q <= {OP_SELECT_W{1'b0}};
-    end else begin
-      op_read_q  <= p1_valid_q;
-      op_group_q <= op_select;
-      if (op_read_q) begin
-        op_read_group_q <= op_group_q;
-      end
-    end
-  end
-
-  generate
-    for (gq = 0; gq < OP_GROUP_COUNT; gq = gq + 1) begin : g_op_group
-      localparam DEPTH = (gq == OP_GROUP_COUNT - 1) ? MDO_VERTEX_PHYS - gq * OP_GROUP_DEPTH : OP_GROUP_DEPTH;
-      localparam ADDR_W = (DEPTH > OP_GROUP_DEPTH / 2) ? OP_GROUP_W : (DEPTH > OP_GROUP_DEPTH / 4) ? OP_GROUP_W - 1 :
-          OP_GROUP_W - 2;
-      reg en_q;
-      reg we_q;
-      reg [ADDR_W-1:0] addr_q;
-      reg [MDO_OPR_W-1:0] wdata_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          en_q <= 1'b0;
-          we_q <= 1'b0;
-        end else begin
-          en_q <= op_access & (op_select == gq[OP_SELECT_W-1:0]);
-          we_q <= ldr_second_q & (op_select == gq[OP_SELECT_W-1:0]);
-        end
-      end
-
-      always @(posedge clk) begin
-        if (op_access & (op_select == gq[OP_SELECT_W-1:0])) begin
-          addr_q <= op_addr[ADDR_W-1:0];
-        end
-        if (ldr_second_q & (op_select == gq[OP_SELECT_W-1:0])) begin
-          wdata_q <= ldr_data_q;
-        end
-      end
-
-      mdo_ram_sp #(
-          .WIDTH (MDO_OPR_W),
-          .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
-      ) u_op_ram (
-          .clk(clk),
-          .ram_en(en_q),
-          .ram_we(we_q),
-          .ram_addr(addr_q),
-          .ram_wdata(wdata_q),
-          .ram_rdata(op_group_rdata[gq])
-      );
-    end
-  endgenerate
-
-  assign op_rdata = op_group_rdata[op_read_group_q];
+  mdo_dispatch_ram #(
+      .WIDTH  (MDO_OPR_W),
+      .DEPTH  (MDO_VERTEX_PHYS),
+      .ADDR_W (MDO_VERTEX_W),
+      .GROUP_W(OP_GROUP_W)
+  ) u_op_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .grp_en(op_access),
+      .grp_we(ldr_second_q),
+      .grp_addr(op_addr),
+      .grp_wdata(ldr_data_q),
+      .grp_rdata(op_rdata)
+  );
 
   // build the descriptor
   wire [MDO_DSC_W-1:0] p4_desc;
@@ -1177,15 +1069,35 @@ module mdo_dispatch (
   wire [MDO_DSC_W-1:0] out_desc[0:KIND_COUNT-2];
   wire [CPL_W-1:0] cpl_data;
 
-  // picks still in the pipeline hold a place in their buffer
-  wire [KIND_COUNT*3-1:0] in_flight_flat;
+  // Count the places taken in each output buffer, by picks still in the
+  // pipeline and by descriptors waiting in it. A pick enters the count as
+  // it is made, a pick dropped in P4 leaves it, and a descriptor leaves it
+  // as the engine takes it.
+
+  // Leave the place counts and the buffer fills to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KIND_COUNT*(OUT_ADDR_W+1)-1:0] places_flat;
+  wire [KIND_COUNT*(OUT_ADDR_W+1)-1:0] fill_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
-    for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_in_flight
-      assign in_flight_flat[gk*3+:3] = {2'd0, (p1_valid_q & (p1_kind_q == gk))}
-          + {2'd0, (p2_valid_q & (p2_kind_q == gk))}
-          + {2'd0, (p3_valid_q & (p3_kind_q == gk))}
-          + {2'd0, (p4_valid_q & (p4_kind_q == gk))};
+    for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_places
+      localparam [OUT_ADDR_W:0] ROOM = (gk == KIND_NOP) ? CPL_DEPTH : OUT_DEPTH;
+      reg [OUT_ADDR_W:0] places_q;
+      wire taken = out_valid[gk] & out_ready[gk];
+      wire dropped = p4_drop & (p4_kind_q == gk);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          places_q <= {(OUT_ADDR_W + 1) {1'b0}};
+        end else begin
+          places_q <= places_q + {{OUT_ADDR_W{1'b0}}, pick_kind[gk]} - {{OUT_ADDR_W{1'b0}}, taken}
+              - {{OUT_ADDR_W{1'b0}}, dropped};
+        end
+      end
+
+      assign out_credit[gk] = (places_q < ROOM);
+      assign places_flat[gk*(OUT_ADDR_W+1)+:OUT_ADDR_W+1] = places_q;
     end
   endgenerate
 
@@ -1193,8 +1105,7 @@ module mdo_dispatch (
     for (gk = 0; gk < KIND_COUNT - 1; gk = gk + 1) begin : g_out
       wire [OUT_ADDR_W:0] fill;
       assign out_push[gk] = p4_keep & (p4_kind_q == gk);
-      assign out_credit[gk] = ({1'b0, fill} + {1'b0, in_flight_flat[gk*3+:3]})
-          < OUT_DEPTH[OUT_ADDR_W+1:0];
+      assign fill_flat[gk*(OUT_ADDR_W+1)+:OUT_ADDR_W+1] = fill;
       assign out_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] = out_desc[gk][MDO_DSC_SCHED_LSB+:MDO_SCHED_W];
 
       mdo_fifo #(
@@ -1218,8 +1129,7 @@ module mdo_dispatch (
   // NOP completions
   wire [CPL_ADDR_W:0] cpl_fill;
   assign out_push[KIND_NOP] = p4_keep & (p4_kind_q == KIND_NOP);
-  assign out_credit[KIND_NOP] = ({1'b0, cpl_fill} + {1'b0, in_flight_flat[KIND_NOP*3+:3]})
-      < CPL_DEPTH[CPL_ADDR_W+1:0];
+  assign fill_flat[KIND_NOP*(OUT_ADDR_W+1)+:OUT_ADDR_W+1] = cpl_fill;
   assign out_sched_flat[KIND_NOP*MDO_SCHED_W+:MDO_SCHED_W] = cpl_data[MDO_VERTEX_W+:MDO_SCHED_W];
 
   mdo_fifo #(
@@ -1255,34 +1165,32 @@ module mdo_dispatch (
   // ---------------------------------------------------------------
 
   wire [MDO_SCHED_COUNT-1:0] held_any;
-  wire p4_drop_transfer = p4_drop & (p4_kind_q != KIND_NOP);
+  wire p4_transfer = p4_valid_q & (p4_kind_q != KIND_NOP);
 
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_count
-      reg [COUNT_W-1:0] transfer_count_q;
       reg [HELD_W-1:0] held_count_q;
-      reg room_one_q;
-      reg room_two_q;
-      reg cpl_dec_q;
       reg [2:0] held_dec;
       integer kk;
 
-      // Count a pick in P1, off the pick's own path. A pick now must then
-      // also leave room for the one in P1, which the count does not hold yet.
-      // A dropped pick gives back the place it took under the limit.
-      wire count_inc = p1_valid_q & (p1_kind_q != KIND_NOP) & (p1_sched_q == gs[MDO_SCHED_W-1:0]);
-      wire back_dec = b1_valid_q & (b1_sched_q == gs[MDO_SCHED_W-1:0]);
-      wire drop_dec = p4_drop_transfer & (p4_sched_q == gs[MDO_SCHED_W-1:0]);
-      wire [COUNT_W:0] count_dec = {{COUNT_W{1'b0}}, cpl_dec_q} + {{COUNT_W{1'b0}}, back_dec}
-          + {{COUNT_W{1'b0}}, drop_dec};
-      wire [COUNT_W:0] count_now = {1'b0, transfer_count_q};
-      wire [COUNT_W:0] count_base = (count_now > count_dec) ? count_now - count_dec : {(COUNT_W + 1) {1'b0}};
-      wire [COUNT_W:0] count_next = count_base + {{COUNT_W{1'b0}}, count_inc};
-      wire [COUNT_W:0] count_limit = (limit_q[gs] == {MDO_SQE_LIMIT_W{1'b0}}) ? DEFAULT_LIMIT :
-          {1'b0, limit_q[gs]};
-      wire abort_end = aborting_q[gs] & !abt_aborting[gs];
-      wire cpl_port = rsv_cpl_taken_valid & (rsv_cpl_taken_sched == gs[MDO_SCHED_W-1:0]);
-      wire held_inc = p4_keep & (p4_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire p4_here = (p4_sched_q == gs[MDO_SCHED_W-1:0]);
+      wire held_inc = p4_keep & p4_here;
+
+      // Count a transfer from its pick in P1, so a descriptor still waiting
+      // in the output buffer already holds its place under the limit. A
+      // dropped pick gives back its place. A completion that meets the end
+      // of an abort is dropped with the count it would have reduced.
+      mdo_dispatch_limit u_limit (
+          .clk(clk),
+          .rst_n(rst_n),
+          .lim_limit(limit_q[gs]),
+          .lim_pick(p1_transfer_q[gs]),
+          .lim_complete(rsv_cpl_taken_valid & (rsv_cpl_taken_sched == gs[MDO_SCHED_W-1:0])),
+          .lim_back(b1_at_q[gs]),
+          .lim_drop(p4_transfer & p4_here & (aborting_q[gs] | !p4_current_q)),
+          .lim_abort_end(aborting_q[gs] & !abt_aborting[gs]),
+          .lim_room(under_limit_q[gs])
+      );
 
       // count descriptors leaving the output buffers
       always @(*) begin
@@ -1295,34 +1203,14 @@ module mdo_dispatch (
         end
       end
 
-      // Count a transfer from its pick, so a descriptor still waiting in the
-      // output buffer already holds its place under the limit. A completion
-      // is counted a cycle after the port, which only delays the room it
-      // gives, and one that meets the end of an abort is dropped with the
-      // count it would have reduced.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          transfer_count_q <= {COUNT_W{1'b0}};
-          room_one_q <= 1'b1;
-          room_two_q <= 1'b1;
-          cpl_dec_q <= 1'b0;
           held_count_q <= {HELD_W{1'b0}};
         end else begin
-          cpl_dec_q <= cpl_port & !abort_end;
-          if (abort_end) begin
-            transfer_count_q <= {COUNT_W{1'b0}};
-            room_one_q <= 1'b1;
-            room_two_q <= count_limit > {{COUNT_W{1'b0}}, 1'b1};
-          end else begin
-            transfer_count_q <= count_next[COUNT_W-1:0];
-            room_one_q <= count_next < count_limit;
-            room_two_q <= (count_next + {{COUNT_W{1'b0}}, 1'b1}) < count_limit;
-          end
           held_count_q <= held_count_q + {{(HELD_W - 1) {1'b0}}, held_inc} - {{(HELD_W - 3) {1'b0}}, held_dec};
         end
       end
 
-      assign under_limit_q[gs] = count_inc ? room_two_q : room_one_q;
       assign held_any[gs] = (held_count_q != {HELD_W{1'b0}});
     end
   endgenerate
@@ -1345,7 +1233,7 @@ module mdo_dispatch (
           | nonempty_q[KIND_NOP*MDO_SCHED_COUNT+gs] | back_top_valid[gs] | back_pending[gs];
       wire releasing = (rsv_release_valid & (rsv_release_sched == sched)) | (r1_valid_q & (r1_sched_q == sched))
           | (r2_valid_q & (r2_sched_q == sched)) | (r3_valid_q & (r3_sched_q == sched));
-      wire backing = (rcv_back_valid & (rcv_back_sched == sched)) | (b1_valid_q & (b1_sched_q == sched));
+      wire backing = (rcv_back_valid & (rcv_back_sched == sched)) | b1_at_q[gs];
       wire popping = (p1_valid_q & (p1_sched_q == sched)) | (p2_valid_q & (p2_sched_q == sched))
           | (p3_valid_q & (p3_sched_q == sched)) | (p4_valid_q & (p4_sched_q == sched));
       assign busy_now[gs] = queued | releasing | backing | popping | held_any[gs];

@@ -76,7 +76,9 @@ module dispatch_checker (
     link_rd_addr_flat,
     link_wr_en_flat,
     link_wr_addr_flat,
-    link_wr_data_flat
+    link_wr_data_flat,
+    places_flat,
+    fill_flat
 );
 
   `include "mdo_limits.vh"
@@ -164,6 +166,8 @@ module dispatch_checker (
   input logic [LINK_GROUP_COUNT-1:0] link_wr_en_flat;
   input logic [LINK_GROUP_COUNT*LINK_GROUP_W-1:0] link_wr_addr_flat;
   input logic [LINK_GROUP_COUNT*ENTRY_W-1:0] link_wr_data_flat;
+  input logic [5*4-1:0] places_flat;
+  input logic [5*4-1:0] fill_flat;
 
   // shadow of the transfers handed to engines
   logic [13:0] taken_count[64];
@@ -308,6 +312,16 @@ module dispatch_checker (
   // a round opens only on a schedule that has spent its credit
   a_round_spent :
   assert property (@(posedge clk) disable iff (!rst_n) commit && sel_round |-> !credit_any[sel_queue]);
+
+  // Each kind counts as taken the places of its output buffer that hold a
+  // descriptor, and of the picks from P1 to P4.
+  for (genvar k = 0; k < 5; k++) begin : g_places
+    wire [3:0] piped = 4'(p1_valid_q && p1_queue[8:6] == k) + 4'(p2_valid_q && p2_queue[8:6] == k)
+        + 4'(p3_valid_q && p3_queue[8:6] == k) + 4'(p4_valid_q && p4_queue[8:6] == k);
+    a_places :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        places_flat[k*4+:4] == fill_flat[k*4+:4] + piped);
+  end
 
   // one queue has one pop at a time past its pick
   a_one_pop :
@@ -512,5 +526,7 @@ bind mdo_dispatch dispatch_checker u_dispatch_checker (
     .link_rd_addr_flat(link_rd_addr_flat),
     .link_wr_en_flat(link_wr_en_flat),
     .link_wr_addr_flat(link_wr_addr_flat),
-    .link_wr_data_flat(link_wr_data_flat)
+    .link_wr_data_flat(link_wr_data_flat),
+    .places_flat(places_flat),
+    .fill_flat(fill_flat)
 );
