@@ -24,6 +24,7 @@ mdo_resolver_walk.v
 mdo_resolver_cplq.v
 mdo_resolver.v
 mdo_dispatch_ram.v
+mdo_dispatch_back.v
 mdo_dispatch_cand.v
 mdo_dispatch_limit.v
 mdo_dispatch.v

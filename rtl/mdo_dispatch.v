@@ -95,7 +95,6 @@ module mdo_dispatch (
   // queue entries carry the run of the schedule that released them
   localparam RUN_W = 4;
   localparam ENTRY_W = RUN_W + MDO_VERTEX_W;
-  localparam BACK_LINK_W = 1 + ENTRY_W;
 
   // output buffers
   localparam OUT_DEPTH = 8;
@@ -341,46 +340,26 @@ module mdo_dispatch (
   // Hand-back stacks
   // ---------------------------------------------------------------
 
-  // A hand-back is pushed on its schedule's stack in the cycle after it
-  // arrives, whatever else happens, so it needs no buffer and no ready.
-  // The top two entries of each stack sit in flops and the rest in the
-  // back link RAM. A pop takes the top at once and refills the second
-  // entry from the RAM three cycles later; a push in between supplies the
-  // second entry itself, and the refill is then ignored.
-  reg b1_valid_q;
-  reg [MDO_SCHED_W-1:0] b1_sched_q;
-  reg [MDO_SCHED_COUNT-1:0] b1_at_q;
-  reg [ENTRY_W-1:0] b1_entry_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b1_valid_q <= 1'b0;
-      b1_at_q <= {MDO_SCHED_COUNT{1'b0}};
-    end else begin
-      b1_valid_q <= rcv_back_valid;
-      for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
-        b1_at_q[i] <= rcv_back_valid & (rcv_back_sched == i[MDO_SCHED_W-1:0]);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rcv_back_valid) begin
-      b1_sched_q <= rcv_back_sched;
-      b1_entry_q   <= {run_q[rcv_back_sched], rcv_back_vertex};
-    end
-  end
-
-  wire b1_take = b1_valid_q & !aborting_q[b1_sched_q]
-      & (b1_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[b1_sched_q]);
-
+  wire [MDO_SCHED_COUNT*RUN_W-1:0] run_flat;
+  wire b1_valid;
+  wire [MDO_SCHED_COUNT-1:0] b1_at;
   wire [MDO_SCHED_COUNT-1:0] back_top_valid;
-  wire [MDO_SCHED_COUNT-1:0] back_below_valid;
   wire [MDO_SCHED_COUNT-1:0] back_pending;
-  wire [MDO_SCHED_COUNT-1:0] back_mid_valid;
   wire [MDO_SCHED_COUNT*ENTRY_W-1:0] back_top_flat;
-  wire [MDO_SCHED_COUNT*ENTRY_W-1:0] back_below_flat;
-  wire [MDO_SCHED_COUNT*ENTRY_W-1:0] back_mid_flat;
+
+  // Leave the inner events of the stacks to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MDO_SCHED_W-1:0] b1_sched;
+  wire b1_take;
+  wire b2_push;
+  wire p1_refill_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_run
+      assign run_flat[gs*RUN_W+:RUN_W] = run_q[gs];
+    end
+  endgenerate
 
   // pop pipeline signals used by the stacks
   reg p1_valid_q;
@@ -391,7 +370,6 @@ module mdo_dispatch (
   reg p4_back_q;
   reg [MDO_SCHED_W-1:0] p4_sched_q;
   reg [MDO_VERTEX_W-1:0] p4_vertex_q;
-  reg [BACK_LINK_W-1:0] p4_back_link_q;
 
   // A pop in flight across an abort holds an entry of the aborted run, so
   // it is dropped at P4 and leaves the flushed queue alone. The run is
@@ -402,109 +380,30 @@ module mdo_dispatch (
   wire p4_keep = p4_valid_q & !aborting_q[p4_sched_q] & p4_current_q;
   wire p4_back_refill = p4_keep & p4_back_q;
 
-  generate
-    for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_back
-      reg top_valid_q;
-      reg below_valid_q;
-      reg pending_q;
-      reg [ENTRY_W-1:0] top_q;
-      reg [ENTRY_W-1:0] below_q;
-
-      wire push = b1_take & b1_at_q[gs];
-      wire pop = p1_back_pop & (p1_sched_q == gs[MDO_SCHED_W-1:0]);
-      wire refill = p4_back_refill & (p4_sched_q == gs[MDO_SCHED_W-1:0]) & pending_q;
-
-      // the top as a push in this cycle finds it, after a pop in this cycle
-      wire mid_valid = pop ? below_valid_q : top_valid_q;
-      wire [ENTRY_W-1:0] mid = pop ? below_q : top_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          top_valid_q   <= 1'b0;
-          below_valid_q <= 1'b0;
-          pending_q     <= 1'b0;
-        end else if (aborting_q[gs]) begin
-          top_valid_q   <= 1'b0;
-          below_valid_q <= 1'b0;
-          pending_q     <= 1'b0;
-        end else if (push) begin
-          top_valid_q   <= 1'b1;
-          below_valid_q <= mid_valid;
-          pending_q     <= 1'b0;
-        end else if (pop) begin
-          top_valid_q   <= below_valid_q;
-          below_valid_q <= 1'b0;
-          pending_q     <= below_valid_q;
-        end else if (refill) begin
-          below_valid_q <= p4_back_link_q[ENTRY_W];
-          pending_q     <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (push) begin
-          top_q   <= b1_entry_q;
-          below_q <= mid;
-        end else if (pop) begin
-          top_q <= below_q;
-        end else if (refill) begin
-          below_q <= p4_back_link_q[ENTRY_W-1:0];
-        end
-      end
-
-      assign back_top_valid[gs] = top_valid_q;
-      assign back_below_valid[gs] = below_valid_q;
-      assign back_pending[gs] = pending_q;
-      assign back_mid_valid[gs] = mid_valid;
-      assign back_top_flat[gs*ENTRY_W+:ENTRY_W] = top_q;
-      assign back_below_flat[gs*ENTRY_W+:ENTRY_W] = below_q;
-      assign back_mid_flat[gs*ENTRY_W+:ENTRY_W] = mid;
-    end
-  endgenerate
-
-  // The push writes its link word two cycles after B1. A pick from a stack
-  // waits while B1 holds a hand-back, which keeps the refill read of that
-  // pick and the write of this hand-back on different cycles of the single
-  // port. The receive queue of the schedule in B1 waits as well, so that
-  // the hand-back goes out first.
-  reg b2_push_q;
-  reg [MDO_VERTEX_W-1:0] b2_vertex_q;
-  reg [BACK_LINK_W-1:0] b2_link_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b2_push_q <= 1'b0;
-    end else begin
-      b2_push_q <= b1_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (b1_take) begin
-      b2_vertex_q <= b1_entry_q[MDO_VERTEX_W-1:0];
-      b2_link_q <= {back_mid_valid[b1_sched_q], back_mid_flat[b1_sched_q*ENTRY_W+:ENTRY_W]};
-    end
-  end
-
-  // The back link RAM is split into groups of one macro, each with its own
-  // port flops, and takes its request a cycle ahead.
-  wire p1_refill_read = p1_back_pop & back_below_valid[p1_sched_q];
-  wire [MDO_VERTEX_W-1:0] p1_below_vertex = back_below_flat[p1_sched_q*ENTRY_W+:MDO_VERTEX_W];
-  wire [BACK_LINK_W-1:0] back_link_rdata;
-
-  mdo_dispatch_ram #(
-      .WIDTH  (BACK_LINK_W),
-      .DEPTH  (MDO_VERTEX_PHYS),
-      .ADDR_W (MDO_VERTEX_W),
-      .GROUP_W(KIND_GROUP_W)
-  ) u_back_link (
+  // tag the hand-back with its run as it arrives
+  mdo_dispatch_back #(
+      .RUN_W(RUN_W)
+  ) u_back (
       .clk(clk),
       .rst_n(rst_n),
-      .grp_en(b2_push_q | p1_refill_read),
-      .grp_we(b2_push_q),
-      .grp_addr(b2_push_q ? b2_vertex_q : p1_below_vertex),
-      .grp_wdata(b2_link_q),
-      .grp_rdata(back_link_rdata)
+      .bck_in_valid(rcv_back_valid),
+      .bck_in_sched(rcv_back_sched),
+      .bck_in_entry({run_q[rcv_back_sched], rcv_back_vertex}),
+      .bck_run(run_flat),
+      .bck_aborting(aborting_q),
+      .bck_pop(p1_back_pop),
+      .bck_pop_sched(p1_sched_q),
+      .bck_refill(p4_back_refill),
+      .bck_refill_sched(p4_sched_q),
+      .bck_b1_valid(b1_valid),
+      .bck_b1_sched(b1_sched),
+      .bck_b1_at(b1_at),
+      .bck_take(b1_take),
+      .bck_b2_push(b2_push),
+      .bck_refill_read(p1_refill_read),
+      .bck_top_valid(back_top_valid),
+      .bck_pending(back_pending),
+      .bck_top(back_top_flat)
   );
 
   // ---------------------------------------------------------------
@@ -574,7 +473,7 @@ module mdo_dispatch (
   // reduction.
   wire [MDO_SCHED_COUNT-1:0] fit_nop = ~aborting_q;
   wire [MDO_SCHED_COUNT-1:0] fit_transfer = ~aborting_q & under_limit_q;
-  wire [MDO_SCHED_COUNT-1:0] fit_recv = fit_transfer & ~({MDO_SCHED_COUNT{b1_valid_q}} & back_top_valid) & ~b1_at_q;
+  wire [MDO_SCHED_COUNT-1:0] fit_recv = fit_transfer & ~({MDO_SCHED_COUNT{b1_valid}} & back_top_valid) & ~b1_at;
 
   wire [KIND_COUNT-1:0] cand_valid;
   wire [KIND_COUNT-1:0] cand_round;
@@ -833,7 +732,6 @@ module mdo_dispatch (
     end
     p4_link_q <= link_rdata;
     p4_op_q <= op_rdata;
-    p4_back_link_q <= back_link_rdata;
   end
 
   // P4: the queue empties only if its popped head is still its tail
@@ -1186,7 +1084,7 @@ module mdo_dispatch (
           .lim_limit(limit_q[gs]),
           .lim_pick(p1_transfer_q[gs]),
           .lim_complete(rsv_cpl_taken_valid & (rsv_cpl_taken_sched == gs[MDO_SCHED_W-1:0])),
-          .lim_back(b1_at_q[gs]),
+          .lim_back(b1_at[gs]),
           .lim_drop(p4_transfer & p4_here & (aborting_q[gs] | !p4_current_q)),
           .lim_abort_end(aborting_q[gs] & !abt_aborting[gs]),
           .lim_room(under_limit_q[gs])
@@ -1233,7 +1131,7 @@ module mdo_dispatch (
           | nonempty_q[KIND_NOP*MDO_SCHED_COUNT+gs] | back_top_valid[gs] | back_pending[gs];
       wire releasing = (rsv_release_valid & (rsv_release_sched == sched)) | (r1_valid_q & (r1_sched_q == sched))
           | (r2_valid_q & (r2_sched_q == sched)) | (r3_valid_q & (r3_sched_q == sched));
-      wire backing = (rcv_back_valid & (rcv_back_sched == sched)) | b1_at_q[gs];
+      wire backing = (rcv_back_valid & (rcv_back_sched == sched)) | b1_at[gs];
       wire popping = (p1_valid_q & (p1_sched_q == sched)) | (p2_valid_q & (p2_sched_q == sched))
           | (p3_valid_q & (p3_sched_q == sched)) | (p4_valid_q & (p4_sched_q == sched));
       assign busy_now[gs] = queued | releasing | backing | popping | held_any[gs];
