@@ -1497,7 +1497,7 @@ instance of the engine, 183 in all, which map to 735 macros.
      - 1,088 x 11
      - 1RW
      - 1 ``fakeram7_2048x39``
-   * - ``u_dispatch.u_back_link.g_group[*].u_ram``
+   * - ``u_dispatch.u_back.u_link.g_group[*].u_ram``
      - 9
      - 2,048 x 20 (1,024 x 20 for the last)
      - 1RW

@@ -102,7 +102,6 @@ module mdo_dispatch (
   localparam CPL_DEPTH = 8;
   localparam CPL_ADDR_W = 3;
   localparam CPL_W = MDO_SCHED_W + MDO_VERTEX_W;
-  localparam HELD_W = 6;
 
   // transfer counts
   localparam COUNT_W = MDO_SQE_LIMIT_W;
@@ -376,7 +375,7 @@ module mdo_dispatch (
   // compared in P3, because a new run begins only as the aborting copy
   // rises, which drops the pop in P4 anyway.
   reg p4_current_q;
-  wire p1_back_pop = p1_valid_q & p1_back_q & !aborting_q[p1_sched_q];
+  reg [MDO_SCHED_COUNT-1:0] p1_back_at_q;
   wire p4_keep = p4_valid_q & !aborting_q[p4_sched_q] & p4_current_q;
   wire p4_back_refill = p4_keep & p4_back_q;
 
@@ -391,8 +390,7 @@ module mdo_dispatch (
       .bck_in_entry({run_q[rcv_back_sched], rcv_back_vertex}),
       .bck_run(run_flat),
       .bck_aborting(aborting_q),
-      .bck_pop(p1_back_pop),
-      .bck_pop_sched(p1_sched_q),
+      .bck_pop(p1_back_at_q),
       .bck_refill(p4_back_refill),
       .bck_refill_sched(p4_sched_q),
       .bck_b1_valid(b1_valid),
@@ -634,10 +632,13 @@ module mdo_dispatch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      p1_back_at_q  <= {MDO_SCHED_COUNT{1'b0}};
       p1_transfer_q <= {MDO_SCHED_COUNT{1'b0}};
       p3_at_kind_q  <= {KIND_COUNT{1'b0}};
       p3_at_sched_q <= {MDO_SCHED_COUNT{1'b0}};
     end else begin
+      p1_back_at_q  <= {MDO_SCHED_COUNT{pick_kind[KIND_RECV]}} & cand_flat[KIND_RECV*MDO_SCHED_COUNT+:MDO_SCHED_COUNT]
+          & back_top_valid;
       p1_transfer_q <= pick_transfer;
       for (k = 0; k < KIND_COUNT; k = k + 1) begin
         p3_at_kind_q[k] <= p2_valid_q & (p2_kind_q == k[KIND_W-1:0]);
@@ -1067,12 +1068,8 @@ module mdo_dispatch (
 
   generate
     for (gs = 0; gs < MDO_SCHED_COUNT; gs = gs + 1) begin : g_count
-      reg [HELD_W-1:0] held_count_q;
-      reg [2:0] held_dec;
-      integer kk;
-
+      wire [KIND_COUNT-1:0] held;
       wire p4_here = (p4_sched_q == gs[MDO_SCHED_W-1:0]);
-      wire held_inc = p4_keep & p4_here;
 
       // Count a transfer from its pick in P1, so a descriptor still waiting
       // in the output buffer already holds its place under the limit. A
@@ -1090,26 +1087,28 @@ module mdo_dispatch (
           .lim_room(under_limit_q[gs])
       );
 
-      // count descriptors leaving the output buffers
-      always @(*) begin
-        held_dec = 3'd0;
-        for (kk = 0; kk < KIND_COUNT; kk = kk + 1) begin
-          if (out_valid[kk] & out_ready[kk]
-              & (out_sched_flat[kk*MDO_SCHED_W+:MDO_SCHED_W] == gs[MDO_SCHED_W-1:0])) begin
-            held_dec = held_dec + 3'd1;
+      // Count the descriptors of the schedule in each output buffer apart,
+      // so an engine's ready moves one count by one step.
+      for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_held
+        reg [OUT_ADDR_W:0] held_q;
+        wire push = out_push[gk] & p4_here;
+        wire pop = out_valid[gk] & out_ready[gk]
+            & (out_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] == gs[MDO_SCHED_W-1:0]);
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            held_q <= {(OUT_ADDR_W + 1) {1'b0}};
+          end else if (push & !pop) begin
+            held_q <= held_q + 1'b1;
+          end else if (pop & !push) begin
+            held_q <= held_q - 1'b1;
           end
         end
+
+        assign held[gk] = (held_q != {(OUT_ADDR_W + 1) {1'b0}});
       end
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          held_count_q <= {HELD_W{1'b0}};
-        end else begin
-          held_count_q <= held_count_q + {{(HELD_W - 1) {1'b0}}, held_inc} - {{(HELD_W - 3) {1'b0}}, held_dec};
-        end
-      end
-
-      assign held_any[gs] = (held_count_q != {HELD_W{1'b0}});
+      assign held_any[gs] = |held;
     end
   endgenerate
 

@@ -11,7 +11,6 @@ module mdo_dispatch_back #(
     bck_run,
     bck_aborting,
     bck_pop,
-    bck_pop_sched,
     bck_refill,
     bck_refill_sched,
     bck_b1_valid,
@@ -38,8 +37,7 @@ module mdo_dispatch_back #(
   input wire [ENTRY_W-1:0] bck_in_entry;
   input wire [MDO_SCHED_COUNT*RUN_W-1:0] bck_run;
   input wire [MDO_SCHED_COUNT-1:0] bck_aborting;
-  input wire bck_pop;
-  input wire [MDO_SCHED_W-1:0] bck_pop_sched;
+  input wire [MDO_SCHED_COUNT-1:0] bck_pop;
   input wire bck_refill;
   input wire [MDO_SCHED_W-1:0] bck_refill_sched;
   output wire bck_b1_valid;
@@ -89,6 +87,9 @@ module mdo_dispatch_back #(
   wire b1_take = b1_valid_q & !bck_aborting[b1_sched_q]
       & (b1_entry_q[MDO_VERTEX_W+:RUN_W] == bck_run[b1_sched_q*RUN_W+:RUN_W]);
 
+  // The pop of P1 comes as a one-hot of its schedule, and a pop across an
+  // abort is dropped.
+  wire [MDO_SCHED_COUNT-1:0] pop_at = bck_pop & ~bck_aborting;
   wire [MDO_SCHED_COUNT-1:0] below_valid;
   wire [MDO_SCHED_COUNT-1:0] mid_valid;
   wire [MDO_SCHED_COUNT*ENTRY_W-1:0] below_flat;
@@ -103,7 +104,7 @@ module mdo_dispatch_back #(
       reg [ENTRY_W-1:0] below_q;
 
       wire push = b1_take & b1_at_q[gs];
-      wire pop = bck_pop & (bck_pop_sched == gs[MDO_SCHED_W-1:0]);
+      wire pop = pop_at[gs];
       wire refill = bck_refill & (bck_refill_sched == gs[MDO_SCHED_W-1:0]) & pending_q;
 
       // the top as a push in this cycle finds it, after a pop in this cycle
@@ -171,18 +172,30 @@ module mdo_dispatch_back #(
     end
   end
 
+  // select the stack entries of B1 and of the pop by their one-hots
+  reg [LINK_W-1:0] b1_link;
+  reg [MDO_VERTEX_W-1:0] below_vertex;
+
+  always @(*) begin
+    b1_link = {LINK_W{1'b0}};
+    below_vertex = {MDO_VERTEX_W{1'b0}};
+    for (i = 0; i < MDO_SCHED_COUNT; i = i + 1) begin
+      b1_link = b1_link | ({LINK_W{b1_at_q[i]}} & {mid_valid[i], mid_flat[i*ENTRY_W+:ENTRY_W]});
+      below_vertex = below_vertex | ({MDO_VERTEX_W{pop_at[i]}} & below_flat[i*ENTRY_W+:MDO_VERTEX_W]);
+    end
+  end
+
   always @(posedge clk) begin
     if (b1_take) begin
       b2_vertex_q <= b1_entry_q[MDO_VERTEX_W-1:0];
-      b2_link_q <= {mid_valid[b1_sched_q], mid_flat[b1_sched_q*ENTRY_W+:ENTRY_W]};
+      b2_link_q <= b1_link;
     end
   end
 
   // The back link RAM is split into groups of one macro, each with its own
   // port flops, and takes its request a cycle ahead. Its word arrives with
   // the pop in P4.
-  wire refill_read = bck_pop & below_valid[bck_pop_sched];
-  wire [MDO_VERTEX_W-1:0] below_vertex = below_flat[bck_pop_sched*ENTRY_W+:MDO_VERTEX_W];
+  wire refill_read = |(pop_at & below_valid);
   wire [LINK_W-1:0] link_rdata;
 
   mdo_dispatch_ram #(
