@@ -285,9 +285,10 @@ else the first set bit, with two parallel prefix ORs. The candidate stage
 sees an append in R3 as queued and a pop leaving P3 as free, so a queue is
 offered from the first cycle in which the pick may take it, and never while
 it is busy or empty. The queues of R3 and P3 are decoded into one-hot kind
-and schedule flops as those stages are loaded, and a transfer pick sets a
-flag of its schedule as it enters P1, so the candidate stage and the limit
-take them through a gate or two. The pick (P0) checks
+and schedule flops as those stages are loaded. A transfer pick sets a flag
+of its schedule as it enters P1, and so does a pick from a hand-back stack,
+so the candidate stage, the limit and the stacks take them through a gate
+or two. The pick (P0) checks
 the candidate against the flags of its own cycle (aborting, under the
 limit, a hand-back in its first stage) and drops it for a cycle if it
 fails, because a pick in another kind can take a schedule's last place

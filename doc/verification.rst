@@ -720,6 +720,14 @@ Execution
      - ``unit/dispatch/dispatch_tb.py`` ``shares_over_10000_picks``,
        ``longest_wait_from_ready``
      - None yet
+   * - A read of a dispatcher RAM that is split into groups of macros
+       returns the word last written at its address, whichever group holds
+       it (``dispatch_checker.sv`` ``dispatch_ram_checker`` ``a_ram_read``,
+       against a shadow copy of each RAM), and each output buffer counts
+       as taken its waiting descriptors and the picks from P1 to P4
+       (``a_places``)
+     - ``unit/dispatch/test_dispatch.py`` (all cases)
+     - ``dispatch_ram_checker`` ``c_ram_read``
 
 Errors and abort
 ----------------

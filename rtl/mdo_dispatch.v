@@ -288,9 +288,9 @@ module mdo_dispatch (
       r2_entry_q  <= r1_entry_q;
     end
     if (r2_valid_q) begin
-      r3_sched_q  <= r2_sched_q;
-      r3_entry_q  <= r2_entry_q;
-      r3_kind_q   <= r2_kind;
+      r3_sched_q <= r2_sched_q;
+      r3_entry_q <= r2_entry_q;
+      r3_kind_q <= r2_kind;
       r3_current_q <= (r2_entry_q[MDO_VERTEX_W+:RUN_W] == run_q[r2_sched_q]);
     end
   end
@@ -1092,8 +1092,7 @@ module mdo_dispatch (
       for (gk = 0; gk < KIND_COUNT; gk = gk + 1) begin : g_held
         reg [OUT_ADDR_W:0] held_q;
         wire push = out_push[gk] & p4_here;
-        wire pop = out_valid[gk] & out_ready[gk]
-            & (out_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] == gs[MDO_SCHED_W-1:0]);
+        wire pop = out_valid[gk] & out_ready[gk] & (out_sched_flat[gk*MDO_SCHED_W+:MDO_SCHED_W] == gs[MDO_SCHED_W-1:0]);
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin

@@ -188,7 +188,7 @@ module mdo_dispatch_back #(
   always @(posedge clk) begin
     if (b1_take) begin
       b2_vertex_q <= b1_entry_q[MDO_VERTEX_W-1:0];
-      b2_link_q <= b1_link;
+      b2_link_q   <= b1_link;
     end
   end
 

@@ -141,8 +141,7 @@ module mdo_dispatch_cand (
   wire [MDO_SCHED_COUNT-1:0] taken_left = cand_round_q ? ~cand_q : credit & ~cand_q;
   wire taken_more = |(cand_q & cnd_ready & (cand_round_q ? cnd_weight_more : credit_more));
   wire taken_credit = (|(cnd_ready & taken_left)) | taken_more;
-  wire [MDO_SCHED_COUNT-1:0] taken_vec = cnd_idle & ~cand_q
-      & (taken_credit ? taken_left : {MDO_SCHED_COUNT{1'b1}});
+  wire [MDO_SCHED_COUNT-1:0] taken_vec = cnd_idle & ~cand_q & (taken_credit ? taken_left : {MDO_SCHED_COUNT{1'b1}});
   wire [MDO_SCHED_COUNT:0] taken_scan = first_after(taken_vec, above(cand_q));
 
   wire [MDO_SCHED_COUNT:0] next_scan = cnd_picked ? taken_scan : stay_scan;
@@ -165,8 +164,7 @@ module mdo_dispatch_cand (
       cand_valid_q <= next_scan[MDO_SCHED_COUNT];
       cand_round_q <= next_round;
       cand_q <= next_scan[MDO_SCHED_COUNT-1:0];
-      cand_sched_q <= cnd_picked ? encode(taken_scan[MDO_SCHED_COUNT-1:0]) :
-          encode(stay_scan[MDO_SCHED_COUNT-1:0]);
+      cand_sched_q <= cnd_picked ? encode(taken_scan[MDO_SCHED_COUNT-1:0]) : encode(stay_scan[MDO_SCHED_COUNT-1:0]);
       charge_q <= cnd_picked;
       charge_round_q <= cand_round_q;
       charge_cand_q <= cand_q;
@@ -177,10 +175,10 @@ module mdo_dispatch_cand (
     end
   end
 
-  assign cnd_valid = cand_valid_q;
-  assign cnd_round = cand_round_q;
+  assign cnd_valid  = cand_valid_q;
+  assign cnd_round  = cand_round_q;
   assign cnd_onehot = cand_q;
-  assign cnd_sched = cand_sched_q;
+  assign cnd_sched  = cand_sched_q;
   assign cnd_credit = credit;
 
 endmodule

@@ -53,12 +53,12 @@ module mdo_dispatch_limit (
   wire [HEAD_W-2:0] head_size = headroom[HEAD_W-2:0];
   wire [7:0] over;
 
-  assign over[0] = !head_negative | (headroom[HEAD_W-1:1] == {(HEAD_W - 1) {1'b1}});
-  assign over[1] = !head_negative | (headroom == {HEAD_W{1'b1}});
-  assign over[2] = !head_negative;
-  assign over[3] = !head_negative & (head_size > {{(HEAD_W - 2) {1'b0}}, 1'b0});
-  assign over[4] = !head_negative & (head_size > {{(HEAD_W - 2) {1'b0}}, 1'b1});
-  assign over[5] = !head_negative & (head_size > {{(HEAD_W - 3) {1'b0}}, 2'd2});
+  assign over[0]   = !head_negative | (headroom[HEAD_W-1:1] == {(HEAD_W - 1) {1'b1}});
+  assign over[1]   = !head_negative | (headroom == {HEAD_W{1'b1}});
+  assign over[2]   = !head_negative;
+  assign over[3]   = !head_negative & (head_size > {{(HEAD_W - 2) {1'b0}}, 1'b0});
+  assign over[4]   = !head_negative & (head_size > {{(HEAD_W - 2) {1'b0}}, 1'b1});
+  assign over[5]   = !head_negative & (head_size > {{(HEAD_W - 3) {1'b0}}, 2'd2});
   assign over[7:6] = 2'b00;
 
   always @(posedge clk or negedge rst_n) begin

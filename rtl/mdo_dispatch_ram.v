@@ -1,9 +1,9 @@
 // Dispatcher single-port RAM in groups of macros
 
 module mdo_dispatch_ram #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 4096,
-    parameter ADDR_W = 12,
+    parameter WIDTH   = 32,
+    parameter DEPTH   = 4096,
+    parameter ADDR_W  = 12,
     parameter GROUP_W = 10
 ) (
     clk,
@@ -57,7 +57,7 @@ module mdo_dispatch_ram #(
       select_q <= {SELECT_W{1'b0}};
       read_select_q <= {SELECT_W{1'b0}};
     end else begin
-      read_q <= grp_en & !grp_we;
+      read_q   <= grp_en & !grp_we;
       select_q <= select;
       if (read_q) begin
         read_select_q <= select_q;

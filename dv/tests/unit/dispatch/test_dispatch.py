@@ -10,5 +10,5 @@ HERE = Path(__file__).resolve().parent
 def test_dispatch():
     sources = rtl_files(
         ["mdo_ram_sp", "mdo_ram_1r1w", "mdo_fifo", "mdo_dispatch_ram", "mdo_dispatch_back", "mdo_dispatch_cand", "mdo_dispatch_limit", "mdo_dispatch"]
-    ) + [ROOT / "dv" / "sva" / name for name in ("dispatch_checker.sv", "dispatch_ram_checker.sv")]
+    ) + [ROOT / "dv" / "sva" / "dispatch_checker.sv"]
     run("dispatch/unit", "mdo_dispatch", sources, "dispatch_tb", HERE)

@@ -520,10 +520,9 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine, each change alone (the merged engine was not timed) | at least 0 | With the registered descriptor, stack and queue ports: no failing end point, +792.1 ps register to register (`u_state` to `u_state`), +407.8 ps input to register, +128.3 ps input to output, 57,736 cells, 92 macros (+834.7 ps and 54,669 cells before). With the posting order: +705.9 ps register to register, +173.8 ps input to output, 56,850 cells, 96 macros; `mdo_send_list` +1,269.0 ps and `mdo_send_order` +1,124.0 ps | `NUM_CORES=2 make synth BLOCK=mdo_send VARIANT=0`, `BLOCK=mdo_send_list`, `BLOCK=mdo_send_order` |
 | Worst setup slack of `mdo_resolver` before placement, slow corner, with the whole engine's mapping options, registered vertex table and circular completion queue | at least 0 | +549.3 ps register to register, +400.5 ps input to register, +302.4 ps register to output (`rsv_release_valid`), +218.8 ps input to output; 168,442 cells, 481,519 um2, 137 RAM macros (before: +599.8 ps, +32.2 ps into the vertex table's address pins, +512.5 ps, +53.4 ps; 160,701 cells, 127 macros); 374 s, 1.9 GB. Repeated runs of unchanged logic differed by up to 160 ps | `syn/run.sh mdo_resolver 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
 | Worst setup slack of `mdo_send` before placement, slow corner, with the whole engine's mapping options, free slot stack counts computed ahead of the pop | at least 0 | +75.4 ps input to register (issue choice to `u_free_stack.stored_count_q`, depth 31), +474.5 ps register to register, +108.7 ps input to output; 74,840 cells. Before the change: -3.0 ps, 1 failing end point, from `dsp_snd_desc` to the stack's stored count | `syn/run.sh mdo_send 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1` |
-| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, ready link RAM in 17 groups of 8 macros with their own enable, address and write data flops | at least 0 | +500.6 ps register to register (`p4_sched_q` to a transfer count's `room_two_q`), +456.6 ps input to register, +743.3 ps register to output; 8 slew and 1 capacitance violations, all on the reset net (41 and 34 before); each copy drives about 40 fF against 680 fF for the single flops before; 234,613 cells, 31,275 flops | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
+| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, every RAM in groups of macros with their own port flops, one-hot decodes ahead of the pick and the credit charge a cycle after it | at least 0 | No failing end point: +668.6 ps register to register (data arrival 1,195 ps, from a hand-back's one-hot in B1 through the receive check of P0 and the pick to a candidate flop, depth 32), +716.5 ps input to register (`rsv_dsp_cpl_ready` to a held count), +823.2 ps register to output. `repair_design` finds slew and capacitance violations on the unbuffered `rst_n` net only. Each port flop of the operation RAM drives 4 macro pins (about 21 fF), of the ready link RAM 8 (about 41 fF), and of the kind tables and the hand-back link RAM 1 (about 6 fF). 288,603 cells, 36,857 registers. Before the change, with the same options: +432.4 ps register to register (data arrival 1,407 ps, `p4_sched_q` to a transfer count's `room_two_q`, depth 38), +510.2 ps input to register, +815.4 ps register to output, 8 slew violations, 16 macro pins (81 fF) on each operation RAM port flop and 9 (45 fF) on those of the kind tables and the hand-back link RAM; 242,756 cells, 31,723 registers | `syn/run.sh mdo_dispatch 0 SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 SYNTH_ARGS=-noabc ABC_AREA=1` |
 | Worst setup slack before placement, slow corner, 1,876 ps, send engine merged, with the reply routing and chain hold fixes, commit e4052d8 | at least 0 | No failing end point: +813.1 ps register to register (`u_state` read data to a `u_state` macro enable), +439.9 ps input to register, +640.8 ps register to output, +138.2 ps input to output (`dsp_snd_desc` to `snd_dsp_ready`); 60,206 cells, 10,846 registers, 96 macros; synthesis 164 s, 307 MB. The only violations are the slew and capacitance of the unbuffered `rst_n` net | `NUM_CORES=2 syn/run.sh mdo_send 0` |
-| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A, with the whole engine's mapping options, write data flops per operation RAM group | at least 0 | +337.4 ps register to register, +457.2 ps input to register, +695.9 ps register to output; 41 slew and 34 capacitance violations (286 and 279 with shared write data), none on the operation RAM | `syn/run.sh mdo_dispatch 0 ABC_AREA=1 SYNTH_ARGS=-noabc` |
-| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | +243.5 ps register to register (`p4_sched_q` to the transfer count's `room_two_q`, depth 33), in2reg +458.8 ps, reg2out +693.9 ps, no failing end point; 255,865 cells, 29,585 flops, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,992 s, 1,141 MB. Before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
+| Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | No failing end point: +622.4 ps register to register (data arrival 1,242 ps, a candidate's charge flag through its credit flags and scan to its schedule flops, depth 22), +762.0 ps input to register, +701.1 ps register to output; 275,138 cells, 36,409 registers, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,638 s, 1,296 MB. Recorded on an earlier tree, before the one-hot decodes and the grouped kind and hand-back RAMs: +243.5 ps (`p4_sched_q` to the transfer count's `room_two_q`, depth 33); before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-H, commit d412786 (the RTL of commit 13e770b) | (no target) | 2,684,091 cells, 299,973 registers, 739 RAM macros; 2,844 s and 6.9 GB for synthesis, beside a two-core `.ci/run` | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-H, commit d412786 | at least 0 | +20.9 ps (met, no failing end point), on the same resolver walker path as COE-A (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48); in2reg +607.1 ps, reg2out +732.0 ps, in2out +263.2 ps on the gate path only, and the in-to-out check passed. Nets are not buffered and wires take the wire load model | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Whole-engine synthesis, COE-A, commit 13e770b (with the receive engine's early table forwarding, per-operation free decision and shorter withdrawal lookup) | (no target) | 1,966,023 cells, 1,939,371 um2, 287,653 registers, 739 RAM macros (396 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,528 s, 6.0 GB, beside unit builds and tests at a load average of about 8 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
@@ -593,7 +592,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Verification | R2-05 is tested with a stale RDMA read response on a tag that is not outstanding after the reset only. A stale SND_RDY or ACK whose envelope matches a newly posted receive is not tested as a drop | The specification makes the transport flush responses on outstanding tags at a reset, and accepts such a SND_RDY or ACK, whose slot is only a hint |
 | Verification | The reference model predicts completions, counters, reductions and the protocol rules, but not the bytes that SEND, RECV, RECV_REDUCE, PUT and GET leave in memory (it raises `NotModelled`); the stress bench (`test_top_stress.py`) computes them from the graph. The stress bench does not check counter 5, which of several eligible wildcard receives takes a send, dispatch order, weight shares or LIMIT, and does not reach message loss, WR_TIMEOUT or RUN_TIMEOUT firing, reset in traffic, receives with both wildcards, truncation or two faults in one seed. `TopEnv.load()` takes a wait in cycles named `limit`, which a caller can mistake for LIMIT. The protocol scoreboard checks each RDMA read and write against the GET pieces and PUTs that a bench names, and only the stress bench names them; the other benches check what a PUT or GET leaves in memory | Those are checked by the directed top-level and unit cases named in `doc/verification.rst`. The stress bench found no design failure in 16 CI seeds and 277 soak seeds |
 | Place and route | `mdo_hostq` (31,096 cells after synthesis) and `mdo_csr` (23,909 cells, 8 RAM macros) are below 40,000 cells and have not been laid out | The first layout, of `mdo_abort`, took 45 minutes on two cores, most of it in the detailed router |
-| Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 74,840, `mdo_xport` 168,248, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (255,865) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce` have no block cell count, because their block syntheses have not finished. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
+| Place and route | The units above 40,000 cells are not laid out. Synthesized alone, `mdo_loader` has 49,134 cells, and with the whole engine's mapping `mdo_send` has 74,840, `mdo_xport` 168,248, `mdo_resolver` 169,539 and `mdo_recv` 206,603; `mdo_dispatch` (275,138) and `mdo_matcher` (349,586) are larger still, and `mdo_mover` and `mdo_reduce` have no block cell count, because their block syntheses have not finished. Their sizes come from the localparams of `rtl/include/mdo_limits.vh` and of their own modules, which the flow cannot override, so none of them can be laid out at a reduced size. Laid out unit by unit, the largest parts are still above 40,000 cells in `mdo_recv` (`u_list`, 73,284), `mdo_xport` (`u_table`, 66,860, and `u_rxd`, 56,999) and `mdo_resolver` (`u_count`, 120,201) | A reduced layout needs size parameters on these units and their parts, which is an RTL change. Staging a copy of the RTL with smaller localparams, as `make formal` does, would lay out a design other than the shipped one |
 | Formal | Send slot ownership is proved without a bound only for the stack alone (`send_stack_owner`). Over the whole engine, `send_slot_owner` checks 32 cycles at 4 slots. A slot that the engine keeps after its send has ended still counts as held, so no proof or check finds such a leak | An induction over the whole engine needs invariants on every list, queue and pipeline register that can name a slot |
 | Verification | The send checker, with its slot ownership checks, is bound only in the send unit bench. The top-level builds bind the port checker and cover modules only | Unit checkers are not part of the shared top-level builds. `test_top_protocol.py` passed with `send_checker.sv` added to a private build |
 | Formal | The proofs run at reduced sizes that are set by editing localparams in a copy of the RTL (`# size` lines of each `.sby` file), because the modules take their sizes from localparams and `rtl/include/mdo_limits.vh`. The harnesses of `matcher_latency`, `matcher_order` and `resolver_release` also follow the 8-stage matcher and 4-stage counter pipelines, so a change of pipeline depth needs the harness changed with it | The RTL has no size parameters on these modules |
