@@ -76,7 +76,9 @@ module dispatch_checker (
     link_rd_addr_flat,
     link_wr_en_flat,
     link_wr_addr_flat,
-    link_wr_data_flat
+    link_wr_data_flat,
+    places_flat,
+    fill_flat
 );
 
   `include "mdo_limits.vh"
@@ -164,6 +166,8 @@ module dispatch_checker (
   input logic [LINK_GROUP_COUNT-1:0] link_wr_en_flat;
   input logic [LINK_GROUP_COUNT*LINK_GROUP_W-1:0] link_wr_addr_flat;
   input logic [LINK_GROUP_COUNT*ENTRY_W-1:0] link_wr_data_flat;
+  input logic [5*4-1:0] places_flat;
+  input logic [5*4-1:0] fill_flat;
 
   // shadow of the transfers handed to engines
   logic [13:0] taken_count[64];
@@ -308,6 +312,16 @@ module dispatch_checker (
   // a round opens only on a schedule that has spent its credit
   a_round_spent :
   assert property (@(posedge clk) disable iff (!rst_n) commit && sel_round |-> !credit_any[sel_queue]);
+
+  // Each kind counts as taken the places of its output buffer that hold a
+  // descriptor, and of the picks from P1 to P4.
+  for (genvar k = 0; k < 5; k++) begin : g_places
+    wire [3:0] piped = 4'(p1_valid_q && p1_queue[8:6] == k) + 4'(p2_valid_q && p2_queue[8:6] == k)
+        + 4'(p3_valid_q && p3_queue[8:6] == k) + 4'(p4_valid_q && p4_queue[8:6] == k);
+    a_places :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        places_flat[k*4+:4] == fill_flat[k*4+:4] + piped);
+  end
 
   // one queue has one pop at a time past its pick
   a_one_pop :
@@ -481,10 +495,10 @@ bind mdo_dispatch dispatch_checker u_dispatch_checker (
     .nonempty_q(nonempty_q),
     .aborting_q(aborting_q),
     .back_top_valid(back_top_valid),
-    .b1_valid_q(b1_valid_q),
+    .b1_valid_q(b1_valid),
     .b1_take(b1_take),
-    .b1_sched_q(b1_sched_q),
-    .b2_push_q(b2_push_q),
+    .b1_sched_q(b1_sched),
+    .b2_push_q(b2_push),
     .p1_valid_q(p1_valid_q),
     .p1_queue(p1_queue),
     .p1_refill_read(p1_refill_read),
@@ -512,5 +526,82 @@ bind mdo_dispatch dispatch_checker u_dispatch_checker (
     .link_rd_addr_flat(link_rd_addr_flat),
     .link_wr_en_flat(link_wr_en_flat),
     .link_wr_addr_flat(link_wr_addr_flat),
-    .link_wr_data_flat(link_wr_data_flat)
+    .link_wr_data_flat(link_wr_data_flat),
+    .places_flat(places_flat),
+    .fill_flat(fill_flat)
+);
+
+// Grouped RAM checker
+
+module dispatch_ram_checker #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 4096,
+    parameter ADDR_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic grp_en,
+    input logic grp_we,
+    input logic [ADDR_W-1:0] grp_addr,
+    input logic [WIDTH-1:0] grp_wdata,
+    input logic [WIDTH-1:0] grp_rdata
+);
+
+  // Shadow of the whole RAM as one array. A read returns, two cycles after
+  // its request, the last word written by an earlier request, whichever
+  // group holds it.
+  logic [WIDTH-1:0] shadow[DEPTH];
+  logic [DEPTH-1:0] written;
+  logic read_q;
+  logic read_qq;
+  logic known_q;
+  logic known_qq;
+  logic [WIDTH-1:0] expect_q;
+  logic [WIDTH-1:0] expect_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+      read_q <= 1'b0;
+      read_qq <= 1'b0;
+    end else begin
+      if (grp_en && grp_we) written[grp_addr] <= 1'b1;
+      read_q <= grp_en && !grp_we;
+      read_qq <= read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grp_en && grp_we) shadow[grp_addr] <= grp_wdata;
+    known_q <= written[grp_addr];
+    expect_q <= shadow[grp_addr];
+    known_qq <= known_q;
+    expect_qq <= expect_q;
+  end
+
+  // requests stay inside the RAM
+  a_ram_address :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_en |-> grp_addr < DEPTH);
+
+  // every group returns the word of the shadow
+  a_ram_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_qq && known_qq |-> grp_rdata == expect_qq);
+
+  c_ram_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_qq && known_qq);
+
+endmodule
+
+bind mdo_dispatch_ram dispatch_ram_checker #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_ram_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .grp_en(grp_en),
+    .grp_we(grp_we),
+    .grp_addr(grp_addr),
+    .grp_wdata(grp_wdata),
+    .grp_rdata(grp_rdata)
 );
