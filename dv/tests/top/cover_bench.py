@@ -420,6 +420,11 @@ async def incarnation_written_mid_run(dut):
     await bench.wait_for(lambda: bench.inbound(ACK) and bench.outbound(ACK), "the held ACK and the engine's ACK", limit=10_000)
     await bench.wait_for(lambda: len(bench.outbound(FIN_ACK)) >= 1 and len(bench.outbound(SND_RDY)) >= 3 and len(bench.outbound(RCV_RDY)) >= 2, "S0 done, S2 and R1 posted")
 
+    # Let S2's SND_RDY reach the peer and be dropped there first. An ANY_TAG
+    # receive posted while it is still in the network may take S2, which
+    # leaves S1 without a receive.
+    await ClockCycles(bench.clock, 300)
+
     # An ANY_TAG receive at the peer is answered by S1, the earliest unmatched send
     bench.rank.memory.write(PEER_RECV_BASE + 0x2000, bytes([BACKGROUND]) * (4096 + 256))
     bench.post(RecvOp(0, 0, 0, 4096, PEER_RECV_BASE + 0x2000, any_tag=True, name="Q2"))
