@@ -14,7 +14,7 @@ work=$(cd "$work" && pwd)
 cores=${NUM_CORES:-4}
 place=${MDO_PLACE:-1}
 name=${block}_v${variant}
-report=$work/${name}_sta$([ "$place" = 0 ] && echo _unplaced).txt
+report=$work/${name}_sta$([ "$place" != 0 ] || echo _unplaced).txt
 
 # abc hangs with a long TMPDIR
 export TMPDIR=/tmp
