@@ -165,7 +165,7 @@ and line range, and the reason.
 `make synth` synthesizes a block with the stock OpenROAD flow scripts, from
 `syn/config.mk` and `syn/constraints.sdc`, and places it with the flow's own
 steps as far as the resizer (`3_4_place_resized.odb`): floorplan at 40%
-utilization (60% for the whole engine), macro placement with `rtl_macro_placer`, pin placement, global
+utilization (60% for the whole engine), macro placement with `rtl_macro_placer` (in shelves by a script for the whole engine), pin placement, global
 placement, then `repair_design`, which buffers the high-fan-out nets and the
 reset tree against their placed loads. `syn/sta.tcl` reads that database,
 sources the platform's `setRC.tcl` and runs `estimate_parasitics -placement`,
@@ -214,6 +214,10 @@ only.
 | `TNS_END_PERCENT` | 0 | 100 | The floorplan step's `repair_timing` sees the unbuffered reset net fail a recovery check at every flop and would visit each of them without a move it could make |
 | `CORNERS` | WC | WC BC | The fast corner would double the timing memory of every step, and the whole engine is not laid out |
 | `CORE_UTILIZATION` | 60 | 40 | The RAM macros are nearly 90% of the engine's area. On `mdo_resolver` (95% macros) 60% cut placement from 3,731 s to 2,110 s and its peak memory from 1,684 MB to 1,279 MB |
+| `MACRO_PLACEMENT_TCL` | `syn/macro_grid.tcl` | (none) | `rtl_macro_placer` gave up on the dispatcher's cluster of the COE-A engine after 45 minutes (MPL-0040). The script puts the 739 macros in shelves across the core in order of instance name, so that each unit's macros sit together, with the spare height spread as channels between the shelves, and turns `rtl_macro_placer` into a no-op |
+| `PRE_FLOORPLAN_TCL` | `syn/floorplan_pre.tcl` | (none) | The resizer's dead logic pass finds each net's driver by a scan of its pins, so the unbuffered reset net makes it quadratic, and it was still running after 40 minutes. Synthesis has already removed logic without loads |
+| `PRE_PDN_TCL` | `syn/pdn_pre.tcl` | (none) | The power grid generator stopped on a narrow channel between macro shelves (PDN-0179). The whole engine is placed only to estimate its wires, so it gets no power grid |
+| `PRE_GLOBAL_PLACE_SKIP_IO_TCL` | `syn/place_skip_io_pre.tcl` | (none) | The placement without pins only gives the pin placer cell positions, so it runs the initial placement alone instead of a second full placement |
 
 Note that global placement removes the buffers that synthesis inserted only
 when it is timing-driven, so the whole engine keeps them. On `mdo_abort` the
