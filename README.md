@@ -639,11 +639,11 @@ found by a test, a probe or by reading. None of them fails CI.
 | Transport | While a completion arrives in every cycle, a completion that meets a timeout report on its port is deferred to the sweep's next pass, and that deferral can be handed on from pass to pass, so one tag stays out of its pool until the completions leave a gap. Each report still comes within 259 cycles (`a_timeout_bound`, `a_deferred_bound`). Whether an aborting GET may issue another piece is not specified; the engine issues at most the piece already split off | The timeout sweep used to stop behind completions, and timeouts were reported up to 751 cycles past WR_TIMEOUT against the specified 512 (`test_timeout_beside_completions`). Reporting the completion at once and deferring only its tag free is a smaller change that was not made |
 | Host queue | Commands execute one at a time, at least 3 cycles each. The 64-bit counter wrap is not tested | No counter can be preset, and 2^64 events cannot be reached in simulation |
 | Host queue | An interrupt message can still wait in the mover's write engine behind receive data, copies or a lack of free write tags, and that wait grows with memory latency under heavy traffic. No case measures it. The completion writer keeps four entry writes in flight, about four completions per 650 cycles at a 640-cycle host memory | The writer now keeps its fifth tracked write for a message, so entry writes awaiting responses no longer hold a timer message back (`test_top_host_slow_memory[irq_by_timer_*]`, `timer_behind_slow_entries` in the host queue bench) |
-| Timing | The whole engine meets 533 MHz before placement by only +20.9 ps on both variants, COE-A on commit 13e770b and COE-H on commit d412786 with the same RTL (see Measured results), after -501.4 ps on commit 91b08b9, -695.4 ps on commit dcc469d and -1,280.7 ps on commit b754c19. The worst paths of those runs were in the resolver's walker (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48), and the receive engine passes. The walker paths have since been shortened, and `mdo_resolver` alone now passes by +827.9 ps under the whole engine's mapping (see Measured results), but the whole engine has not been synthesized again. With wires estimated from global placement under the whole engine's settings, `mdo_resolver` on the RTL before the change missed by 2,250.4 ps at 20,203 end points, most of them in the counter pipeline on long wires between its RAM macros (see Measured results) | The figure before placement has unbuffered nets and wires with no capacitance and no delay, and 20.9 ps is within the run-to-run spread of about 160 ps seen on unchanged logic |
+| Timing | The whole engine misses 533 MHz once wires are estimated, by 8,125.2 ps on COE-A (RTL of commit 8bd2bc6, placed by `make synth`; see Measured results), with 184,605 failing end points in every unit. That is the best figure with wires. The worst paths are RAM macro outputs and wide buses that cross the die: the dispatcher's operation RAM read data to `p4_op_q` (-8,046.5 ps), the transport's control queue to `m_axis_ctl_tdata` (-8,125.2 ps), the resolver's counter banks, the receive engine's slot word into the transport table and the register block, and the reorder buffer's output select, most of their delay in repeaters on long wires. The same netlist met the clock by +82.1 ps with no wire delay. Two attempts were made at the clock with wires, the resolver alone and the whole engine, and the target is listed here as missed. COE-H has not been timed with wires, and the depth cuts of the send engine, host queue, resolver, transport interface and dispatcher that came after commit 8bd2bc6 are in neither figure. Their block figures before placement are in Measured results | Meeting the clock with wires needs a floorplan that puts each unit's logic next to its RAM macros (the run used shelves of macros in name order with no timing-driven placement) and registers at the macro outputs and on the buses between units, which is RTL work across every unit. A whole-engine placement took 2.4 hours and 11.7 GB, so one variant can be placed per session |
 | Timing | `mdo_recv` alone passes with +135.1 ps register to register before placement under the whole engine's mapping, and the worst path is about 1,020 ps inside the update decision (depth 44), so the margin may not survive placement. The abort walk now offers its first visit 3 cycles after `abt_aborting` rises instead of 1, and a visit to a slot freed in the same cycle is wasted. The list, the walk and the table forwarding have no formal proof, only the checker's assertions, and the equivalence of the restructured free decision and withdrawal lookup with their earlier form was shown by one-off Yosys SAT runs that are not part of `make formal` | The walk change and the table forwarding change have had no design review of their own |
 | Timing | `make synth` of the whole engine took 35 minutes for COE-A on commit dcc469d at a load average of about 12, and 129 minutes on commit b754c19 and 157 minutes on commit 0d33835, on a machine loaded with other builds (82 minutes on a quiet machine on an earlier tree, 104 minutes for COE-H). `mdo_reduce` and `mdo_recv` have no block result on the current tree, `make synth` checks no hold, and of the blocks only `mdo_abort` is routed | abc maps the 1.8-million-cell engine module by module; the flat `mdo_recv` and `mdo_reduce` runs stayed in abc past 30 to 60 minutes on a loaded machine |
 | Timing | The recorded whole-engine slacks leave the reset synchronizer's flops out of timing, and with them the data paths that the synchronized reset gates, such as the s_axil ready outputs, because they were taken without placement (as `MDO_PLACE=0` does now). The placed timing of `make synth` includes them | Their net reaches 233,000 flops and is buffered only by the placement's resizer |
-| Timing | The whole engine has not been placed. Global placement of `mdo_resolver` (169,539 cells, 137 macros) with the whole engine's settings took 1,634 s and 1,661 s on two cores and peaked at 1,684 MB, against 171 s and 535 MB for `mdo_loader` (49,134 cells), so a placed run of the whole engine, about 16 times the resolver's cells, is expected to take many hours and several times the memory. At 60% utilization, as the whole engine is placed, the resolver's global placement took 760 s and 908 s and peaked at 1,279 MB | The placer's run time grew faster than the cell count, and nothing smaller than the whole engine has its 739 macros |
+| Timing | The whole-engine placement of `make synth` is a timing estimate, not a layout. The RAM macros are placed in shelves by `syn/macro_grid.tcl` because `rtl_macro_placer` failed on the dispatcher's cluster (MPL-0040), the power grid is left out because the grid generator stopped on a narrow channel between shelves (PDN-0179), and the resizer's dead logic pass is skipped because it did not finish on the unbuffered reset net. Global placement is neither timing- nor routability-driven, and hold is not checked | The flow's own macro placer and power grid did not run at the size of the whole engine. The hooks are in `syn/config.mk` for `mdo_coe_top` only |
 | Timing | The COE-H reduce datapath misses 533 MHz when synthesized alone. `make synth BLOCK=mdo_reduce VARIANT=1` (flat, 622,904 cells, 2,870 s and 3.1 GB on a shared machine) shows -191.2 ps register to register at 135 end points, from the stage 0 operand register (`red_a_s0`) into the FP64 adder's `add_big_s1` (depth 39), and -15.5 ps into the stage 7 register `red_out_data`. COE-A shows +584.6 ps (233,709 cells, 865 s, 2.3 GB). The COE-H lane alone (`mdo_reduce_lane_h`) shows -277.9 ps on its input paths and -330.0 ps on its output paths against the standard SDC's port budget. Inside `mdo_reduce` its operands come from the stage 0 register and its result goes to the stage 7 register, and every lane has its own copy of the format and operator pipeline Inside the whole engine on COE-H (commit 2b032b1), with the engine's area mapping, the reduce datapath has no failing end point | The datapath holds 16 FP64 lanes with a 64-bit multiplier each. The failing paths are not reworked yet |
 | Timing | `make synth BLOCK=mdo_dispatch` with the default block flow did not finish within 45 minutes, twice, at a load average of about 27 | The generic abc pass alone took about 20 minutes. The block was timed with the whole engine's mapping options instead |
 | Timing | The send engine's slot RAM (`u_state`, 4 macros), the prev and next link RAMs of its four lists (2 macros each) and the ways of the hashed indexes still take their addresses from logic and feed their read data into logic, against the rule for arrays that span more than one macro. Before placement they have margin: +844.0 ps to the slot RAM's address and enables, +600.3 ps from its read data, +668.6 to +737.9 ps to the link RAMs' addresses, with the whole engine's mapping. The descriptor RAM, the free slot stack and the drain's pending queue follow the rule | An address flop and a read register move the decision from cycle 7 to cycle 9 of an operation, so a third operation is in flight. That needs list entries and keys forwarded two deep, two replayed operations behind a chain opener, and follow-up work one window later (an ANY_TAG RCV_RDY on one peer every 12 cycles instead of 8), or the index's answer in cycle 4 from its decide stage. Either reshapes the issue, commit, list and drain stages and needs a design review of its own. The hashed index's own ways would add about 2 cycles more |
