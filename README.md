@@ -597,6 +597,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Worst setup slack of `mdo_dispatch` before placement, slow corner, COE-A | at least 0 | No failing end point: +622.4 ps register to register (data arrival 1,242 ps, a candidate's charge flag through its credit flags and scan to its schedule flops, depth 22), +762.0 ps input to register, +701.1 ps register to output; 275,138 cells, 36,409 registers, 231 RAM macros (27 `fakeram7_2048x39`, 68 `fakeram7_256x256`, 136 `fakeregfile_128x64`); 1,638 s, 1,296 MB. Recorded on an earlier tree, before the one-hot decodes and the grouped kind and hand-back RAMs: +243.5 ps (`p4_sched_q` to the transfer count's `room_two_q`, depth 33); before the credit-round pick and the grouped operation RAM: -481.8 ps | `NUM_CORES=2 make synth BLOCK=mdo_dispatch VARIANT=0` |
 | Whole-engine synthesis, COE-A, commit 8bd2bc6 (the register write readies held while a response is pending, before the depth cuts of the send engine, host queue, resolver, transport interface and dispatcher) | (no target) | 1,965,163 cells, 1,939,241 um2, 287,653 registers, 739 RAM macros (396 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 3,943 s, 6.0 GB, beside unit builds and tests | `make synth` (`syn/run.sh mdo_coe_top 0`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-A, commit 8bd2bc6, wires with no capacitance and no delay | at least 0 | +82.1 ps (no failing end point), the same resolver walker paths as before (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48); in2reg +557.3 ps, reg2out +701.2 ps, in2out +234.0 ps on the gate path only, and the in-to-out check passed; 44,531 pins over the slew limit, the loads of the 216 nets that `repair_design` found too slow (such as the reduce lanes' control flops), and 35 drivers over the capacitance limit | `make synth` (`syn/run.sh mdo_coe_top 0`, timing as `MDO_PLACE=0` does now) |
+| Worst setup slack of the whole engine with wires estimated from global placement, slow corner, COE-A, the netlist of commit 8bd2bc6 | at least 0 | -8,125.2 ps (missed), TNS -190,442,112 ps, 184,605 failing end points: reg2reg -8,046.5 ps (`u_dispatch` operation RAM read data to `p4_op_q`, depth 27), reg2out -8,125.2 ps (`u_xport.u_issue` control queue read pointer to `m_axis_ctl_tdata`, depth 30), in2reg -3,341.5 ps, in2out -3,028.0 ps on the gate path only (the in-to-out check passed). Worst per unit: `u_resolver` -5,669.7 ps (counter bank RAM to its data flop, depth 2), `u_xport` -5,172.0 ps and `u_csr` -4,195.4 ps (from the receive engine's `slot_s4`, depth 108 and 99), `u_mover` -4,354.5 ps, `u_send` -4,202.2 ps (a hashed index way RAM to its flop, depth 1), `u_recv` -3,695.2 ps, and the reset recovery checks of `u_reduce`, `u_matcher`, `u_hostq`, `u_abort` and `u_loader` (-3,212.5 to -1,959.8 ps); 110 slew violations. 2,517,125 cells after the resizer on a core of 1,807 um square at 60%, 739 macros in 10 shelves. Steps: floorplan 631 s (7.7 GB), macro shelves 126 s, tap cells 48 s, power grid step 294 s, placement without pins 63 s, pin placement 54 s, global placement 5,451 s (10.7 GB), resizer 2,035 s (9.9 GB), timing 874 s (11.7 GB), on six threads beside tests | `MDO_RETIME=1 make synth` (`syn/run.sh mdo_coe_top 0` with the placement steps of commit 9cfca3c, continued from the power grid step after it stopped there), then `MDO_RETIME=1 MDO_PLACE=reuse make synth` |
 | Whole-engine synthesis, COE-H, commit d412786 (the RTL of commit 13e770b) | (no target) | 2,684,091 cells, 299,973 registers, 739 RAM macros; 2,844 s and 6.9 GB for synthesis, beside a two-core `.ci/run` | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Worst setup slack of the whole engine before placement, slow corner, COE-H, commit d412786 | at least 0 | +20.9 ps (met, no failing end point), on the same resolver walker path as COE-A (`rsv_sched_v` to `u_walk/walk_addr_q`, depth 48); in2reg +607.1 ps, reg2out +732.0 ps, in2out +263.2 ps on the gate path only, and the in-to-out check passed. Nets are not buffered, and wires have no capacitance and no delay | `make synth VARIANT=1` (`syn/run.sh mdo_coe_top 1`) |
 | Whole-engine synthesis, COE-A, commit 13e770b (with the receive engine's early table forwarding, per-operation free decision and shorter withdrawal lookup) | (no target) | 1,966,023 cells, 1,939,371 um2, 287,653 registers, 739 RAM macros (396 `fakeram7_2048x39`, 70 `fakeram7_256x256`, 66 `fakeram7_64x256`, 4 `fakeram7_128x64`, 136 `fakeregfile_128x64`, 67 `fakeregfile_64x64`); 2,528 s, 6.0 GB, beside unit builds and tests at a load average of about 8 | `make synth` (`syn/run.sh mdo_coe_top 0`) |
