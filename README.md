@@ -537,13 +537,13 @@ A tag freed exactly once per allocation rests on the table's contract
 | Mover unit bench: reduce results with R beats interleaved at full rate; a held load stream once released | (no target) | 0.938 beats per cycle (1.000 before the reorder buffer's bank ports were registered, because a read of the bank that an R beat writes now waits a cycle); 1.000 | `make test`, `dv/tests/unit/mover` (`reduce_rate`, `read_latency_backpressure`) |
 | Capacity at full size, COE-A: 64 schedules of 256 operations and 1,024 edges, and an uneven set of 64 schedules, each set 16,384 operations and 65,536 edges loaded together and run from one doorbell; loads refused as the pools run short | 64 schedules, 16,384 operations, 65,536 edges | Every load, run, completion and counter as the model predicts. 178,704 cycles (runs end 65,664 cycles after submission), 179,137 cycles (loading ends at cycle 113,382, runs end 65,683 cycles after submission) and 130,118 cycles; 73 to 75 s, 72 s and 54 to 58 s of wall-clock time each with coverage counted | `make test`, `dv/tests/top/test_top.py` (`capacity_64_schedules`, `capacity_uneven`, `space_exhaustion`) |
 | Hashed index, random keys | no full set at 4,096 live keys | none in 24,000 churn steps at 4,096 keys; first full at 5,834 keys | `make test`, `dv/tests/unit/hash_index` |
-| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 75 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
-| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 710 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
+| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, rate from the first beat accepted | at least 0.9 beats per cycle | 0.986 for BF16 and E4M3 SUM on COE-A and FP64 SUM and PROD on COE-H; write channel 0.986; first beat accepted 59 cycles after it was offered | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_long_*`) |
+| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 on all four; write channel 1.000; first beat accepted 694 cycles after it was offered, once its operand is in | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*short_*`) |
 | Reduce-on-receive, the same four cases with the send posted 1,000 cycles after the receive | at least 0.9 beats per cycle | 1.000 with transport latency 16 to 32 (first beat accepted after 664 cycles) and 0.986 with 640 to 700 (after 29 cycles); write channel the same | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_throughput_*_early_*`) |
-| Allreduce step: two schedules of four 64 KiB reduce receives each, one per peer, run at once, 640-cycle memory latency, transport latency 16 to 32 cycles | (no target) | 0.990 beats per cycle on both variants (BF16, FP64), 43 cycles with `s_axis_rxd_tready` low in 4,139 | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_allreduce_step`) |
-| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.986 in both cases, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same; first beat waited 29 and 76 cycles | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
-| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 in both cases on both variants; write channel 1.000; first beat waited 664 and 711 cycles, once its operand was in | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
-| Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.889 beats per cycle on `s_axis_rxd` and on the write channel, on both variants; first beat waited 987 cycles | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
+| Allreduce step: two schedules of four 64 KiB reduce receives each, one per peer, run at once, 640-cycle memory latency, transport latency 16 to 32 cycles | (no target) | 1.000 beats per cycle on both variants (BF16, FP64), 4,096 beats in 4,096 cycles with `s_axis_rxd_tready` never low | `make test`, `dv/tests/top/test_top_recv_data.py` (`test_recv_allreduce_step`) |
+| Reduce-on-receive, 256 KiB, 640-cycle memory latency, transport latency 640 to 700 cycles, send posted 1,000 cycles after the receive and as its RCV_RDY leaves | at least 0.9 beats per cycle | 0.986 in both cases, for BF16 SUM on COE-A and FP64 SUM on COE-H; write channel the same; first beat waited 29 and 70 cycles | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_long_*`, `ahead_0_long_*`) |
+| Reduce-on-receive, the same with transport latency 16 to 32 cycles | at least 0.9 beats per cycle | 1.000 in both cases on both variants; write channel 1.000; first beat waited 664 and 705 cycles, once its operand was in | `make test`, `dv/tests/top/test_top_rate.py` (`ahead_1000_short_*`, `ahead_0_short_*`) |
+| Allreduce step, eight 64 KiB reduce receives of two schedules at once from four peers, 640-cycle memory latency, transport latency 200 to 700 cycles | (no target) | 0.895 beats per cycle on `s_axis_rxd` and on the write channel, on both variants; first beat waited 987 cycles | `make test`, `dv/tests/top/test_top_rate.py` (`allreduce_step_*`) |
 | Rendezvous protocol model, 2 ranks, 2 send and 2 receive slots, 2 tags, 2-bit generations | no error, within five minutes | no error, 61,874 states, 1 s with 4 threads | `make model` |
 | Rendezvous protocol model, 3 ranks (two senders with one send slot each, 2 receive slots), 1 tag, 1-bit generations | no error, within five minutes | no error, 366,616 states, 7 s with 4 threads | `make model` |
 | Rendezvous protocol model, 2 ranks, 3 send and 3 receive slots, 1 tag, 1-bit generations | no error, within five minutes | no error, 3,561,665 states, 100 s with 4 threads | `make model` |
