@@ -572,8 +572,8 @@ A tag freed exactly once per allocation rests on the table's contract
 | Cost of coverage in the single-engine top, two cases, each run twice | (no target) | simulation processor time 9.9 and 10.4 s without and 14.1 and 15.3 s with coverage for `copy_dag_latency`, 5.9 and 6.9 s without and 9.6 and 11.3 s with coverage for `load_run_rerun_unload`; cocotb's simulation rate 7,229 and 3,869 ns per second for the first case | `make test` (`test_top.py`) |
 | Python profile (cProfile) of the four-rank `ring_allreduce_fp32` | (no target) | 68 coroutine resumes, 46 signal reads and 32 pause-generator draws per cycle; the pauses are taken by the cocotbext-axi stream and channel models (20 and 12 a cycle), and the bench's transport monitor checks 20 handshakes a cycle; no single bench function stands out | `make test` with `COCOTB_ENABLE_PROFILING=1` |
 | Processor time of 25 top-level and four-rank cases, each run before and after the lighter clock waits, port logs and transport pauses, side by side on one build | (part of `.ci/run`: under 30 minutes on 8 cores, under 100 minutes on 2) | 452.8 s before and 397.6 s after (-12.2%), every case ending at the same simulated time; `abort_lost_then_rerun_a_640` 163.6 s to 134.6 s; coroutine resumes in the four-rank `ring_allreduce_fp32` from 68 to 26 a cycle. After the change the Verilator model takes 76% to 81% of the processor time of a top-level case | `perf stat -e task-clock` of single cases through `dv/lib/mdo_build.py`; `COCOTB_ENABLE_PROFILING=1` |
-| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.6% of lines (6,189 of 6,213) and 98.5% of branches (6,063 of 6,158); COE-H 99.4% (6,211 of 6,251) and 97.5% (6,952 of 7,133); no exclusion | `make coverage` after `make test`, in the `.ci/run` on commit 09e1de8 |
-| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 217 of 217, COE-H 208 of 208 (met). The two send points missed on commit 0c74899 are settled: `c_seek_taken` is hit by `seek_meets_request_of_other_peer`, and `c_desc_replay_write`, which no stimulus could reach, gave way to the assertion `a_desc_replay_no_write` and the point `c_desc_replay_held` | `make coverage`, in the `.ci/run` on commit 09e1de8 |
+| Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (6,364 of 6,393) and 98.2% of branches (6,237 of 6,353); COE-H 99.3% (6,386 of 6,431) and 97.2% (7,126 of 7,328); no exclusion | `make coverage` after `make test`, in a `.ci/run` on commit 0992649 |
+| Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 220 of 221, COE-H 211 of 212 (missed): `c_abort_beside_running` is hit on neither variant (see Known issues) | `make coverage`, in a `.ci/run` on commit 0992649 |
 | Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 574 s on 8 jobs | `make mutants`, in the `.ci/run` on commit e66e195 |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +669.4 ps `mdo_send` (input to register, `abt_aborting` to the abort pick sampled ahead of the issue; +835.8 ps register to register, +676.6 ps register to output, no input-to-output path; 60,640 cells, after the port samples ahead of the issue); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +505.2 ps `mdo_hostq` (input to output, `mov_hq_wr_done_valid` to `hq_cnt_interrupt`; +582.3 ps input to register, +995.4 ps register to register, +846.1 ps register to output), 31,912 cells, after the registered counts and completion select (+33.9 ps, `rsv_run_done_handle` to `hq_cnt_abort`, and 30,607 cells before); +83.7 ps `mdo_xport` (input to output, the receive data gate, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, depth 14; +357.3 ps on every other input-to-output path, +291.0 ps input to register, +676.8 ps register to register, +650.9 ps register to output), 160,144 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
@@ -660,6 +660,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Gate level | The whole-engine netlist of COE-A (1,948,071 cells) does not fit a gate-level simulation on a 24 GB machine shared with other builds. Verilator's lint of it grew past 13 GB within 90 s and was stopped. Icarus, given the cell models alone, parsed it in 34 s and held 7.0 GB when elaboration stopped at the first RAM macro. At the 10.7 KB per cell that Icarus took for the COE-H reduce datapath, the whole engine would need about 21 GB | Neither run reached simulation, so the figure for the whole engine is an estimate |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
+| Coverage | The cover point `c_abort_beside_running` (an abort that completes while another schedule is busy in the resolver) is no longer hit on either variant. Its cases, `dr06_abort_rerun_during_long_walk` and `reduce_read_errors`, still pass and still check that the other schedule runs on | It was hit before the resolver's early schedule lookups and registered queue counts, which change the cycles in which a schedule shows busy in `rsv_busy`. The cause is not yet found, and no case has been written to reach the point again |
 | Coverage | The cover points of a pick held back at LIMIT (`c_limit_refill_send`, `c_limit_refill_receive`) and of the weighted share (`c_send_share`, `c_receive_share`, `c_rdma_share`) are written from the top-level ports, so they show less than the feature: a transfer started right after one ended at the limit, which a transfer released by that completion would also show, and runs of transfers to one peer, not picks of one schedule. The inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit has no cover module | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points). The dispatcher's picks are checked against the credit rounds in its unit bench |
 | Coverage | A cover point counts hits over every instance of its checker, so the receive table forwarding points are hit by the slot table while the link tables reach `c_newest_forwarded` once and `c_both_forwarded` never in the receive bench | The receive bench rarely writes two links of one slot in consecutive operations; no case aims at it yet |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
