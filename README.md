@@ -660,7 +660,7 @@ found by a test, a probe or by reading. None of them fails CI.
 | Gate level | The whole-engine netlist of COE-A (1,948,071 cells) does not fit a gate-level simulation on a 24 GB machine shared with other builds. Verilator's lint of it grew past 13 GB within 90 s and was stopped. Icarus, given the cell models alone, parsed it in 34 s and held 7.0 GB when elaboration stopped at the first RAM macro. At the 10.7 KB per cell that Icarus took for the COE-H reduce datapath, the whole engine would need about 21 GB | Neither run reached simulation, so the figure for the whole engine is an estimate |
 | Protocol model | `make model` checks the configuration of 2 ranks with 3 send and 3 receive slots with one tag only. With two tags (`dv/protocol/run.sh build/protocol three`) it found no error in 14,457,685 states but took 426 s with 4 threads, past the five-minute limit. The configuration with aborts (`dv/protocol/run.sh build/protocol abort`) was stopped with no error after 15,080,000 states in 395 s with 2 threads and about 4 million states queued, and the three-rank configuration with aborts has not been run | State space; `dv/protocol/rules.rst` says what the model leaves out |
 | Protocol model | A copy of the model without the aging of receive references finds no error in the 2 + 2 and three-rank configurations of `make model`; it was not run at 3 + 3 | Found by a probe of the model; those configurations do not reach a receive reference that outlives its slot's reuse |
-| Coverage | The cover point `c_abort_beside_running` (an abort that completes while another schedule is busy in the resolver) is no longer hit on either variant. Its cases, `dr06_abort_rerun_during_long_walk` and `reduce_read_errors`, still pass and still check that the other schedule runs on | It was hit before the resolver's early schedule lookups and registered queue counts, which change the cycles in which a schedule shows busy in `rsv_busy`. The cause is not yet found, and no case has been written to reach the point again |
+| Coverage | The cover point `c_abort_beside_running` (an abort that completes while another schedule is busy in the resolver) is no longer hit on either variant. Its cases, `dr06_abort_rerun_during_long_walk` and `reduce_read_errors`, still pass and still check that the other schedule runs on | It was hit on commit 09e1de8. Since then the send engine, host queue, resolver, transport interface and dispatcher have had depth cuts that move events by a cycle or more, and the resolver's registered queue counts change the cycles in which a schedule shows busy in `rsv_busy`. Which change moved it has not been found, and no case has been written to reach the point again |
 | Coverage | The cover points of a pick held back at LIMIT (`c_limit_refill_send`, `c_limit_refill_receive`) and of the weighted share (`c_send_share`, `c_receive_share`, `c_rdma_share`) are written from the top-level ports, so they show less than the feature: a transfer started right after one ended at the limit, which a transfer released by that completion would also show, and runs of transfers to one peer, not picks of one schedule. The inside of the dispatcher, send and receive engines, mover, loader, host queue and abort unit has no cover module | The cover modules see only the ports of `mdo_coe_top` and of its units (`doc/verification.rst`, Features without cover points). The dispatcher's picks are checked against the credit rounds in its unit bench |
 | Coverage | A cover point counts hits over every instance of its checker, so the receive table forwarding points are hit by the slot table while the link tables reach `c_newest_forwarded` once and `c_both_forwarded` never in the receive bench | The receive bench rarely writes two links of one slot in consecutive operations; no case aims at it yet |
 | Coverage | With coverage counted, the single-engine top simulates at about half its plain rate (3,869 against 7,229 ns per second) and its build takes about 10% more processor time. The four-rank top is built without coverage, so the coverage figures exclude the four-rank cases | Verilator increments a counter for every block it executes, and the top level executes many blocks in every cycle. The four-rank cases run the same engine RTL as the single-engine cases. Limiting the counters to the shipped RTL (no line counters in the checkers and testbench modules) is not tried |
