@@ -553,6 +553,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit e66e195, no other build on the machine | under 30 minutes | 1,889 s (31.5 minutes, missed): `make ci` 1,863 s, of it lint 119 s, elab 155 s and formal 196 s beside test 1,279 s (445 passed), coverage 10 s, then mutants 574 s; 221 processor-minutes (211 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, commit 6039368, no other build on the machine | under 30 minutes | 1,975 s (32.9 minutes, missed), the run before it: `make ci` 1,948 s, of it lint 114 s, elab 141 s and formal 190 s beside test 1,416 s (445 passed), coverage 10 s, then mutants 522 s; 230 processor-minutes (220 user, 10 system) | `.ci/run` |
 | `.ci/run` on 8 cores, empty HOME, fresh clone, no other load on the machine, an earlier tree | under 30 minutes | 1,772 s (29.5 minutes): `make ci` 1,740 s, of it formal 106 s, lint 140 s and elab 169 s beside test 1,128 s (402 passed, 11 xpassed that are now unmarked), coverage 8 s, then mutants 603 s; 187 processor-minutes (178 user, 9 system) | `.ci/run` |
+| `.ci/run` restricted to five cores (`taskset -c 0-4`), empty HOME, fresh clone, commit 0992649, with the whole engine's timing step on the other cores for its first 15 minutes | (no target on five cores) | passed: `make ci` 2,982 s, of it `make test` 2,161 s (495 passed, no expected failure) and `make mutants` 806 s; 216.7 processor-minutes. The runs on 8 and on two cores were not repeated on this commit | `.ci/run` |
 | `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit 6cf0f4f, with a whole-engine synthesis of COE-H on the other six cores | under 100 minutes | 3,244 s (54.1 minutes, met, third attempt): `make ci` 3,234 s, of it lint 162 s, elab 172 s and formal 123 s beside test 2,467 s (494 passed), coverage 4 s, then mutants 763 s (28 killed, 5 equivalent, 1 waived); 107.3 processor-minutes (103.4 user, 3.9 system) | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit b754c19, with a whole-engine synthesis and eight sets of unit and top-level builds and tests on the other six cores (load average 25 to 35) | under 100 minutes | 7,191 s (119.9 minutes, missed, second attempt): `make ci` 7,163 s, of it test 5,351 s (445 passed) with lint 310 s, elab 356 s and formal 252 s beside it, coverage 11 s, then mutants 1,801 s; 226 processor-minutes (217 user, 10 system) against 167 in the first attempt. The first case of each build carries the build: `read_timeout_late_completion` (COE-A top) 1,083 s, `ring_allreduce_bf16` (COE-A engine library) 1,022 s, `register_reset_values` (COE-H top) 664 s, `ring_allreduce_fp64` 640 s | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
 | `.ci/run` restricted to two cores (`taskset -c 0,1`, `JOBS=2`), empty HOME, fresh clone, commit 0d33835, with a whole-engine synthesis and unit builds running on the other six cores | under 100 minutes | 6,211 s (103.5 minutes, missed): `make ci` 6,190 s, of it test 4,836 s (413 passed) with lint 149 s, elab 175 s and formal 92 s beside it, coverage 10 s, then mutants 1,344 s; 167 processor-minutes (159 user, 8 system). The largest items were the four-rank cases, with the cold build of each variant's engine library inside the first case, and the single-engine top builds (388 and 362 processor-seconds of compile) | `.ci/run` under `taskset -c 0,1` with `JOBS=2` |
@@ -574,7 +575,7 @@ A tag freed exactly once per allocation rests on the table's contract
 | Processor time of 25 top-level and four-rank cases, each run before and after the lighter clock waits, port logs and transport pauses, side by side on one build | (part of `.ci/run`: under 30 minutes on 8 cores, under 100 minutes on 2) | 452.8 s before and 397.6 s after (-12.2%), every case ending at the same simulated time; `abort_lost_then_rerun_a_640` 163.6 s to 134.6 s; coroutine resumes in the four-rank `ring_allreduce_fp32` from 68 to 26 a cycle. After the change the Verilator model takes 76% to 81% of the processor time of a top-level case | `perf stat -e task-clock` of single cases through `dv/lib/mdo_build.py`; `COCOTB_ENABLE_PROFILING=1` |
 | Line and branch coverage of the shipped RTL over `make test`, the four-rank cases excluded | 90% of lines and 90% of branches per variant | COE-A 99.5% of lines (6,364 of 6,393) and 98.2% of branches (6,237 of 6,353); COE-H 99.3% (6,386 of 6,431) and 97.2% (7,126 of 7,328); no exclusion | `make coverage` after `make test`, in a `.ci/run` on commit 0992649 |
 | Cover points of the checkers over `make test`, the four-rank cases excluded | every point hit | COE-A 220 of 221, COE-H 211 of 212 (missed): `c_abort_beside_running` is hit on neither variant (see Known issues) | `make coverage`, in a `.ci/run` on commit 0992649 |
-| Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 574 s on 8 jobs | `make mutants`, in the `.ci/run` on commit e66e195 |
+| Mutant rows, deliberate one-line test bugs over 13 units (`dv/mutants/mutants.csv`) | every row killed, proved equivalent or one of at most two waivers | 34 rows on the current RTL: 28 killed, 5 proved equivalent by eqy, 1 waived with a written reason; 806 s on 5 jobs | `make mutants`, in a `.ci/run` on commit 0992649 |
 | Worst setup slack before placement, slow corner, 1,876 ps | at least 0 | +363.4 ps `mdo_matcher` (input to output, `rcv_unpost_valid` to `mat_post_ready`; +494.7 ps register to register in the store's prefix; 349,586 cells, 37 RAM macros); +669.4 ps `mdo_send` (input to register, `abt_aborting` to the abort pick sampled ahead of the issue; +835.8 ps register to register, +676.6 ps register to output, no input-to-output path; 60,640 cells, after the port samples ahead of the issue); +911.8 ps `mdo_reduce_lane_a`; +249.3 ps register to register in `mdo_reduce_lane_h`, whose input and output paths show -277.9 ps and -330.0 ps against the standard port budget (see Known issues); +997.8 ps `mdo_fp_add` FP32, +764.3 ps FP64; +464.8 ps `mdo_resolver_count`; +546.9 ps `mdo_recv_table` at the slot word's 331 bits (its read address port to the macro address flops through the live-value table, +1,136.1 ps register to register, 36 `fakeram7_2048x39`); +909.4 ps `mdo_recv_queue`; +772.4 ps `mdo_recv_stack` | `make synth BLOCK=<module> VARIANT=<0 or 1>`, with `PARAMS="WIDTH 331 DEPTH 4096 ADDR_W 12"` in the environment for `mdo_recv_table` |
 | Worst setup slack before placement, slow corner, 1,876 ps, host queue and transport interface | at least 0 | +505.2 ps `mdo_hostq` (input to output, `mov_hq_wr_done_valid` to `hq_cnt_interrupt`; +582.3 ps input to register, +995.4 ps register to register, +846.1 ps register to output), 31,912 cells, after the registered counts and completion select (+33.9 ps, `rsv_run_done_handle` to `hq_cnt_abort`, and 30,607 cells before); +83.7 ps `mdo_xport` (input to output, the receive data gate, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, depth 14; +357.3 ps on every other input-to-output path, +291.0 ps input to register, +676.8 ps register to register, +650.9 ps register to output), 160,144 cells | `NUM_CORES=2 make synth BLOCK=mdo_hostq` and `BLOCK=mdo_xport`, `VARIANT=0` |
 | Receive data gate path, `s_axis_rxd_tuser` to `s_axis_rxd_tready`, slow corner before placement, 626 ps between the port delays | at least 0 | +83.7 ps in `mdo_xport` (depth 14, 160,144 cells; +134.3 ps on commit fda4336, whose lookup is the same), +195.8 ps in `mdo_xport_rxd` (60,155 cells, an earlier commit of the gate) | `NUM_CORES=2 make synth BLOCK=mdo_xport` and `BLOCK=mdo_xport_rxd`, `VARIANT=0` |
